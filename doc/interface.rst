@@ -1,0 +1,500 @@
+==========================================
+Ovalle-FRB interface specification
+==========================================
+
+.. sectnum::
+
+Ovalle-FRB searches four beams of total-power spectra for dispersed pulses. Spectra arrive on a 64-bit AXI4-Stream port, are timestamped, normalized, cleaned of RFI, requantized to 4 bits and decimated into five time resolutions. A shared FDMT engine dedisperses every beam and resolution, a matched filter turns every DM trial into boxcar S/N values, and a peak finder and clusterer reduce the threshold crossings to one record per event. The block raises a trigger for each event on a dedicated port and writes the closed record into a host ring over an AXI4 write master. An APB4 port holds the configuration, the DM plan, counters and interrupts.
+
+Parameters
+==========
+
+The block is built from one RTL at two sizes. The chip size is the product. The test size is used by every simulation, formal and layout run (``make test``, ``make formal``, ``make pnr``). ``make synth`` uses the chip size. The table below lists the top-level parameters.
+
+============  =======================================  ========  ======
+Parameter     Meaning                                  Chip      Test
+============  =======================================  ========  ======
+N_BEAM        beams                                    4         4
+N_CHAN        channels per spectrum                    1,024     64
+N_DM          DM trials per resolution                 1,024     128
+STREAM_WORDS  state-memory words per stream            331,776   6,144
+============  =======================================  ========  ======
+
+The sizes below are fixed for both builds.
+
+=================  =====  ==================================================
+Constant           Value  Meaning
+=================  =====  ==================================================
+N_RES              5      resolutions, x1, x2, x4, x8 and x16 the base time
+BOX_MAX            32     widest boxcar, in samples of its resolution
+N_BOX              10     boxcar widths 1, 2, 3, 4, 6, 8, 12, 16, 24, 32
+ENGINE_LANES       4      additions per cycle in the engine
+STATE_BANKS        16     single-port banks in the state memory
+STATE_READ_DELAY   8      cycles from read acceptance to read data
+CLUSTER_SLOTS      8      open clusters per beam
+REORDER_WINDOW     4      rounds behind the open round that count as late
+GAP_FILL_MAX       32     largest forward step that is filled, in rounds
+RFI_BLOCK_MAX      16     largest spectral-kurtosis block, in spectra
+DMA_OUTSTANDING    4      AXI write bursts in flight
+=================  =====  ==================================================
+
+Ports
+=====
+
+Every port is synchronous to ``clk``. The table below lists the ports of ``ovf_top``. Widths use BEAM_W = log2(N_BEAM), DM_W = log2(N_DM) and APB_ADDR_W = 18.
+
+=================  ===  ==========  ==========================================
+Port               Dir  Width       Description
+=================  ===  ==========  ==========================================
+clk                in   1           clock, 600 MHz
+rst_n              in   1           asynchronous reset, active low
+test_en            in   1           forces every clock gate open (scan)
+s_axis_tdata       in   64          spectrum stream data
+s_axis_tvalid      in   1           spectrum stream valid
+s_axis_tready      out  1           spectrum stream ready
+s_axis_tlast       in   1           last beat of a spectrum
+paddr              in   18          APB4 address (bytes)
+psel               in   1           APB4 select
+penable            in   1           APB4 enable
+pwrite             in   1           APB4 write
+pwdata             in   32          APB4 write data
+pstrb              in   4           APB4 byte strobes
+pprot              in   3           APB4 protection (ignored)
+prdata             out  32          APB4 read data
+pready             out  1           APB4 ready
+pslverr            out  1           APB4 error
+m_axi_awid         out  4           write address ID, always 0
+m_axi_awaddr       out  64          write address
+m_axi_awlen        out  8           burst length, always 3
+m_axi_awsize       out  3           beat size, always 3 (8 bytes)
+m_axi_awburst      out  2           burst type, always INCR (1)
+m_axi_awlock       out  1           always 0
+m_axi_awcache      out  4           always 4'b0011
+m_axi_awprot       out  3           always 3'b000
+m_axi_awqos        out  4           always 0
+m_axi_awvalid      out  1           write address valid
+m_axi_awready      in   1           write address ready
+m_axi_wdata        out  64          write data
+m_axi_wstrb        out  8           always 8'hFF
+m_axi_wlast        out  1           last beat of a burst
+m_axi_wvalid       out  1           write data valid
+m_axi_wready       in   1           write data ready
+m_axi_bid          in   4           response ID (ignored)
+m_axi_bresp        in   2           write response
+m_axi_bvalid       in   1           response valid
+m_axi_bready       out  1           response ready
+trig_valid         out  1           trigger, one cycle per event
+trig_beam          out  BEAM_W      beam of the event
+trig_res           out  3           resolution index, 0 to 4
+trig_trial         out  DM_W        DM trial at that resolution
+trig_width         out  6           boxcar width in samples of that resolution
+trig_snr           out  16          S/N, unsigned Q8.8
+trig_time          out  64          time of the box's last sample
+irq                out  1           level interrupt
+=================  ===  ==========  ==========================================
+
+The AXI4 master has no read channels. Its write responses are taken in order, because every burst uses ID 0.
+
+Clock and reset
+===============
+
+The block has one clock and one reset domain. ``rst_n`` is asserted asynchronously and released through a two-stage synchronizer, so the logic leaves reset on the second rising edge after ``rst_n`` rises. Reset clears every control register, counter, FIFO pointer and pipeline valid bit, and puts every register of the map at its reset value. RAM contents are not reset. Every value held in a RAM becomes defined before it can reach an output or a running statistic, as section `Blanking and seeding`_ states.
+
+While the internal reset is asserted, ``s_axis_tready``, ``pready``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready`` and ``trig_valid`` are low and ``irq`` is low, so no port accepts or offers a transfer. In the first cycle after the internal reset ends every port can accept a transfer. A reset in mid-traffic discards every spectrum, job, candidate and outstanding AXI burst in flight. The AXI4 interconnect must be reset together with the block, because bursts outstanding at reset are never completed.
+
+Input stream
+============
+
+Each spectrum is one packet of N_CHAN/8 + 1 beats. The first beat is a header, and ``s_axis_tlast`` is set on the last data beat. The header fields are given below.
+
+=========  ======  ==========================================================
+Bits       Field   Meaning
+=========  ======  ==========================================================
+47:0       SEQ     sequence number, shared by the four beams of one instant
+55:48      BEAM    beam number, below N_BEAM
+63:56      -       ignored
+=========  ======  ==========================================================
+
+Data beat n carries channels 8n to 8n+7, channel 8n+k in bits 8k+7:8k, as 8-bit unsigned total power. Channel 0 is the lowest frequency.
+
+Round assembly
+--------------
+
+A round is the set of spectra with one sequence number. The block keeps one open round with sequence number R and assembles rounds by sequence number, never by arrival order. A packet with sequence number S is handled as follows.
+
+==============================================  =========================================================================
+Case                                            Action
+==============================================  =========================================================================
+first packet after reset                        R = S, every stream is blanked, the packet fills its slot
+S = R, slot empty                               the packet fills its beam's slot
+S = R, slot already filled                      dropped as late (CNT_LATE)
+R - REORDER_WINDOW <= S < R                     dropped as late (CNT_LATE)
+R < S <= R + GAP_FILL_MAX                       round R closes, rounds R+1 to S-1 are emitted filled, R = S
+S < R - REORDER_WINDOW or S > R + GAP_FILL_MAX  round R closes, R = S, every stream is blanked (CNT_RESYNC, IRQ_INGEST)
+BEAM >= N_BEAM or wrong length                  dropped to TLAST (CNT_BAD_PACKET, IRQ_INGEST), its slot counts as empty
+beam disabled                                   the slot counts as filled, the data is discarded (CNT_DISABLED)
+==============================================  =========================================================================
+
+A packet has the wrong length when TLAST comes before data beat N_CHAN/8 or is missing on it. Beats after a missing TLAST are dropped up to and including the next TLAST. The open round also closes as soon as every beam's slot is filled, so a complete round never waits for the next one. Sequence arithmetic is modulo 2^48.
+
+A closed round is emitted for the beams enabled in the configuration of that round, in beam order. Every enabled beam with an empty slot is emitted as a gap spectrum (CNT_GAP_FILLED): its samples take the running mean, which is zero after normalization, and it is flagged as a gap through to every record it touches. A beam whose slot stays empty for GAP_FILL_MAX closed rounds in a row is marked lost (CNT_LOST, IRQ_INGEST, STATUS.LOST). A lost beam keeps being emitted as gap spectra and its streams stay blanked until a packet for it arrives. Packets of disabled beams advance the rounds like any other. Each round is counted in CNT_ROUNDS and each accepted packet in CNT_SPECTRA.
+
+The 64-bit time of a round is SEQ x SPP + TIME_EPOCH modulo 2^64, with SPP and TIME_EPOCH from the configuration of the round. Filled rounds take the time of their own sequence number.
+
+``s_axis_tready`` is paced to one channel-sample per cycle of emitted output. It is never held low waiting for a missing beam. It is held low while the block cannot take more work (the engine's job queue full), and each such cycle with ``s_axis_tvalid`` high counts in CNT_STALL.
+
+Trigger port
+============
+
+``trig_valid`` is high for one cycle per triggered event, with the payload on the other ``trig_*`` outputs in the same cycle. It has no ready, so the latency is bounded by the pipeline alone. ``trig_time`` is the 64-bit time of the round whose spectrum completed the peak point's box at the lowest frequency, that is the time of the last base spectrum of the job that produced the point. ``trig_width`` is the box width in samples of the point's resolution, so the pulse spans ``trig_width`` x 2^``trig_res`` base spectra ending at ``trig_time``.
+
+An event triggers when its cluster's peak point has S/N at or above the trigger threshold and has stood unbeaten for TRIG_HOLD base rounds, counted by the newest processed round, or when the cluster closes, whichever comes first. Each cluster triggers at most once. The trigger then reports the cluster's peak as it stands at that moment, and the record written later carries the final peak with the TRIGGERED flag. The hold keeps an early side lobe at a wrong DM from triggering ahead of the true peak. The worst-case latency from the round that completes the pulse at its widest box to ``trig_valid`` is the pipeline delay of section `Latency`_ plus TRIG_HOLD.
+
+Candidate records and the host ring
+===================================
+
+Record format
+-------------
+
+Each closed cluster produces one 32-byte record, written as four 64-bit words in one AXI4 INCR burst of four beats (word 0 first). The fields are given below.
+
+====  ======  ============  =================================================================
+Word  Bits    Field         Meaning
+====  ======  ============  =================================================================
+0     63:0    TIME          time of the peak point (as ``trig_time``)
+1     15:0    SNR           peak S/N, unsigned Q8.8
+1     31:16   TRIAL         peak trial at its resolution
+1     39:32   RES           peak resolution index
+1     47:40   WIDTH         peak box width in samples of its resolution
+1     55:48   BEAM          beam
+1     63:56   FLAGS         bit 0 GAP, bit 1 EARLY, bit 2 TRIGGERED, bit 3 BLANKED
+2     15:0    DELAY_MIN     smallest member delay, trial x 2^res, base samples
+2     31:16   DELAY_MAX     largest member delay, base samples
+2     47:32   T_BEFORE      peak round minus first member round, saturating
+2     63:48   T_AFTER       last member round minus peak round, saturating
+3     31:0    MEMBERS       points merged into the cluster, saturating
+3     39:32   EPOCH         configuration epoch of the peak point
+3     47:40   -             zero
+3     63:48   RECORD_SEQ    sequence number of closed records, counting dropped ones
+====  ======  ============  =================================================================
+
+GAP is set when any member point's sweep or box touched a gap spectrum. EARLY is set when the cluster was closed because its beam's table was full. TRIGGERED is set when the cluster raised a trigger. BLANKED is set when a member came from a stream whose matched-filter statistics had been reseeded within the last BOX_MAX steps (not used by the current matched filter, reserved).
+
+Ring protocol
+-------------
+
+The ring holds 2^LOG2 records at DMA_BASE, which must be aligned to 32 x 2^LOG2 bytes. Record slot i is at DMA_BASE + 32 x (i mod 2^LOG2). DMA_WR_IDX and DMA_RD_IDX are free-running 16-bit indices, and LOG2 is at most 15. The block keeps an issue pointer, which advances when a burst's address is sent, and treats the ring as full when the issue pointer minus DMA_RD_IDX (modulo 2^16) equals 2^LOG2. DMA_WR_IDX advances in order as OKAY responses return, so every slot below DMA_WR_IDX holds a complete record. Software reads the records below DMA_WR_IDX and then writes DMA_RD_IDX.
+
+A record that finds the record FIFO or the ring full, or the DMA disabled, is dropped (CNT_DROPPED, IRQ_DROP). Each OKAY response counts in CNT_RECORDS and raises IRQ_RECORD.
+
+The first response that is not OKAY sets DMA_STATUS.ERR, counts in CNT_AXI_ERR and raises IRQ_AXI_ERR. DMA_WR_IDX then stays at the failed slot. The failed record, the records of later outstanding bursts and every record closed while ERR is set count as dropped. Writing one to DMA_STATUS.ERR clears it. Issuing then stays stopped (DMA_STATUS.DRAIN) until every burst outstanding at the clear has returned its response, which is discarded, and only then restarts from DMA_WR_IDX. An old response can therefore never publish a slot written after the clear.
+
+Configuration
+=============
+
+Shadow, pending and active copies
+---------------------------------
+
+Every register marked S in the map is written to a shadow copy, and reads return the shadow. A write of COMMIT with GO set copies every shadow register into a pending copy in the same cycle, increments the configuration epoch and sets STATUS.COMMIT_PENDING. The shadows are free for new writes at once. The ingest emits a configuration marker carrying the new epoch as soon as it is between rounds, and every round it emits after the marker carries the new epoch. Each unit switches to the pending values when the marker reaches it, so every spectrum and every job is processed under exactly one configuration. A job takes the epoch of its last base spectrum. The commit completes when the marker has passed the clusterer, because every job of every resolution queued before it has then been fully processed. STATUS.COMMIT_PENDING then clears and IRQ_COMMIT_DONE is raised. The marker needs no input traffic and no enabled beam, so a commit always completes within the pipeline's drain time.
+
+A write of COMMIT with GO set while a commit is pending fails with PSLVERR and changes nothing.
+
+Banked windows
+--------------
+
+The plan windows (WIN_PLAN, WIN_PLAN_HDR, WIN_MF_SEED, WIN_MF_FACTOR) form one plan bank, and the channel-mask window (WIN_CHAN_MASK) forms one mask bank. Each has two copies. APB writes to a window go to its inactive copy. A commit with PLAN_SWAP set makes the written plan copy the active one for the epoch it starts, and every stream of every beam and resolution is blanked at that epoch. A commit without PLAN_SWAP keeps the active plan and its history. MASK_SWAP does the same for the channel masks without blanking. From a commit with PLAN_SWAP until it completes, writes to any plan window fail with PSLVERR, because the engine still runs jobs of the old epoch from the old copy. MASK_SWAP locks the mask window in the same way. The windows are write-only and read as zero. STATUS.PLAN_BANK and STATUS.MASK_BANK give the copy that is active, or will be once the pending commit completes.
+
+Beam and resolution enables
+---------------------------
+
+A beam disabled in the configuration of a round is not emitted in it. Its per-beam registers are clock-gated, its state-memory and matched-filter macros sleep, and its contents are lost. When the beam is enabled again its first spectrum starts blanking of its streams, and its macros are awake before that spectrum's first job. A disabled resolution produces no jobs and its accumulators are clock-gated. When it is enabled again its first job blanks that resolution's stream of every beam.
+
+Blanking and seeding
+--------------------
+
+A stream is one beam at one resolution. Its history is not valid after reset, after its beam is enabled, after its resolution is enabled, after a plan swap, after a resynchronization and while its beam is lost. The table below gives the phases that follow. Steps count jobs of the stream.
+
+=======================  ============================================================================================================
+Phase                    Behaviour
+=======================  ============================================================================================================
+warm-up                  the engine runs the stream but marks its trials not warm for WARMUP steps
+seed                     the first warm step loads each trial's mean with 0 and variance with its plan seed
+box fill                 for HIST_DEPTH = 31 steps the statistics are not updated, because the departing value is older than the seed
+live                     from BOX_MAX + MF_SETTLE steps after the seed the peak finder takes the stream's points
+=======================  ============================================================================================================
+
+WARMUP is the plan header's warm-up count, which the plan compiler sets to the largest sum of lags along any path through the plan plus one. A stream's history is therefore built only from samples taken after its blanking started before any of its values reaches a statistic or the peak finder. The normalizer and the RFI spectrum statistics seed per beam in the same way (section `Normalizer`_).
+
+Processing
+==========
+
+This section defines every value that the block computes. The integer path is exact: the reference model reproduces every value below bit for bit. Shifts written >> are arithmetic (floor) on signed values and logical on unsigned ones. sat(v, lo, hi) clamps v to [lo, hi].
+
+Reciprocal square root
+----------------------
+
+The shared reciprocal square root takes an unsigned 32-bit V and returns a mantissa y (16 bits) and a shift k (5 bits) with 1/sqrt(V) approximately y x 2^-(15+k).
+
+1. If V = 0, y = 65535 and k = 0.
+2. Otherwise p is the index of the most significant set bit of V and k = p >> 1. M = V << (14 - 2k) when 2k <= 14 and M = V >> (2k - 14) otherwise, so 2^14 <= M < 2^16.
+3. i = M >> 10 (16 to 63) and y0 = TABLE[i] = round(2^15 / sqrt((i + 0.5) / 16)), rounding half up.
+4. t = (M x y0 x y0) >> 30 and y = min(65535, (y0 x (49152 - t)) >> 15).
+
+The unit takes one input per cycle and returns it RSQRT_LATENCY = 6 cycles later.
+
+Normalizer
+----------
+
+The normalizer keeps, per beam and channel, a mean m (unsigned Q8.8, 16 bits) and a variance v (unsigned Q16.8, 24 bits) of the input sample x, and a count n per beam of non-gap spectra since the beam's last blank, saturating at 2^s. The configuration gives the shift s = NORM_CTRL.SHIFT (1 to 15), the clip threshold T = NORM_CTRL.CLIP (unsigned Q4.4) and the variance floor VMIN = NORM_VAR_MIN (Q16.8, at least 1).
+
+A spectrum with the blank flag sets n = 0 before it is processed. A gap spectrum outputs z = 0 for every channel, updates nothing and leaves n unchanged. For every other sample, with X = x << 8:
+
+1. If n = 0 the statistics load directly: m' = X, v' = VMIN, and z = 0.
+2. Otherwise D = X - m (signed), (y, k) = rsqrt(v), z = sat((D x y) >> (15 + k), -2048, 2047) in Q7.4, and sigma = (v x y) >> (11 + k) in Q8.8.
+3. While n < 2^s the update is not limited and uses the shift a = floor(log2(n + 1)). Otherwise a = s and D is limited to L = (T x sigma) >> 4, D' = sat(D, -L, L).
+4. m' = sat(m + (D' >> a), 0, 65535) and v' = sat(v + ((((D' x D') >> 8) - v) >> a), VMIN, 2^24 - 1).
+
+n increments after the spectrum. The z output uses the statistics from before the update.
+
+RFI excision
+------------
+
+Every sample leaves the RFI stage with a mask bit. A masked sample becomes z = 0, which is the running mean in normalized units. A sample is masked when any of the following holds.
+
+1. Static mask: bit c of beam b's channel mask in the active mask copy is one.
+2. Channel clip (RFI_CTRL.CLIP_EN): abs(z) > RFI_CTRL.CHAN_THR (Q7.4).
+3. Spectrum clip (RFI_CTRL.SPEC_EN): the spectrum is flagged, as defined below.
+4. Spectral kurtosis (RFI_CTRL.SK_EN): the sample's channel is flagged for the sample's block, as defined below.
+
+Gap samples are never counted as masked (they are zero already). Each masked non-gap sample counts in CNT_MASKED and each flagged spectrum in CNT_SPEC_CLIP.
+
+The spectrum statistic of beam b is the zero-DM series. For each non-gap spectrum, S is the sum of z over the channels not statically masked, and u = S >> (CHAN_W - 4) is its channel mean in Q.8 (16 bits). Per beam the block keeps a mean M_S (signed Q.16, u << 8 scale) and a variance V_S (unsigned Q.16, 32 bits), with a count n_S that is seeded exactly as the normalizer's, using the shift s_S = RFI_SPEC.SHIFT, the threshold T_S = RFI_SPEC.THR (Q4.4) and the floor RFI_SPEC.VMIN. With D = (u << 8) - M_S, (y, k) = rsqrt(V_S) and sigma_S = (V_S x y) >> (15 + k), the spectrum is flagged when n_S >= 2^s_S and abs(D) > L_S = (T_S x sigma_S) >> 4. The update follows steps 1, 3 and 4 of the normalizer with D limited to L_S, M_S in place of m and V_S in place of v, using (D' x D') >> 16 for the variance term, without the upper clamps of the normalizer and with M_S' = u << 8 on the first spectrum.
+
+Spectral kurtosis works on blocks of M = RFI_CTRL.SK_M + 1 rounds. Blocks start at the first round after reset and after each configuration marker, which also ends the block in progress early. For each beam b and channel c of a block, over its non-gap spectra, S1 is the sum of x, S2 the sum of x^2 and n the number of non-gap spectra of beam b. The channel is flagged for the block when n >= 2, S1 > 0 and either (n x S2) x 4096 > SK_HI x S1^2 or (n x S2) x 4096 < SK_LO x S1^2, with SK_HI and SK_LO from RFI_SK (unsigned Q4.12). Every sample of the block is held back until its flags are known, so the mask applies to the block it was computed on. The RFI stage therefore delays the stream by up to M rounds.
+
+Zero-DM subtraction and requantization
+--------------------------------------
+
+For each spectrum, the requantizer takes the sum S of z over unmasked non-gap samples and their count n. When REQ_CTRL.ZERO_DM is set and n > 0, the zero-DM mean is m0 = (S x RECIP[n]) >> 16 in Q7.4, with RECIP[n] = round(2^16 / n) rounding half up. Otherwise m0 = 0. Each sample then becomes a 4-bit signed value, with the gain G = REQ_CTRL.GAIN (unsigned Q8.8):
+
+* masked or gap samples: q = 0;
+* other samples: q = sat((((z - m0) x G) + 2048) >> 12, -8, 7).
+
+Decimation
+----------
+
+The decimator counts rounds from reset in a round index R (24 bits, wrapping). For resolution r (0 to 4) and each beam and channel it forms A_r = the sum of q over rounds R - 2^r + 1 to R, and completes a sample at every round with R mod 2^r = 2^r - 1. The sample is requantized to
+
+  q_r = sat(((A_r x G_r) + 2^(F_r - 1)) >> F_r, -8, 7)
+
+with G_r = 181 for odd r and 128 for even r, and F_r = 8 + floor((r - 1) / 2), so that every resolution keeps the base noise level (q_0 = q). The sample is a gap when any of its spectra was a gap, and it starts blanking when any of its spectra did.
+
+When a round completes samples of enabled resolutions, the decimator queues one job per such resolution in ascending order, each carrying the round's spectra at that resolution for every beam in the round, the round index R, the round's time and its epoch. A round that queues no job, and every configuration marker, queue an empty job so that epoch markers keep flowing.
+
+Dedispersion
+------------
+
+The engine runs the FDMT that the plan describes, on every beam of every job. Every value is a signed integer of STATE_W = 4 + log2(N_CHAN) bits, which cannot overflow because a sum of 2^i samples of at least -8 fits. T is the stream's step, the number of jobs of that stream since reset. Each plan operation works on one beam of one job, in plan order.
+
+* MOVE: its result is the job's sample of channel CH (sign-extended).
+* ADD: its current operand is the next value of the level FIFO when POP is set, or the last value taken otherwise. Its delayed operand is ring word RD_BASE + ((T - LAG) mod RD_LEN) of the stream. Its result is their sum.
+
+The result goes to the tail of the level FIFO (DST = FIFO), to ring word WR_BASE + (T mod WR_LEN) (DST = RING), or to the matched filter as trial WR_BASE (DST = TRIAL). A ring read sees every ring write of earlier operations of the same beam and step and of earlier steps. The level FIFO is first in, first out across the beams of a level.
+
+A ring whose base plus length exceeds STREAM_WORDS is outside the stream region. Its writes are suppressed, its reads return zero, ERR_STATUS.PLAN sets, and each suppressed access counts in CNT_PLAN_ERR and raises IRQ_PLAN_ERR. A POP from an empty level FIFO returns zero and sets ERR_STATUS.PLAN in the same way, so a bad plan can never hang the engine.
+
+Matched filter
+--------------
+
+Per stream and trial d the matched filter keeps the last HIST_DEPTH = 31 trial values, a mean mu (signed, 8 fraction bits) and a variance V (unsigned Q24.8, 32 bits). At each step the incoming value v(T) and the 31 stored values give the box sums B_w = v(T) + ... + v(T - w + 1) for the ten widths w.
+
+With (y, k) = rsqrt(V) and sigma = (V x y) >> (11 + k) (Q.8), the S/N of width w with noise factor F = FACTOR[d][w] (unsigned Q4.12, from the plan) is
+
+  num = (B_w << 8) - w x mu,   c = (y x F) >> 12,   SN_w = sat((num x c) >> (11 + k), 0, 65535)
+
+in Q8.8. The matched filter forwards the largest SN_w with its width index, the smallest width on a tie.
+
+The statistics are updated from the value leaving the history, u = v(T - 31), once the stream is at least 31 steps past its seed: D = (u << 8) - mu, L = (MF_CTRL.CLIP x sigma) >> 4, D' = sat(D, -L, L), mu' = mu + (D' >> s) and V' = max(MF_VAR_MIN, V + ((((D' x D') >> 8) - V) >> s)) with s = MF_CTRL.SHIFT. The box of a pulse therefore never sees its own pulse in its noise estimate. The seed loads mu = 0 and V = SEED[d] from the plan.
+
+Peak finder
+-----------
+
+A trial's point is forwarded when its stream is live, its S/N is at or above THRESH.CAND, and it is a local maximum over DM: strictly greater than trial d - 1 and at least trial d + 1, where a missing or not-live neighbour counts as zero. At most N_DM/2 points leave a stream step. A point is flagged GAP when the stream's last gap spectrum lies within the point's sweep and box, that is when the number of steps since it is at most d + w - 1.
+
+Clustering
+----------
+
+The clusterer works in base units: a point's time is its job's round index R and its delay is d x 2^r. Per beam it keeps up to CLUSTER_SLOTS open clusters. A point joins every open cluster of its beam whose round span, widened by LINK_T on each side, contains the point's round, and whose delay span, widened by LINK_DELAY on each side, contains its delay. When it joins more than one, those clusters merge into one. A point that joins none opens a new cluster. When the table is full the cluster with the oldest first round closes early with the EARLY flag (CNT_EARLY_CLOSE, IRQ_EARLY_CLOSE). A cluster's peak is its member with the highest S/N, the earlier one on a tie.
+
+A cluster closes when the newest processed round passes its last round by more than LINK_T + 15, where 15 is the x16 resolution's lag in base rounds. Each closed cluster is counted in CNT_CLUSTERS and sent to the DMA as a record. The clusterer takes one point every four cycles through a point FIFO, which backpressures the matched filter when full.
+
+Latency
+-------
+
+The bound on trigger latency is 64 rounds from the round that completes the pulse at its widest box. The table below gives the budget at the chip's full rate, with M = 16 and TRIG_HOLD = 16.
+
+===========================================  =====================
+Stage                                        Rounds, worst case
+===========================================  =====================
+ingest and normalizer                        1
+RFI block and spectrum decisions             17
+completing a x16 sample                      15
+engine job queue and processing              3
+matched filter, peak finder, clusterer       1
+trigger hold (TRIG_HOLD)                     16
+total                                        53
+===========================================  =====================
+
+The hold is counted from the peak point's round by the newest round that the clusterer has processed, so it runs in parallel with the stages behind it only in part. Software that needs a shorter bound lowers TRIG_HOLD or the SK block.
+
+Plan format
+===========
+
+The plan is a list of operations, at most PLAN_DEPTH = 16 x N_DM, written to WIN_PLAN, entry e as two words at WIN_PLAN + 8e (bits 31:0) and WIN_PLAN + 8e + 4 (bits 63:32). Level 0 holds one MOVE per channel, and level i (1 to log2(N_CHAN)) holds the ADDs of that FDMT level. The operations of each level are contiguous and in level order. Every trial 0 to N_DM - 1 is produced exactly once, in ascending order, by the last level. The fields of an entry are given below.
+
+======  ========  ===============================================================
+Bits    Field     Meaning
+======  ========  ===============================================================
+0       KIND      0 MOVE, 1 ADD
+1       POP       ADD: take the next level-FIFO value as the current operand
+3:2     DST       0 level FIFO, 1 ring, 2 trial
+22:4    RD_BASE   ADD: delayed operand's ring base; MOVE: channel CH in bits 13:4
+27:23   RD_LEN    ADD: delayed operand's ring length code
+37:28   LAG       ADD: delayed operand's lag in steps
+56:38   WR_BASE   DST ring: ring base; DST trial: trial index
+61:57   WR_LEN    DST ring: ring length code
+63:62   -         zero
+======  ========  ===============================================================
+
+A ring length code has bit 4 set for 3 x 2^k words and clear for 2^k words, with k in bits 3:0. Every ring holds one value index of one merge and is at least its largest lag plus one, so lengths up to 2^10 and 3 x 2^9 are enough. Rings of one stream lie within its STREAM_WORDS words, and the plan compiler rejects a plan that does not fit.
+
+The plan header window holds the words below.
+
+===============================  ==========================================================
+Address                          Content
+===============================  ==========================================================
+WIN_PLAN_HDR + 0                 WARMUP, steps of warm-up after blanking (bits 15:0)
+WIN_PLAN_HDR + 4 + 4l            LEVEL_END[l], index of the last entry of level l
+===============================  ==========================================================
+
+The matched-filter tables are part of the plan bank. SEED[d] is written at WIN_MF_SEED + 4d (unsigned Q24.8 variance). FACTOR[d][w] for width index w (0 to 9) is written at WIN_MF_FACTOR + 64d + 4w (bits 15:0, unsigned Q4.12). The plan compiler computes SEED[d] as the expected trial variance and FACTOR[d][w] as 1/sqrt(w x c) where c is the variance of the width-w box divided by w times the trial variance, which corrects the box noise for the anti-correlation that zero-DM subtraction leaves in low-DM trials.
+
+Registers
+=========
+
+Every register is 32 bits at a word-aligned byte address. Accesses with PSTRB other than 4'hF write only the enabled bytes. An access to an address outside the map fails with PSLVERR, and a failed write changes nothing. Every transfer completes with one or two wait states. The access types are RO (read only, writes fail with PSLVERR), RW, S (shadowed RW, section `Configuration`_), W1C (write one to clear), WO (write only, reads as zero) and RC (read, write of any value clears). The table below lists the registers.
+
+=======  ================  ====  ===========  ===================================================================================
+Offset   Name              Type  Reset        Fields
+=======  ================  ====  ===========  ===================================================================================
+0x0000   ID                RO    0x4F465242   identifier
+0x0004   PARAMS            RO    build        [7:0] N_BEAM, [15:8] log2 N_CHAN, [23:16] log2 N_DM, [31:24] N_RES
+0x0008   STATUS            RO    0            [0] COMMIT_PENDING, [1] PLAN_BANK, [2] MASK_BANK, [7:4] EPOCH, [8+b] LOST of beam b
+0x000C   COMMIT            WO    0            [0] GO, [1] PLAN_SWAP, [2] MASK_SWAP
+0x0010   BEAM_EN           S     0x0          [N_BEAM-1:0] beam enables
+0x0014   RES_EN            S     0x0          [4:0] resolution enables, bit r for x2^r
+0x0018   NORM_CTRL         S     0x00000608   [3:0] SHIFT, [11:4] CLIP (Q4.4)
+0x001C   NORM_VAR_MIN      S     0x00000100   [23:0] VMIN (Q16.8)
+0x0020   REQ_CTRL          S     0x00010180   [15:0] GAIN (Q8.8), [16] ZERO_DM
+0x0024   RFI_CTRL          S     0x000600F7   [0] CLIP_EN, [1] SPEC_EN, [2] SK_EN, [7:4] SK_M, [19:8] CHAN_THR (Q7.4)
+0x0028   RFI_SPEC          S     0x00010660   [7:0] THR (Q4.4), [11:8] SHIFT, [31:16] VMIN
+0x002C   RFI_SK            S     0x18000000   [15:0] SK_LO (Q4.12), [31:16] SK_HI (Q4.12)
+0x0030   MF_CTRL           S     0x00400408   [3:0] SHIFT, [11:4] CLIP (Q4.4), [27:16] SETTLE
+0x0034   MF_VAR_MIN        S     0x00000100   [31:0] floor of the trial variance (Q24.8)
+0x0038   THRESH            S     0x08000600   [15:0] CAND (Q8.8), [31:16] TRIG (Q8.8)
+0x003C   CLUSTER_CTRL      S     0x00100820   [7:0] LINK_T, [15:8] LINK_DELAY, [23:16] TRIG_HOLD
+0x0040   SPP               S     0x00000001   samples of the sample clock per spectrum
+0x0044   TIME_EPOCH_LO     S     0x0          bits 31:0 of TIME_EPOCH
+0x0048   TIME_EPOCH_HI     S     0x0          bits 63:32 of TIME_EPOCH
+0x0060   IRQ_STATUS        W1C   0x0          latched sources, bit per source
+0x0064   IRQ_ENABLE        RW    0x0          enable per source
+0x0068   ERR_STATUS        W1C   0x0          [0] PLAN (plan address or level FIFO error)
+0x0080   DMA_CTRL          RW    0x0          [0] EN, [11:8] LOG2 (ring entries)
+0x0084   DMA_BASE_LO       RW    0x0          ring base bits 31:0
+0x0088   DMA_BASE_HI       RW    0x0          ring base bits 63:32
+0x008C   DMA_WR_IDX        RO    0x0          [15:0] published write index
+0x0090   DMA_RD_IDX        RW    0x0          [15:0] software read index
+0x0094   DMA_STATUS        W1C   0x0          [0] ERR (W1C), [1] DRAIN (RO)
+0x0100   CNT_*             RC    0x0          counters, index i at 0x100 + 4i
+0x0800   WIN_PLAN_HDR      WO    -            plan header, plan bank
+0x1000   WIN_CHAN_MASK     WO    -            channel masks, mask bank: beam b, word j at 0x1000 + 4(b x N_CHAN/32 + j)
+0x8000   WIN_MF_SEED       WO    -            trial variance seeds, plan bank
+0x10000  WIN_MF_FACTOR     WO    -            box noise factors, plan bank
+0x20000  WIN_PLAN          WO    -            plan entries, plan bank
+=======  ================  ====  ===========  ===================================================================================
+
+The interrupt sources, by bit of IRQ_STATUS and IRQ_ENABLE, are 0 COMMIT_DONE, 1 RECORD, 2 DROP, 3 AXI_ERR, 4 PLAN_ERR, 5 INGEST, 6 EARLY_CLOSE and 7 TRIGGER. ``irq`` is the OR of the enabled, latched sources.
+
+The counters are 32 bits and saturate at 2^32 - 1. Their indices are given below.
+
+=====  ================  ==============================================
+Index  Name              Counts
+=====  ================  ==============================================
+0      CNT_SPECTRA       packets accepted into a slot
+1      CNT_ROUNDS        rounds emitted
+2      CNT_GAP_FILLED    gap spectra emitted for enabled beams
+3      CNT_LATE          late and duplicate packets dropped
+4      CNT_RESYNC        resynchronizations
+5      CNT_LOST          beams marked lost
+6      CNT_BAD_PACKET    packets of wrong length or beam number
+7      CNT_DISABLED      packets of disabled beams
+8      CNT_STALL         input cycles held back by a full job queue
+9      CNT_MASKED        samples masked by RFI excision
+10     CNT_SPEC_CLIP     spectra flagged by the spectrum clip
+11     CNT_JOBS          non-empty jobs run by the engine
+12     CNT_POINTS        points taken by the clusterer
+13     CNT_CLUSTERS      clusters closed
+14     CNT_EARLY_CLOSE   clusters closed early
+15     CNT_TRIGGERS      triggers raised
+16     CNT_RECORDS       records published with OKAY
+17     CNT_DROPPED       records dropped
+18     CNT_AXI_ERR       responses other than OKAY
+19     CNT_PLAN_ERR      suppressed plan accesses and FIFO errors
+=====  ================  ==============================================
+
+Concurrent requests
+===================
+
+The table below gives the outcome wherever two requests can meet on one register, address or resource.
+
+=========================================================  ============================================================================
+Requests                                                   Outcome
+=========================================================  ============================================================================
+APB clear of a counter in the cycle it increments          the counter becomes the increment, so no event is lost
+W1C of an IRQ_STATUS bit in the cycle its source fires     the bit stays set
+W1C of DMA_STATUS.ERR in the cycle of a new error          the new error sets ERR again and the drain restarts
+response
+commit in the cycle a round closes                         the marker is emitted after that round, which keeps the old epoch
+commit while a commit is pending                           PSLVERR, nothing changes
+plan window write while a PLAN_SWAP commit is pending      PSLVERR, nothing changes
+write to DMA_RD_IDX while a burst is issued                the full test uses the new value from the next cycle
+two plan writes to one ring word in one step               the later operation in plan order wins
+ring read and write of one word by one operation's step    the read sees the value before the write (lag 0 reads the earlier operation)
+state-memory read and write of one word in one cycle       the read returns the value before that cycle's write
+two packets for one slot                                   the first fills it, the second is late
+trigger and record of one cluster                          the trigger always comes first
+=========================================================  ============================================================================
+
+Errors
+======
+
+Every error case has a defined outcome, given in the sections above and summarized in the table below.
+
+==========================================================  ================================================================
+Case                                                        Outcome
+==========================================================  ================================================================
+packet ahead of the open round                              close the round, fill missing beams, CNT_GAP_FILLED
+late or duplicate packet                                    drop, CNT_LATE
+large backward or forward step                              resynchronize and blank every stream, CNT_RESYNC, IRQ_INGEST
+beam absent for GAP_FILL_MAX rounds                         mark lost, fill, blank until it returns, CNT_LOST, IRQ_INGEST
+wrong length or beam number                                 drop to TLAST, slot empty, CNT_BAD_PACKET, IRQ_INGEST
+packet of a disabled beam                                   advance rounds, discard, CNT_DISABLED
+job queue full                                              hold ``s_axis_tready`` low, CNT_STALL
+plan ring outside the stream region, or level FIFO empty    suppress, read zero, ERR_STATUS.PLAN, CNT_PLAN_ERR, IRQ_PLAN_ERR
+cluster table full                                          close the oldest early with EARLY, CNT_EARLY_CLOSE
+point FIFO full                                             backpressure to the matched filter and the engine
+record FIFO or ring full, DMA disabled                      drop the record, CNT_DROPPED, IRQ_DROP
+AXI write response not OKAY                                 freeze DMA_WR_IDX, drop until cleared, CNT_AXI_ERR, IRQ_AXI_ERR
+unmapped address, write to RO, second commit, locked        PSLVERR
+window
+==========================================================  ================================================================

@@ -1,0 +1,196 @@
+==================================
+Ovalle-FRB microarchitecture
+==================================
+
+.. sectnum::
+
+The block is a chain of valid/ready units on one clock. Samples flow one channel-sample per cycle from the ingest to the decimator, jobs flow from the decimator to the dedispersion engine, and trials, S/N values and points flow from the engine to the clusterer. Configuration is distributed as pending copies from the control unit, and each unit takes them when the epoch marker reaches it.
+
+.. code-block:: text
+
+   s_axis -> ingest -> norm_stats -> rfi -> norm_requant -> decimator -> dd_engine -> mf -> peak -> cluster -+-> trigger -> trig_*
+               |                                             ^  |          |   ^                      |    +-> dma -> m_axi
+               +------------- round time queue --------------+  |          v   |                      |
+                                                                +- time <-------------- tag, retire --+
+                                                                           state_mem        regs (APB4)
+
+Units and files
+===============
+
+The table below lists the modules and their files.
+
+=====================  ====================================  ===========================================
+Module                 File                                  Job
+=====================  ====================================  ===========================================
+ovf_top                rtl/top/ovf_top.v                     unit instances and wiring
+ovf_ingest             rtl/ingest/ovf_ingest.v               AXIS parse, round assembly, timestamps
+ovf_norm_stats         rtl/norm/ovf_norm_stats.v             running statistics and z-score
+ovf_rfi                rtl/rfi/ovf_rfi.v                     clip, spectrum clip, spectral kurtosis
+ovf_norm_requant       rtl/norm/ovf_norm_requant.v           zero-DM subtraction, 4-bit requantization
+ovf_decimator          rtl/decim/ovf_decimator.v             resolution sums, jobs, time table
+ovf_dd_engine          rtl/engine/ovf_dd_engine.v            plan-driven FDMT
+ovf_state_mem          rtl/state_mem/ovf_state_mem.v         banked history store
+ovf_state_bank         rtl/state_mem/ovf_state_bank.v        one bank with its buffers
+ovf_xor_hash           rtl/state_mem/ovf_xor_hash.v          address to bank and row
+ovf_mf                 rtl/detect/ovf_mf.v                   boxcars, statistics, S/N
+ovf_peak               rtl/detect/ovf_peak.v                 local maxima over DM
+ovf_cluster            rtl/detect/ovf_cluster.v              friends-of-friends clustering, trigger hold
+ovf_trigger            rtl/output/ovf_trigger.v              trigger port
+ovf_dma                rtl/output/ovf_dma.v                  record FIFO, AXI4 ring writer
+ovf_regs               rtl/regs/ovf_regs.v                   APB4 registers, commit, counters
+ovf_sram_sp            rtl/common/ovf_sram_sp.v              single-port RAM wrapper with sleep
+ovf_clock_gate         rtl/common/ovf_clock_gate.v           latch-based clock gate with test enable
+ovf_reset_sync         rtl/common/ovf_reset_sync.v           reset release synchronizer
+ovf_fifo               rtl/common/ovf_fifo.v                 synchronous FIFO, flop storage
+ovf_rsqrt              rtl/common/ovf_rsqrt.v                pipelined reciprocal square root
+=====================  ====================================  ===========================================
+
+Every module includes ``ovf_params.vh`` after its parameter list and takes the parameters N_BEAM, N_CHAN, N_DM and STREAM_WORDS, whether it uses them or not, so that one parameter set serves every instance. Modules that decode register fields also include ``ovf_regs.vh``.
+
+Buses
+=====
+
+Signals of a bus carry the prefix of the unit that drives it. An input port of a unit has the name of the upstream unit's output, so ``ovf_top`` connects equal names.
+
+Front-end sample bus
+--------------------
+
+The ingest, both normalizer modules and the RFI stage pass one beat per channel-sample. Every round ends with a round marker beat, and the ingest inserts a configuration marker beat when a commit starts a new epoch. Markers carry no sample and pass through every unit in order. The fields are given below with the ingest's prefix ``ing``. The same fields with the prefixes ``nst`` (norm_stats), ``rfi`` and ``nrq`` (norm_requant) form the later buses.
+
+=============  ==========  =================================================================
+Signal         Width       Meaning
+=============  ==========  =================================================================
+ing_valid      1           beat valid
+ing_ready      1           beat accepted (driven by the consumer)
+ing_mark       1           marker beat, no sample
+ing_cfg        1           with ing_mark: configuration marker, otherwise round marker
+ing_beam       BEAM_W      beam of the sample
+ing_chan       CHAN_W      channel of the sample, 0 to N_CHAN-1 in order
+ing_gap        1           the spectrum is a gap (filled) spectrum
+ing_blank      1           the beam's history restarts at this spectrum
+ing_epoch      EPOCH_W     configuration epoch of the round or marker
+ing_x          8           raw sample (ingest bus only; also carried on the nst bus)
+nst_z          12          z-score, signed Q7.4 (nst and rfi buses)
+rfi_masked     1           the sample is masked (rfi bus)
+nrq_q          4           requantized sample, signed (nrq bus)
+=============  ==========  =================================================================
+
+Within a round the spectra of the enabled beams come in beam order, each with its channels in order, then the round marker. gap and blank are constant across a spectrum. The round marker is accepted only while the round time queue can take the round's time, which the ingest pushes on ``ing_rt_valid``/``ing_rt_ready``/``ing_rt_time`` when the round marker is accepted. The queue (an ``ovf_fifo`` of ROUND_QUEUE_DEPTH entries in ``ovf_top``) presents it to the decimator as ``rtq_valid``/``rtq_ready``/``rtq_time``, and the decimator pops it when it accepts the round marker.
+
+Job interface
+-------------
+
+The decimator owns a job slot from allocation until it queues the job. It writes the job's samples into the engine's job buffer and then queues the job's descriptor. The engine releases slots in queue order with one ``eng_slot_free`` pulse per slot, once level 0 of that job is done. A job with no beams uses no slot.
+
+=================  ==========  ===================================================================
+Signal             Width       Meaning
+=================  ==========  ===================================================================
+dec_jb_valid       1           job buffer write, always accepted
+dec_jb_slot        SLOT_W      job slot
+dec_jb_beam        BEAM_W      beam
+dec_jb_word        CHAN_W-4    channels 16 x word to 16 x word + 15
+dec_jb_data        64          channel 16 x word + i in bits 4i+3:4i
+dec_job_valid      1           job descriptor valid
+dec_job_ready      1           job descriptor accepted
+dec_job_slot       SLOT_W      slot holding the samples
+dec_job_res        RES_W       resolution r
+dec_job_rnd        RND_W       round index R of the last base spectrum
+dec_job_tag        TAG_W       job tag, index into the time table
+dec_job_epoch      EPOCH_W     epoch of the last base spectrum
+dec_job_beams      N_BEAM      beams present, zero for an empty job
+dec_job_blank      N_BEAM      the stream's blanking starts at this job
+dec_job_gap        N_BEAM      the sample is a gap
+dec_job_cfg        1           the job stands for a configuration marker
+eng_slot_free      1           one slot released, in queue order
+=================  ==========  ===================================================================
+
+Tags are allocated in job order, one per job including empty jobs, and retired in the same order by ``clu_tag_retire`` when the clusterer has processed the job's end marker. The decimator holds the 64-bit time of each live tag in a table and returns it combinationally on ``dec_time`` for the tag on ``clu_time_tag``.
+
+The decimator-to-engine interface is an observation point: the testbench checks at ``dec_jb_*`` and ``dec_job_*`` that every spectrum enters dedispersion once per enabled resolution.
+
+State-memory interface
+----------------------
+
+The state memory has ENGINE_LANES read ports and ENGINE_LANES write ports. Lane vectors are packed, lane l in bits (l+1) x W - 1 to l x W. Addresses are word addresses within a beam, r x STREAM_WORDS + ring word for resolution r.
+
+=================  ======================  =============================================================
+Signal             Width                   Meaning
+=================  ======================  =============================================================
+eng_sm_rd_valid    ENGINE_LANES            read request
+eng_sm_rd_beam     ENGINE_LANES x BEAM_W   beam
+eng_sm_rd_addr     ENGINE_LANES x          word address within the beam
+                   SM_ADDR_W
+sm_rd_stall        1                       registered; while low every valid read is accepted
+sm_rd_data_valid   ENGINE_LANES            read data valid, STATE_READ_DELAY cycles after acceptance
+sm_rd_data         ENGINE_LANES x STATE_W  read data, on the lane of the request
+eng_sm_wr_valid    ENGINE_LANES            write request
+eng_sm_wr_beam     ENGINE_LANES x BEAM_W   beam
+eng_sm_wr_addr     ENGINE_LANES x          word address within the beam
+                   SM_ADDR_W
+eng_sm_wr_data     ENGINE_LANES x STATE_W  write data
+sm_wr_ready        ENGINE_LANES            write accepted
+eng_sm_sleep       N_BEAM                  the beam's macros sleep and lose their contents
+=================  ======================  =============================================================
+
+A read accepted in cycle c returns in cycle c + STATE_READ_DELAY the value of the youngest write to its word accepted before cycle c. Writes accepted in cycle c are ordered by lane, lane 0 first, and are not seen by reads accepted in cycle c. Reads and writes to a sleeping beam are not allowed, and a read of a word not written since the beam woke returns an undefined value.
+
+The address passes through an XOR matrix: the bank is the low BANK_W address bits XORed with folds of the higher bits, and the row is the higher bits, which makes the map invertible and spreads strided accesses over the banks. The beam sits above the row, so each beam has its own macros. Each bank holds a read queue and a write buffer of STATE_WBUF_DEPTH entries. Reads take priority, writes drain on cycles without a read, and a read takes the youngest matching buffered write at acceptance. ``sm_rd_stall`` rises when any bank's read backlog or write-buffer occupancy could overflow within the next cycle's worst case, so it is never a combinational function of the requests. This is the banked-memory pattern of the paper on a two-port PCM virtually pipelined memory architecture (section IV, the pipelined memory with read and write reservation tables), without its PCM cell or queuing figures.
+
+Trial bus
+---------
+
+The engine emits, per job and per beam of the job, the N_DM trials in ascending order, then one end marker for the job. An empty job emits only the marker. Job fields are constant across a job. The bus is below with the engine's prefix. The matched filter's output (prefix ``mf``) and the peak finder's output (prefix ``pk``) carry the same job fields.
+
+===================  ==========  =============================================================
+Signal               Width       Meaning
+===================  ==========  =============================================================
+eng_tr_valid         1           beat valid
+eng_tr_ready         1           beat accepted
+eng_tr_mark          1           end marker of the job, no trial
+eng_tr_beam          BEAM_W      beam
+eng_tr_trial         DM_W        trial d
+eng_tr_value         STATE_W     trial value, signed
+eng_tr_res           RES_W       job resolution
+eng_tr_rnd           RND_W       job round index
+eng_tr_tag           TAG_W       job tag
+eng_tr_epoch         EPOCH_W     job epoch
+eng_tr_warm          1           the stream's history is valid at this step
+eng_tr_since_gap     GAP_W       steps since the stream's last gap sample, saturating
+===================  ==========  =============================================================
+
+The engine-to-matched-filter interface is an observation point: every warm trial must equal the model's. The matched filter adds ``mf_snr`` (SN_W), ``mf_box`` (BOX_W, width index) and ``mf_live`` and drops the value and warm bit. The peak finder forwards points only, with ``pk_snr``, ``pk_box``, ``pk_trial`` and ``pk_gap``, and every job end marker.
+
+Detection outputs
+-----------------
+
+The clusterer drives a trigger request and a record, neither with a ready.
+
+=================  ==========  =============================================================
+Signal             Width       Meaning
+=================  ==========  =============================================================
+clu_trg_valid      1           trigger request
+clu_trg_beam       BEAM_W      beam
+clu_trg_res        RES_W       resolution
+clu_trg_trial      DM_W        trial
+clu_trg_width      WIDTH_W     box width in samples
+clu_trg_snr        SN_W        S/N
+clu_trg_time       TIME_W      time of the peak
+clu_rec_valid      1           closed record
+clu_rec_data       RECORD_W    record, word 0 in bits 63:0
+clu_epoch          EPOCH_W     epoch of the last end marker processed
+clu_tag_retire     1           the oldest live tag is retired
+clu_time_tag       TAG_W       tag whose time is wanted
+dec_time           TIME_W      time of that tag (from the decimator)
+=================  ==========  =============================================================
+
+Configuration distribution
+==========================
+
+The control unit drives the pending copy of every shadowed register as ``cfg_<register>`` (32 bits each, for example ``cfg_norm_ctrl``), with ``cfg_time_epoch`` as 64 bits, and ``cfg_epoch``, ``cfg_plan_bank`` and ``cfg_mask_bank``. Each unit holds active copies of the fields it uses, reset to the register reset values, and loads them from the pending copies when it takes a beat, job or trial whose epoch differs from its active epoch. The pending copies stay stable from a commit until the marker has passed the clusterer, so every unit loads the same values.
+
+Window writes reach the units on one bus: ``win_wr_valid``, ``win_wr_sel`` (3 bits: 0 plan header, 1 channel mask, 2 seed, 3 factor, 4 plan entries), ``win_wr_addr`` (16 bits, the word index within the window) and ``win_wr_data`` (32 bits). ``win_wr_bank`` gives the copy written. The engine takes the plan and its header, the matched filter the seeds and factors, and the RFI stage the masks. Writes always land in the inactive copy, so they never meet the reads of the active one.
+
+Events and status
+=================
+
+Every unit drives a one-cycle pulse per counted event. ``ovf_top`` packs them into ``evt`` (N_COUNTERS bits, bit i for counter i) for the control unit, and the interrupt sources into ``irq_src`` (N_IRQ bits). Commit completion is detected by the control unit itself from ``clu_epoch``.
