@@ -195,7 +195,7 @@ Configuration
 Shadow, pending and active copies
 ---------------------------------
 
-Every register marked S in the map is written to a shadow copy, and reads return the shadow. A write of COMMIT with GO set copies every shadow register into a pending copy in the same cycle, increments the configuration epoch and sets STATUS.COMMIT_PENDING. The shadows are free for new writes at once. The ingest emits a configuration marker carrying the new epoch as soon as it is between rounds, and every round it emits after the marker carries the new epoch. Each unit switches to the pending values when the marker reaches it, so every spectrum and every job is processed under exactly one configuration. A job takes the epoch of its last base spectrum. The commit completes when the marker has passed the clusterer, because every job of every resolution queued before it has then been fully processed. STATUS.COMMIT_PENDING then clears and IRQ_COMMIT_DONE is raised. The marker needs no input traffic and no enabled beam, so a commit always completes within the pipeline's drain time.
+Every register marked S in the map is written to a shadow copy, and reads return the shadow. A write of COMMIT with GO set copies every shadow register into a pending copy in the same cycle, increments the configuration epoch and sets STATUS.COMMIT_PENDING. The shadows are free for new writes at once. The ingest emits a configuration marker carrying the new epoch as soon as it is between rounds, and every round it emits after the marker carries the new epoch, including a round that was still open when the commit was written. Each unit switches to the pending values when the marker reaches it, so every spectrum and every job is processed under exactly one configuration. A job takes the epoch of its last base spectrum. The commit completes when the marker has passed the clusterer, because every job of every resolution queued before it has then been fully processed. STATUS.COMMIT_PENDING then clears and IRQ_COMMIT_DONE is raised. The marker needs no input traffic and no enabled beam, so a commit always completes within the pipeline's drain time.
 
 A write of COMMIT with GO set while a commit is pending fails with PSLVERR and changes nothing.
 
@@ -228,7 +228,7 @@ WARMUP is the plan header's warm-up count, which the plan compiler sets to the l
 Processing
 ==========
 
-This section defines every value that the block computes. The integer path is exact: the reference model reproduces every value below bit for bit. Shifts written >> are arithmetic (floor) on signed values and logical on unsigned ones. sat(v, lo, hi) clamps v to [lo, hi].
+This section defines every value that the block computes. The integer path is exact: the reference model reproduces every value below bit for bit. Shifts written >> are arithmetic (floor) on signed values and logical on unsigned ones. sat(v, lo, hi) clamps v to [lo, hi]. rnd(v, F) is v / 2^F rounded to the nearest integer with halves away from zero, that is (v + 2^(F-1)) >> F for v >= 0 and -((-v + 2^(F-1)) >> F) for v < 0. Every rounding of a signed value uses rnd, because rounding halves upwards would leave a DC offset in the requantized noise that grows with the decimation factor and with the box width.
 
 Reciprocal square root
 ----------------------
@@ -268,24 +268,24 @@ Every sample leaves the RFI stage with a mask bit. A masked sample becomes z = 0
 
 Gap samples are never counted as masked (they are zero already). Each masked non-gap sample counts in CNT_MASKED and each flagged spectrum in CNT_SPEC_CLIP.
 
-The spectrum statistic of beam b is the zero-DM series. For each non-gap spectrum, S is the sum of z over the channels not statically masked, and u = S >> (CHAN_W - 4) is its channel mean in Q.8 (16 bits). Per beam the block keeps a mean M_S (signed Q.16, u << 8 scale) and a variance V_S (unsigned Q.16, 32 bits), with a count n_S that is seeded exactly as the normalizer's, using the shift s_S = RFI_SPEC.SHIFT, the threshold T_S = RFI_SPEC.THR (Q4.4) and the floor RFI_SPEC.VMIN. With D = (u << 8) - M_S, (y, k) = rsqrt(V_S) and sigma_S = (V_S x y) >> (15 + k), the spectrum is flagged when n_S >= 2^s_S and abs(D) > L_S = (T_S x sigma_S) >> 4. The update follows steps 1, 3 and 4 of the normalizer with D limited to L_S, M_S in place of m and V_S in place of v, using (D' x D') >> 16 for the variance term, without the upper clamps of the normalizer and with M_S' = u << 8 on the first spectrum.
+The spectrum statistic of beam b is the zero-DM series. For each non-gap spectrum, S is the sum of z over the channels not statically masked, and u = S >> (CHAN_W - 4) is its channel mean in Q.8 (16 bits). Per beam the block keeps a mean M_S (signed Q.16, u << 8 scale) and a variance V_S (unsigned Q.16, 32 bits), with a count n_S that is seeded exactly as the normalizer's, using the shift s_S = RFI_SPEC.SHIFT, the threshold T_S = RFI_SPEC.THR (Q4.4) and the floor RFI_SPEC.VMIN. With D = (u << 8) - M_S, (y, k) = rsqrt(V_S) and sigma_S = (V_S x y) >> (7 + k) (in the Q.16 scale of D), the spectrum is flagged when n_S >= 2^s_S and abs(D) > L_S = (T_S x sigma_S) >> 4. The update follows steps 1, 3 and 4 of the normalizer with D limited to L_S, M_S in place of m and V_S in place of v, using (D' x D') >> 16 for the variance term, without the upper clamps of the normalizer and with M_S' = u << 8 on the first spectrum.
 
 Spectral kurtosis works on blocks of M = RFI_CTRL.SK_M + 1 rounds. Blocks start at the first round after reset and after each configuration marker, which also ends the block in progress early. For each beam b and channel c of a block, over its non-gap spectra, S1 is the sum of x, S2 the sum of x^2 and n the number of non-gap spectra of beam b. The channel is flagged for the block when n >= 2, S1 > 0 and either (n x S2) x 4096 > SK_HI x S1^2 or (n x S2) x 4096 < SK_LO x S1^2, with SK_HI and SK_LO from RFI_SK (unsigned Q4.12). Every sample of the block is held back until its flags are known, so the mask applies to the block it was computed on. The RFI stage therefore delays the stream by up to M rounds.
 
 Zero-DM subtraction and requantization
 --------------------------------------
 
-For each spectrum, the requantizer takes the sum S of z over unmasked non-gap samples and their count n. When REQ_CTRL.ZERO_DM is set and n > 0, the zero-DM mean is m0 = (S x RECIP[n]) >> 16 in Q7.4, with RECIP[n] = round(2^16 / n) rounding half up. Otherwise m0 = 0. Each sample then becomes a 4-bit signed value, with the gain G = REQ_CTRL.GAIN (unsigned Q8.8):
+For each spectrum, the requantizer takes the sum S of z over unmasked non-gap samples and their count n. When REQ_CTRL.ZERO_DM is set and n > 0, the zero-DM mean is m0 = rnd(S x RECIP[n], 16) in Q7.4, with RECIP[n] = round(2^16 / n) rounding half up. Otherwise m0 = 0. Each sample then becomes a 4-bit signed value, with the gain G = REQ_CTRL.GAIN (unsigned Q8.8):
 
 * masked or gap samples: q = 0;
-* other samples: q = sat((((z - m0) x G) + 2048) >> 12, -8, 7).
+* other samples: q = sat(rnd((z - m0) x G, 12), -8, 7).
 
 Decimation
 ----------
 
 The decimator counts rounds from reset in a round index R (24 bits, wrapping). For resolution r (0 to 4) and each beam and channel it forms A_r = the sum of q over rounds R - 2^r + 1 to R, and completes a sample at every round with R mod 2^r = 2^r - 1. The sample is requantized to
 
-  q_r = sat(((A_r x G_r) + 2^(F_r - 1)) >> F_r, -8, 7)
+  q_r = sat(rnd(A_r x G_r, F_r), -8, 7)
 
 with G_r = 181 for odd r and 128 for even r, and F_r = 8 + floor((r - 1) / 2), so that every resolution keeps the base noise level (q_0 = q). The sample is a gap when any of its spectra was a gap, and it starts blanking when any of its spectra did.
 
@@ -326,7 +326,7 @@ Clustering
 
 The clusterer works in base units: a point's time is its job's round index R and its delay is d x 2^r. Per beam it keeps up to CLUSTER_SLOTS open clusters. A point joins every open cluster of its beam whose round span, widened by LINK_T on each side, contains the point's round, and whose delay span, widened by LINK_DELAY on each side, contains its delay. When it joins more than one, those clusters merge into one. A point that joins none opens a new cluster. When the table is full the cluster with the oldest first round closes early with the EARLY flag (CNT_EARLY_CLOSE, IRQ_EARLY_CLOSE). A cluster's peak is its member with the highest S/N, the earlier one on a tie.
 
-A cluster closes when the newest processed round passes its last round by more than LINK_T + 15, where 15 is the x16 resolution's lag in base rounds. Each closed cluster is counted in CNT_CLUSTERS and sent to the DMA as a record. The clusterer takes one point every four cycles through a point FIFO, which backpressures the matched filter when full.
+A cluster closes when the newest processed round passes its last round by more than LINK_T + 15, where 15 is the x16 resolution's lag in base rounds. The newest processed round is the round index of the latest job end marker, and a configuration marker's job does not advance it. Each closed cluster is counted in CNT_CLUSTERS and sent to the DMA as a record. Clusters that close at the same marker leave in the order in which they were opened. The clusterer takes one point every four cycles through a point FIFO, which backpressures the matched filter when full.
 
 Latency
 -------
@@ -396,7 +396,7 @@ Offset   Name              Type  Reset        Fields
 0x0018   NORM_CTRL         S     0x00000608   [3:0] SHIFT, [11:4] CLIP (Q4.4)
 0x001C   NORM_VAR_MIN      S     0x00000100   [23:0] VMIN (Q16.8)
 0x0020   REQ_CTRL          S     0x00010180   [15:0] GAIN (Q8.8), [16] ZERO_DM
-0x0024   RFI_CTRL          S     0x000600F7   [0] CLIP_EN, [1] SPEC_EN, [2] SK_EN, [7:4] SK_M, [19:8] CHAN_THR (Q7.4)
+0x0024   RFI_CTRL          S     0x000060F7   [0] CLIP_EN, [1] SPEC_EN, [2] SK_EN, [7:4] SK_M, [19:8] CHAN_THR (Q7.4)
 0x0028   RFI_SPEC          S     0x00010660   [7:0] THR (Q4.4), [11:8] SHIFT, [31:16] VMIN
 0x002C   RFI_SK            S     0x18000000   [15:0] SK_LO (Q4.12), [31:16] SK_HI (Q4.12)
 0x0030   MF_CTRL           S     0x00400408   [3:0] SHIFT, [11:4] CLIP (Q4.4), [27:16] SETTLE

@@ -77,6 +77,8 @@ localparam integer STREAM_ADDR_W    = $clog2(STREAM_WORDS);
 localparam integer SM_ADDR_W        = $clog2(N_RES * STREAM_WORDS);
 localparam integer BANK_W           = $clog2(STATE_BANKS);
 localparam integer SM_ROW_W         = SM_ADDR_W - BANK_W;
+// Stream steps wrap at 3 x 2^PLAN_LAG_W, a multiple of every ring length.
+localparam integer STEP_WRAP        = 3 * (1 << PLAN_LAG_W);
 localparam integer STEP_W           = PLAN_LAG_W + 2;
 
 // plan entry fields

@@ -1,0 +1,60 @@
+# ----------------------------------------------------------------------------
+# ovf_axis_source.py: AXI4-Stream source driven from beat lists
+# ----------------------------------------------------------------------------
+import random
+
+from cocotb.triggers import FallingEdge, RisingEdge
+
+from ovf_bfm_util import cycle, value, wait_cycles, wait_until_cycle
+
+
+class AxisSource:
+    """Drives s_axis_* from prepared packets.
+
+    Each packet is a list of (tdata, tlast) beats. Python wakes on the clock
+    only while a beat is offered. Random gaps of gap_max cycles can be put
+    between beats with probability gap_rate.
+    """
+
+    def __init__(self, dut, clock, seed=1, gap_rate=0.0, gap_max=4):
+        self.dut = dut
+        self.clock = clock
+        self.rng = random.Random(seed)
+        self.gap_rate = gap_rate
+        self.gap_max = gap_max
+        self.beats_sent = 0
+        self.stall_cycles = 0
+        self.longest_stall = 0
+        dut.s_axis_tvalid.value = 0
+        dut.s_axis_tlast.value = 0
+        dut.s_axis_tdata.value = 0
+
+    async def send_beat(self, tdata, tlast):
+        self.dut.s_axis_tdata.value = tdata
+        self.dut.s_axis_tlast.value = tlast
+        self.dut.s_axis_tvalid.value = 1
+        waited = 0
+        while True:
+            await RisingEdge(self.clock)
+            if value(self.dut.s_axis_tready):
+                break
+            waited += 1
+        self.stall_cycles += waited
+        self.longest_stall = max(self.longest_stall, waited)
+        self.beats_sent += 1
+        self.dut.s_axis_tvalid.value = 0
+
+    async def send_packet(self, beats):
+        for tdata, tlast in beats:
+            if self.gap_rate and self.rng.random() < self.gap_rate:
+                await wait_cycles(self.rng.randint(1, self.gap_max))
+            await self.send_beat(tdata, tlast)
+
+    async def send_rounds(self, rounds, period):
+        """Send rounds (lists of packets), one round every period cycles."""
+        start = cycle()
+        for index, packets in enumerate(rounds):
+            await wait_until_cycle(start + index * period)
+            for beats in packets:
+                await self.send_packet(beats)
+        await FallingEdge(self.clock)

@@ -1,0 +1,344 @@
+# ----------------------------------------------------------------------------
+# detect.py: matched filter, peak finder, clusterer and sensitivity
+# ----------------------------------------------------------------------------
+"""Detection models.
+
+MatchedFilter, PeakFinder and Clusterer are bit-exact to the Processing
+section of the specification and work on one TrialBlock (one beam of one
+job) at a time. Sensitivity is a float64 model of the best S/N that a
+pulse can give after zero-DM subtraction.
+"""
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from .consts import BOX_MAX, BOX_WIDTHS, HIST_DEPTH, N_RES, P, R
+from .frontend import rsqrt, sat
+
+WIDTHS = np.array(BOX_WIDTHS, dtype=np.int64)
+FLAG_GAP = 1 << P["REC_FLAG_GAP"]
+FLAG_EARLY = 1 << P["REC_FLAG_EARLY"]
+FLAG_TRIGGERED = 1 << P["REC_FLAG_TRIGGERED"]
+RES_LAG = (1 << (N_RES - 1)) - 1
+
+
+# ============================================================================
+# Matched filter
+# ============================================================================
+@dataclass
+class MfOutput:
+    snr: np.ndarray        # best S/N per trial, Q8.8
+    box: np.ndarray        # width index of the best box
+    live: bool
+    seeded_steps: int
+
+
+class MatchedFilter:
+    """History, statistics and box S/N of every stream."""
+
+    def __init__(self, sizes, seed=3):
+        self.sizes = sizes
+        rng = np.random.default_rng(seed)
+        half = 1 << (sizes.state_w - 1)
+        shape = (sizes.n_beam, N_RES, sizes.n_dm)
+        self.hist = rng.integers(-half, half, size=shape + (HIST_DEPTH,))
+        self.mean = np.zeros(shape, dtype=np.int64)
+        self.var = np.zeros(shape, dtype=np.int64)
+        self.since_seed = np.full(shape[:2], -1, dtype=np.int64)
+
+    def sleep_beam(self, beam, rng=None):
+        rng = rng or np.random.default_rng(beam)
+        half = 1 << (self.sizes.state_w - 1)
+        self.hist[beam] = rng.integers(-half, half, size=self.hist[beam].shape)
+
+    def process(self, block, config, seeds, factors):
+        """Box S/N of one TrialBlock; updates the stream's history and statistics."""
+        beam, res = block.beam, block.res
+        values = np.zeros(self.sizes.n_dm, dtype=np.int64)
+        values[block.trials] = block.values
+        if not block.warm:
+            self.since_seed[beam, res] = -1
+        elif self.since_seed[beam, res] < 0:
+            self.since_seed[beam, res] = 0
+            self.mean[beam, res] = 0
+            self.var[beam, res] = np.asarray(seeds, dtype=np.int64)
+        else:
+            self.since_seed[beam, res] += 1
+        since = int(self.since_seed[beam, res])
+        hist = self.hist[beam, res]                      # [trial, 31], column 0 newest
+        mean = self.mean[beam, res]
+        var = self.var[beam, res]
+
+        # box sums, incoming value first
+        window = np.concatenate([values[:, None], hist], axis=1)
+        cumulative = np.cumsum(window, axis=1)
+        boxes = cumulative[:, WIDTHS - 1]                 # [trial, width]
+
+        # S/N from the statistics before this step's update
+        y, k = rsqrt(var)
+        factor = np.asarray(factors, dtype=np.int64)
+        num = (boxes << 8) - WIDTHS[None, :] * mean[:, None]
+        c = (y[:, None] * factor) >> 12
+        snr_all = sat((num * c) >> (11 + k)[:, None], 0, 65535)
+        best = np.argmax(snr_all, axis=1)
+        snr = snr_all[np.arange(len(best)), best]
+
+        # statistics from the departing value
+        if since >= HIST_DEPTH:
+            shift = config.reg_field("MF_CTRL", R["MF_SHIFT_LSB"], 4)
+            clip = config.reg_field("MF_CTRL", R["MF_CLIP_LSB"], 8)
+            vmin = config.regs["MF_VAR_MIN"]
+            leaving = hist[:, HIST_DEPTH - 1]
+            sigma = (var * y) >> (11 + k)
+            limit = (clip * sigma) >> 4
+            diff = sat((leaving << 8) - mean, -limit, limit)
+            self.mean[beam, res] = mean + (diff >> shift)
+            self.var[beam, res] = np.maximum(vmin, var + ((((diff * diff) >> 8) - var) >> shift))
+
+        self.hist[beam, res] = np.concatenate([values[:, None], hist[:, :-1]], axis=1)
+        settle = config.reg_field("MF_CTRL", R["MF_SETTLE_LSB"], 12)
+        live = block.warm and since >= BOX_MAX + settle
+        return MfOutput(snr=snr, box=best, live=live, seeded_steps=since)
+
+
+# ============================================================================
+# Peak finder
+# ============================================================================
+@dataclass
+class Point:
+    beam: int
+    res: int
+    trial: int
+    box: int
+    snr: int
+    gap: bool
+    rnd: int
+    epoch: int
+    time: int
+
+    @property
+    def width(self):
+        return int(BOX_WIDTHS[self.box])
+
+    @property
+    def delay(self):
+        return self.trial << self.res
+
+
+def find_peaks(block, mf, config, time=0):
+    """Points of one TrialBlock: local maxima over DM at or above THRESH.CAND."""
+    if not mf.live:
+        return []
+    cand = config.reg_field("THRESH", R["THR_CAND_LSB"], 16)
+    snr = mf.snr
+    below = np.concatenate([[0], snr[:-1]])
+    above = np.concatenate([snr[1:], [0]])
+    hits = np.nonzero((snr >= cand) & (snr > below) & (snr >= above))[0]
+    points = []
+    for trial in hits:
+        width = int(BOX_WIDTHS[mf.box[trial]])
+        gap = block.since_gap <= trial + width - 1
+        points.append(Point(beam=block.beam, res=block.res, trial=int(trial),
+                            box=int(mf.box[trial]), snr=int(snr[trial]), gap=bool(gap),
+                            rnd=block.rnd, epoch=block.epoch, time=time))
+    return points
+
+
+# ============================================================================
+# Clusterer
+# ============================================================================
+@dataclass
+class Cluster:
+    order: int
+    first: int
+    last: int
+    delay_min: int
+    delay_max: int
+    peak: Point
+    members: int = 1
+    gap: bool = False
+    triggered: bool = False
+    early: bool = False
+
+
+@dataclass
+class Trigger:
+    beam: int
+    res: int
+    trial: int
+    width: int
+    snr: int
+    time: int
+    rnd: int
+
+
+@dataclass
+class Record:
+    time: int
+    snr: int
+    trial: int
+    res: int
+    width: int
+    beam: int
+    flags: int
+    delay_min: int
+    delay_max: int
+    t_before: int
+    t_after: int
+    members: int
+    epoch: int
+    seq: int = 0
+
+    def words(self):
+        return [
+            self.time & ((1 << 64) - 1),
+            self.snr | (self.trial << 16) | (self.res << 32) | (self.width << 40)
+            | (self.beam << 48) | (self.flags << 56),
+            self.delay_min | (self.delay_max << 16) | (min(self.t_before, 0xFFFF) << 32)
+            | (min(self.t_after, 0xFFFF) << 48),
+            min(self.members, 0xFFFFFFFF) | (self.epoch << 32) | ((self.seq & 0xFFFF) << 48),
+        ]
+
+    @classmethod
+    def from_words(cls, words):
+        w0, w1, w2, w3 = words
+        return cls(time=w0, snr=w1 & 0xFFFF, trial=(w1 >> 16) & 0xFFFF, res=(w1 >> 32) & 0xFF,
+                   width=(w1 >> 40) & 0xFF, beam=(w1 >> 48) & 0xFF, flags=(w1 >> 56) & 0xFF,
+                   delay_min=w2 & 0xFFFF, delay_max=(w2 >> 16) & 0xFFFF,
+                   t_before=(w2 >> 32) & 0xFFFF, t_after=(w2 >> 48) & 0xFFFF,
+                   members=w3 & 0xFFFFFFFF, epoch=(w3 >> 32) & 0xFF, seq=(w3 >> 48) & 0xFFFF)
+
+
+class Clusterer:
+    """Friends-of-friends clusters per beam, trigger hold and records."""
+
+    def __init__(self, sizes):
+        self.sizes = sizes
+        self.slots = [[] for _ in range(sizes.n_beam)]
+        self.newest = None
+        self.order = 0
+        self.record_seq = 0
+        self.triggers = []
+        self.records = []
+        self.counts = {"POINTS": 0, "CLUSTERS": 0, "EARLY_CLOSE": 0, "TRIGGERS": 0}
+
+    def point(self, point, config):
+        link_t = config.reg_field("CLUSTER_CTRL", R["CLU_LINK_T_LSB"], 8)
+        link_d = config.reg_field("CLUSTER_CTRL", R["CLU_LINK_DM_LSB"], 8)
+        self.counts["POINTS"] += 1
+        table = self.slots[point.beam]
+        rnd, delay = point.rnd, point.delay
+        joined = [c for c in table
+                  if c.first - link_t <= rnd <= c.last + link_t
+                  and c.delay_min - link_d <= delay <= c.delay_max + link_d]
+        if not joined:
+            if len(table) >= P["CLUSTER_SLOTS"]:
+                oldest = min(table, key=lambda c: (c.first, c.order))
+                oldest.early = True
+                self.counts["EARLY_CLOSE"] += 1
+                self._close(oldest, config)
+            table.append(Cluster(order=self.order, first=rnd, last=rnd, delay_min=delay,
+                                 delay_max=delay, peak=point, gap=point.gap))
+            self.order += 1
+            return
+        keep = min(joined, key=lambda c: c.order)
+        for other in joined:
+            if other is keep:
+                continue
+            keep.first = min(keep.first, other.first)
+            keep.last = max(keep.last, other.last)
+            keep.delay_min = min(keep.delay_min, other.delay_min)
+            keep.delay_max = max(keep.delay_max, other.delay_max)
+            keep.members += other.members
+            keep.gap |= other.gap
+            keep.triggered |= other.triggered
+            if other.peak.snr > keep.peak.snr or (
+                    other.peak.snr == keep.peak.snr and _earlier(other.peak, keep.peak)):
+                keep.peak = other.peak
+            table.remove(other)
+        keep.first = min(keep.first, rnd)
+        keep.last = max(keep.last, rnd)
+        keep.delay_min = min(keep.delay_min, delay)
+        keep.delay_max = max(keep.delay_max, delay)
+        keep.members += 1
+        keep.gap |= point.gap
+        if point.snr > keep.peak.snr:
+            keep.peak = point
+
+    def end_of_job(self, rnd, config):
+        """Job end marker: advance the newest round, trigger held peaks, close old clusters."""
+        link_t = config.reg_field("CLUSTER_CTRL", R["CLU_LINK_T_LSB"], 8)
+        hold = config.reg_field("CLUSTER_CTRL", R["CLU_HOLD_LSB"], 8)
+        self.newest = rnd if self.newest is None else max(self.newest, rnd)
+        for table in self.slots:
+            for cluster in sorted(table, key=lambda c: c.order):
+                if self.newest - cluster.peak.rnd >= hold:
+                    self._trigger(cluster, config)
+            for cluster in sorted(table, key=lambda c: c.order):
+                if self.newest - cluster.last > link_t + RES_LAG:
+                    self._close(cluster, config)
+
+    def _trigger(self, cluster, config):
+        thresh = config.reg_field("THRESH", R["THR_TRIG_LSB"], 16)
+        if cluster.triggered or cluster.peak.snr < thresh:
+            return
+        cluster.triggered = True
+        peak = cluster.peak
+        self.counts["TRIGGERS"] += 1
+        self.triggers.append(Trigger(beam=peak.beam, res=peak.res, trial=peak.trial,
+                                     width=peak.width, snr=peak.snr, time=peak.time,
+                                     rnd=peak.rnd))
+
+    def _close(self, cluster, config):
+        self._trigger(cluster, config)
+        self.slots[cluster.peak.beam].remove(cluster)
+        peak = cluster.peak
+        flags = ((FLAG_GAP if cluster.gap else 0) | (FLAG_EARLY if cluster.early else 0)
+                 | (FLAG_TRIGGERED if cluster.triggered else 0))
+        self.records.append(Record(
+            time=peak.time, snr=peak.snr, trial=peak.trial, res=peak.res, width=peak.width,
+            beam=peak.beam, flags=flags, delay_min=cluster.delay_min,
+            delay_max=cluster.delay_max, t_before=peak.rnd - cluster.first,
+            t_after=cluster.last - peak.rnd, members=cluster.members, epoch=peak.epoch,
+            seq=self.record_seq))
+        self.record_seq = (self.record_seq + 1) & 0xFFFF
+        self.counts["CLUSTERS"] += 1
+
+
+def _earlier(first, second):
+    return (first.rnd, first.res) < (second.rnd, second.res)
+
+
+# ============================================================================
+# Sensitivity (float64)
+# ============================================================================
+def pulse_signal(freqs, dm_delay, width, t_end, amplitude, n_time):
+    """Noise-free pulse in sigma units, [time, channel].
+
+    The top-hat pulse of the given width (base samples) ends at t_end
+    (fractional, base samples) at the lowest channel and arrives dm_delay
+    samples earlier at the highest one, with the inverse-square law.
+    """
+    inv_sq = np.asarray(freqs, dtype=np.float64) ** -2.0
+    shape = (inv_sq[0] - inv_sq) / (inv_sq[0] - inv_sq[-1])
+    ends = t_end - dm_delay * shape
+    starts = ends - width
+    grid = np.arange(n_time, dtype=np.float64)
+    lo = np.maximum(grid[:, None], starts[None, :])
+    hi = np.minimum(grid[:, None] + 1.0, ends[None, :])
+    return amplitude * np.clip(hi - lo, 0.0, None)
+
+
+def optimum_snr(signal, zero_dm=True):
+    """Matched-filter S/N of a pulse in unit white noise after zero-DM subtraction."""
+    s = np.asarray(signal, dtype=np.float64)
+    if zero_dm:
+        s = s - s.mean(axis=1, keepdims=True)
+    return float(np.sqrt(np.sum(s * s)))
+
+
+def amplitude_for(freqs, dm_delay, width, snr, zero_dm=True, t_end=200.5):
+    """Amplitude that gives the requested optimum S/N."""
+    n_time = int(t_end + 2)
+    unit = pulse_signal(freqs, dm_delay, width, t_end, 1.0, n_time)
+    return snr / optimum_snr(unit, zero_dm)
