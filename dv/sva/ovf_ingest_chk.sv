@@ -1,0 +1,222 @@
+// ----------------------------------------------------------------------------
+// ovf_ingest_chk.sv: ingest handshake and stream order assertions
+// ----------------------------------------------------------------------------
+module ovf_ingest_chk #(
+    parameter integer N_BEAM       = 4,
+    parameter integer N_CHAN       = 1024,
+    parameter integer N_DM         = 1024,
+    parameter integer STREAM_WORDS = 331776
+) (
+    clk,
+    rst_n,
+    s_axis_tvalid,
+    s_axis_tready,
+    ing_valid,
+    ing_ready,
+    ing_mark,
+    ing_cfg,
+    ing_beam,
+    ing_chan,
+    ing_gap,
+    ing_blank,
+    ing_epoch,
+    ing_x,
+    ing_rt_valid,
+    ing_rt_ready,
+    ing_rt_time,
+    ing_evt_stall,
+    rq_push,
+    rq_in_ready,
+    wq_push,
+    wq_in_ready,
+    rs_wr_en,
+    rs_rd_grant,
+    buf_busy,
+    buf_release,
+    buf_release_id
+);
+
+  `include "ovf_params.vh"
+
+  localparam [CHAN_W-1:0] CHAN_LAST = {CHAN_W{1'b1}};
+
+  input clk;
+  input rst_n;
+  input s_axis_tvalid;
+  input s_axis_tready;
+  input ing_valid;
+  input ing_ready;
+  input ing_mark;
+  input ing_cfg;
+  input [BEAM_W-1:0] ing_beam;
+  input [CHAN_W-1:0] ing_chan;
+  input ing_gap;
+  input ing_blank;
+  input [EPOCH_W-1:0] ing_epoch;
+  input [SAMPLE_W-1:0] ing_x;
+  input ing_rt_valid;
+  input ing_rt_ready;
+  input [TIME_W-1:0] ing_rt_time;
+  input ing_evt_stall;
+  input rq_push;
+  input rq_in_ready;
+  input wq_push;
+  input wq_in_ready;
+  input rs_wr_en;
+  input rs_rd_grant;
+  input [1:0] buf_busy;
+  input buf_release;
+  input buf_release_id;
+
+  wire beat = ing_valid & ing_ready;
+
+  // ==========================================================================
+  // Previous accepted beat
+  // ==========================================================================
+  reg prev_seen;
+  reg prev_sample;
+  reg [BEAM_W-1:0] prev_beam;
+  reg [CHAN_W-1:0] prev_chan;
+  reg prev_gap;
+  reg prev_blank;
+  reg [EPOCH_W-1:0] prev_epoch;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_seen   <= 1'b0;
+      prev_sample <= 1'b0;
+      prev_beam   <= {BEAM_W{1'b0}};
+      prev_chan   <= {CHAN_W{1'b0}};
+      prev_gap    <= 1'b0;
+      prev_blank  <= 1'b0;
+      prev_epoch  <= {EPOCH_W{1'b0}};
+    end else if (beat) begin
+      prev_seen   <= 1'b1;
+      prev_sample <= ~ing_mark;
+      prev_beam   <= ing_beam;
+      prev_chan   <= ing_chan;
+      prev_gap    <= ing_gap;
+      prev_blank  <= ing_blank;
+      prev_epoch  <= ing_epoch;
+    end
+  end
+
+  wire mid_spectrum = prev_seen & prev_sample & (prev_chan != CHAN_LAST);
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_axis_tready);
+
+  a_no_valid_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !ing_valid && !ing_rt_valid);
+
+  // ==========================================================================
+  // Sample bus
+  // ==========================================================================
+  a_beat_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_valid && !ing_ready |=> ing_valid && $stable(
+      {ing_mark, ing_cfg, ing_beam, ing_chan, ing_gap, ing_blank, ing_epoch, ing_x}
+  ));
+
+  a_spectrum_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat && mid_spectrum |-> !ing_mark && ing_beam == prev_beam && ing_chan == prev_chan + 1'b1
+      && ing_gap == prev_gap && ing_blank == prev_blank && ing_epoch == prev_epoch);
+
+  a_spectrum_starts_at_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat && !ing_mark && !mid_spectrum |-> ing_chan == {CHAN_W{1'b0}});
+
+  a_beams_ascend :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat && !ing_mark && !mid_spectrum && prev_seen && prev_sample |-> ing_beam > prev_beam);
+
+  a_round_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat && ing_mark && !ing_cfg && prev_seen && prev_sample |-> ing_epoch == prev_epoch);
+
+  a_gap_sample_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_valid && ing_gap |-> ing_x == 8'd0);
+
+  // ==========================================================================
+  // Round time push
+  // ==========================================================================
+  a_rt_with_marker :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_rt_valid == (beat && ing_mark && !ing_cfg));
+
+  a_rt_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_rt_valid |-> ing_rt_ready);
+
+  a_rt_ready_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_valid && ing_mark && !ing_cfg |-> ing_rt_ready);
+
+  // ==========================================================================
+  // Internal queues and buffers
+  // ==========================================================================
+  a_round_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rq_push |-> rq_in_ready);
+
+  a_word_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) wq_push |-> wq_in_ready);
+
+  a_one_ram_access :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rs_wr_en && rs_rd_grant));
+
+  a_release_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_release |-> buf_busy[buf_release_id]);
+
+  // ==========================================================================
+  // Stall event
+  // ==========================================================================
+  a_stall_reason :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_evt_stall |-> $past(
+      s_axis_tvalid && !s_axis_tready
+  ));
+
+  c_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) ing_evt_stall);
+
+  c_gap_spectrum :
+  cover property (@(posedge clk) disable iff (!rst_n) beat && ing_gap && !ing_mark);
+
+endmodule
+
+bind ovf_ingest ovf_ingest_chk #(
+    .N_BEAM      (N_BEAM),
+    .N_CHAN      (N_CHAN),
+    .N_DM        (N_DM),
+    .STREAM_WORDS(STREAM_WORDS)
+) u_ingest_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_axis_tvalid (s_axis_tvalid),
+    .s_axis_tready (s_axis_tready),
+    .ing_valid     (ing_valid),
+    .ing_ready     (ing_ready),
+    .ing_mark      (ing_mark),
+    .ing_cfg       (ing_cfg),
+    .ing_beam      (ing_beam),
+    .ing_chan      (ing_chan),
+    .ing_gap       (ing_gap),
+    .ing_blank     (ing_blank),
+    .ing_epoch     (ing_epoch),
+    .ing_x         (ing_x),
+    .ing_rt_valid  (ing_rt_valid),
+    .ing_rt_ready  (ing_rt_ready),
+    .ing_rt_time   (ing_rt_time),
+    .ing_evt_stall (ing_evt_stall),
+    .rq_push       (rq_push),
+    .rq_in_ready   (rq_in_ready),
+    .wq_push       (u_emit.rd_inflight),
+    .wq_in_ready   (u_emit.wq_in_ready),
+    .rs_wr_en      (rs_wr_en),
+    .rs_rd_grant   (rs_rd_grant),
+    .buf_busy      (u_parse.buf_busy),
+    .buf_release   (buf_release),
+    .buf_release_id(buf_release_id)
+);
