@@ -1,0 +1,178 @@
+// ----------------------------------------------------------------------------
+// ovf_regs_chk.sv: APB, commit and counter assertions
+// ----------------------------------------------------------------------------
+module ovf_regs_chk #(
+    parameter integer N_BEAM       = 4,
+    parameter integer N_CHAN       = 1024,
+    parameter integer N_DM         = 1024,
+    parameter integer STREAM_WORDS = 331776
+) (
+    clk,
+    rst_n,
+    psel,
+    penable,
+    pready,
+    pslverr,
+    cfg_epoch,
+    cfg_plan_bank,
+    cfg_mask_bank,
+    cfg_pending,
+    commit_pending,
+    clu_epoch,
+    win_wr_valid,
+    win_wr_sel,
+    win_wr_bank,
+    reg_dma_err_clear,
+    irq_status,
+    irq_enable,
+    irq,
+    counter,
+    evt
+);
+
+  `include "ovf_params.vh"
+  `include "ovf_regs.vh"
+
+  localparam integer PENDING_W = 32 * 15;
+  localparam [2:0] WIN_SEL_CHAN_MASK = 3'd1;
+
+  input clk;
+  input rst_n;
+  input psel;
+  input penable;
+  input pready;
+  input pslverr;
+  input [EPOCH_W-1:0] cfg_epoch;
+  input cfg_plan_bank;
+  input cfg_mask_bank;
+  input [PENDING_W-1:0] cfg_pending;
+  input commit_pending;
+  input [EPOCH_W-1:0] clu_epoch;
+  input win_wr_valid;
+  input [2:0] win_wr_sel;
+  input win_wr_bank;
+  input reg_dma_err_clear;
+  input [N_IRQ-1:0] irq_status;
+  input [N_IRQ-1:0] irq_enable;
+  input irq;
+  input [32*N_COUNTERS-1:0] counter;
+  input [N_COUNTERS-1:0] evt;
+
+  // ==========================================================================
+  // APB
+  // ==========================================================================
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !pready && !irq);
+
+  a_ready_after_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> $past(psel && penable));
+
+  a_one_wait_state :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && !pready |=> pready);
+
+  a_ready_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |=> !pready);
+
+  a_error_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready);
+
+  // ==========================================================================
+  // Commit
+  // ==========================================================================
+  a_epoch_steps :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_epoch != $past(
+      cfg_epoch
+  ) |-> cfg_epoch == $past(
+      cfg_epoch
+  ) + 1'b1 && !$past(
+      commit_pending
+  ) && commit_pending);
+
+  a_pending_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_epoch == $past(
+      cfg_epoch
+  ) |-> $stable(
+      cfg_pending
+  ) && $stable(
+      cfg_plan_bank
+  ) && $stable(
+      cfg_mask_bank
+  ));
+
+  a_commit_completes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_pending && clu_epoch == cfg_epoch |=> !commit_pending);
+
+  a_window_inactive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      win_wr_valid |-> win_wr_bank != ((win_wr_sel == WIN_SEL_CHAN_MASK) ?
+      cfg_mask_bank : cfg_plan_bank));
+
+  a_window_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) win_wr_valid |-> $past(
+      psel && penable && !pready
+  ));
+
+  a_err_clear_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_dma_err_clear |=> !reg_dma_err_clear);
+
+  // ==========================================================================
+  // Interrupts and counters
+  // ==========================================================================
+  a_irq_level :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable));
+
+  genvar i;
+  generate
+    for (i = 0; i < N_COUNTERS; i = i + 1) begin : g_counter
+      wire [31:0] value = counter[i*32+:32];
+
+      a_counter_no_wrap :
+      assert property (@(posedge clk) disable iff (!rst_n) value < $past(value) |-> value <= 32'd1);
+
+      a_counter_saturates :
+      assert property (@(posedge clk) disable iff (!rst_n) $past(
+          value
+      ) == 32'hFFFF_FFFF |-> value == 32'hFFFF_FFFF || value <= 32'd1);
+
+      a_counter_counts :
+      assert property (@(posedge clk) disable iff (!rst_n) $past(
+          evt[i]
+      ) && $past(
+          value
+      ) != 32'hFFFF_FFFF |-> value != $past(
+          value
+      ) || value == 32'd1);
+    end
+  endgenerate
+
+endmodule
+
+bind ovf_regs ovf_regs_chk #(
+    .N_BEAM      (N_BEAM),
+    .N_CHAN      (N_CHAN),
+    .N_DM        (N_DM),
+    .STREAM_WORDS(STREAM_WORDS)
+) u_regs_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .psel             (psel),
+    .penable          (penable),
+    .pready           (pready),
+    .pslverr          (pslverr),
+    .cfg_epoch        (cfg_epoch),
+    .cfg_plan_bank    (cfg_plan_bank),
+    .cfg_mask_bank    (cfg_mask_bank),
+    .cfg_pending      (pending),
+    .commit_pending   (commit_pending),
+    .clu_epoch        (clu_epoch),
+    .win_wr_valid     (win_wr_valid),
+    .win_wr_sel       (win_wr_sel),
+    .win_wr_bank      (win_wr_bank),
+    .reg_dma_err_clear(reg_dma_err_clear),
+    .irq_status       (irq_status),
+    .irq_enable       (irq_enable),
+    .irq              (irq),
+    .counter          (counter),
+    .evt              (evt)
+);
