@@ -1,0 +1,3 @@
++incdir+rtl/include
+-f rtl/common/common.f
+rtl/decim/ovf_decimator.v
