@@ -33,7 +33,7 @@ STATE_BANKS        16     single-port banks in the state memory
 STATE_READ_DELAY   8      cycles from read acceptance to read data
 CLUSTER_SLOTS      8      open clusters per beam
 REORDER_WINDOW     4      rounds behind the open round that count as late
-GAP_FILL_MAX       32     largest forward step that is filled, in rounds
+GAP_FILL_MAX       12     largest forward step that is filled, in rounds
 RFI_BLOCK_MAX      16     largest spectral-kurtosis block, in spectra
 DMA_OUTSTANDING    4      AXI write bursts in flight
 =================  =====  ==================================================
@@ -135,20 +135,24 @@ BEAM >= N_BEAM or wrong length                  dropped to TLAST (CNT_BAD_PACKET
 beam disabled                                   the slot counts as filled, the data is discarded (CNT_DISABLED)
 ==============================================  =========================================================================
 
-A packet has the wrong length when TLAST comes before data beat N_CHAN/8 or is missing on it. Beats after a missing TLAST are dropped up to and including the next TLAST. The open round also closes as soon as every beam's slot is filled, so a complete round never waits for the next one. Sequence arithmetic is modulo 2^48.
+A packet has the wrong length when TLAST comes before data beat N_CHAN/8 or is missing on it. Beats after a missing TLAST are dropped up to and including the next TLAST. The open round also closes as soon as every beam's slot is filled, so a complete round never waits for the next one, and round R + 1 then opens with no slot filled. A beam that sends nothing fills no slot, so while one does, rounds close when the next round's first packet arrives. Sequence arithmetic is modulo 2^48.
 
-A closed round is emitted for the beams enabled in the configuration of that round, in beam order. Every enabled beam with an empty slot is emitted as a gap spectrum (CNT_GAP_FILLED): its samples take the running mean, which is zero after normalization, and it is flagged as a gap through to every record it touches. A beam whose slot stays empty for GAP_FILL_MAX closed rounds in a row is marked lost (CNT_LOST, IRQ_INGEST, STATUS.LOST). A lost beam keeps being emitted as gap spectra and its streams stay blanked until a packet for it arrives. Packets of disabled beams advance the rounds like any other. Each round is counted in CNT_ROUNDS and each accepted packet in CNT_SPECTRA.
+The round actions of a packet take effect when it ends with the right length. A packet of the wrong length or with BEAM >= N_BEAM takes no round action and fills no slot, so a corrupt header can neither fill nor resynchronize. Its data is written into the round store's second buffer while its length is unknown, which is why the store holds two rounds. A bad packet of a disabled beam counts only in CNT_BAD_PACKET.
+
+A closed round is emitted for the beams enabled in the configuration of that round, in beam order. Every enabled beam with an empty slot is emitted as a gap spectrum (CNT_GAP_FILLED): its samples take the running mean, which is zero after normalization, and it is flagged as a gap through to every record it touches. A beam whose slot stays empty for GAP_FILL_MAX closed rounds in a row is marked lost (CNT_LOST, IRQ_INGEST, STATUS.LOST). A lost beam keeps being emitted as gap spectra and its streams stay blanked until a packet for it arrives. Absence counts only while the beam is enabled, and disabling a beam clears its lost state. Packets of disabled beams advance the rounds like any other. A slot filled by a packet of a beam that was disabled holds no data, so if the beam is enabled by the time its round is emitted, that spectrum is emitted as a gap. Each round is counted in CNT_ROUNDS and each accepted packet in CNT_SPECTRA.
 
 The 64-bit time of a round is SEQ x SPP + TIME_EPOCH modulo 2^64, with SPP and TIME_EPOCH from the configuration of the round. Filled rounds take the time of their own sequence number.
 
-``s_axis_tready`` is paced to one channel-sample per cycle of emitted output. It is never held low waiting for a missing beam. It is held low while the block cannot take more work (the engine's job queue full), and each such cycle with ``s_axis_tvalid`` high counts in CNT_STALL.
+``s_axis_tready`` is paced to one channel-sample per cycle of emitted output. It is never held low waiting for a missing beam. It is held low while the block cannot take more work (the engine's job queue full), and each such cycle with ``s_axis_tvalid`` high counts in CNT_STALL. Cycles held for pacing or header classification are not stalls.
+
+A forward step fills up to GAP_FILL_MAX = 12 rounds at once. The engine works off the filled rounds at its spare capacity, so the rounds after a fill reach the clusterer up to about 0.87 x GAP_FILL_MAX rounds later than usual, which the latency budget of section `Latency`_ absorbs. A larger step resynchronizes.
 
 Trigger port
 ============
 
 ``trig_valid`` is high for one cycle per triggered event, with the payload on the other ``trig_*`` outputs in the same cycle. It has no ready, so the latency is bounded by the pipeline alone. ``trig_time`` is the 64-bit time of the round whose spectrum completed the peak point's box at the lowest frequency, that is the time of the last base spectrum of the job that produced the point. ``trig_width`` is the box width in samples of the point's resolution, so the pulse spans ``trig_width`` x 2^``trig_res`` base spectra ending at ``trig_time``.
 
-An event triggers when its cluster's peak point has S/N at or above the trigger threshold and has stood unbeaten for TRIG_HOLD base rounds, counted by the newest processed round, or when the cluster closes, whichever comes first. Each cluster triggers at most once. The trigger then reports the cluster's peak as it stands at that moment, and the record written later carries the final peak with the TRIGGERED flag. The hold keeps an early side lobe at a wrong DM from triggering ahead of the true peak. The worst-case latency from the round that completes the pulse at its widest box to ``trig_valid`` is the pipeline delay of section `Latency`_ plus TRIG_HOLD.
+An event triggers when its cluster's peak point has S/N at or above the trigger threshold and has stood unbeaten for TRIG_HOLD base rounds, or when the cluster closes, whichever comes first. The hold is evaluated at each job end marker, when the newest processed round is at least the peak's round, as newest - peak >= TRIG_HOLD. When clusters merge, the merged cluster has triggered if either had, keeps the higher peak (the earlier on a tie), the earlier opening and the union of the extents, member counts and flags, so a merge never triggers twice. Each cluster triggers at most once. The trigger then reports the cluster's peak as it stands at that moment, and the record written later carries the final peak with the TRIGGERED flag. The hold keeps an early side lobe at a wrong DM from triggering ahead of the true peak. The worst-case latency from the round that completes the pulse at its widest box to ``trig_valid`` is the pipeline delay of section `Latency`_ plus TRIG_HOLD.
 
 Candidate records and the host ring
 ===================================
@@ -185,9 +189,9 @@ Ring protocol
 
 The ring holds 2^LOG2 records at DMA_BASE, which must be aligned to 32 x 2^LOG2 bytes. Record slot i is at DMA_BASE + 32 x (i mod 2^LOG2). DMA_WR_IDX and DMA_RD_IDX are free-running 16-bit indices, and LOG2 is at most 15. The block keeps an issue pointer, which advances when a burst's address is sent, and treats the ring as full when the issue pointer minus DMA_RD_IDX (modulo 2^16) equals 2^LOG2. DMA_WR_IDX advances in order as OKAY responses return, so every slot below DMA_WR_IDX holds a complete record. Software reads the records below DMA_WR_IDX and then writes DMA_RD_IDX.
 
-A record that finds the record FIFO or the ring full, or the DMA disabled, is dropped (CNT_DROPPED, IRQ_DROP). Each OKAY response counts in CNT_RECORDS and raises IRQ_RECORD.
+The record FIFO holds RECORD_FIFO_DEPTH = 32 records, one per cluster slot of every beam, so every cluster can close at one marker without a drop while the AXI port keeps up. A record that finds the record FIFO full, or that reaches the head of the FIFO while the ring is full, the DMA is disabled, ERR is set or a drain is in progress, is dropped (CNT_DROPPED, IRQ_DROP). The ring is full when the issue pointer minus DMA_RD_IDX, modulo 2^16, is 2^LOG2 or more. Each OKAY response that publishes a slot counts in CNT_RECORDS and raises IRQ_RECORD. DMA_CTRL and DMA_BASE act on bursts issued after the write, so software clears DMA_CTRL.EN and waits until DMA_WR_IDX stops moving before it changes the ring.
 
-The first response that is not OKAY sets DMA_STATUS.ERR, counts in CNT_AXI_ERR and raises IRQ_AXI_ERR. DMA_WR_IDX then stays at the failed slot. The failed record, the records of later outstanding bursts and every record closed while ERR is set count as dropped. Writing one to DMA_STATUS.ERR clears it. Issuing then stays stopped (DMA_STATUS.DRAIN) until every burst outstanding at the clear has returned its response, which is discarded, and only then restarts from DMA_WR_IDX. An old response can therefore never publish a slot written after the clear.
+The first response that is not OKAY sets DMA_STATUS.ERR, counts in CNT_AXI_ERR and raises IRQ_AXI_ERR. DMA_WR_IDX then stays at the failed slot. The failed record, the records of bursts outstanding after it and every record that reaches the head of the FIFO while ERR is set count as dropped, and the responses of those bursts, OKAY or not, publish nothing and count nowhere else. Writing one to DMA_STATUS.ERR clears it. Issuing then stays stopped (DMA_STATUS.DRAIN) until every burst outstanding at the clear has returned its response, which is discarded whatever its BRESP, and only then restarts from DMA_WR_IDX. An old response can therefore never publish a slot written after the clear.
 
 Configuration
 =============
@@ -197,12 +201,12 @@ Shadow, pending and active copies
 
 Every register marked S in the map is written to a shadow copy, and reads return the shadow. A write of COMMIT with GO set copies every shadow register into a pending copy in the same cycle, increments the configuration epoch and sets STATUS.COMMIT_PENDING. The shadows are free for new writes at once. The ingest emits a configuration marker carrying the new epoch as soon as it is between rounds, and every round it emits after the marker carries the new epoch, including a round that was still open when the commit was written. Each unit switches to the pending values when the marker reaches it, so every spectrum and every job is processed under exactly one configuration. A job takes the epoch of its last base spectrum. The commit completes when the marker has passed the clusterer, because every job of every resolution queued before it has then been fully processed. STATUS.COMMIT_PENDING then clears and IRQ_COMMIT_DONE is raised. The marker needs no input traffic and no enabled beam, so a commit always completes within the pipeline's drain time.
 
-A write of COMMIT with GO set while a commit is pending fails with PSLVERR and changes nothing.
+A write of COMMIT with GO set while a commit is pending fails with PSLVERR and changes nothing. A write of COMMIT with GO clear has no effect. Rounds closed before a commit is written keep the old epoch, including rounds filled by a forward step.
 
 Banked windows
 --------------
 
-The plan windows (WIN_PLAN, WIN_PLAN_HDR, WIN_MF_SEED, WIN_MF_FACTOR) form one plan bank, and the channel-mask window (WIN_CHAN_MASK) forms one mask bank. Each has two copies. APB writes to a window go to its inactive copy. A commit with PLAN_SWAP set makes the written plan copy the active one for the epoch it starts, and every stream of every beam and resolution is blanked at that epoch. A commit without PLAN_SWAP keeps the active plan and its history. MASK_SWAP does the same for the channel masks without blanking. From a commit with PLAN_SWAP until it completes, writes to any plan window fail with PSLVERR, because the engine still runs jobs of the old epoch from the old copy. MASK_SWAP locks the mask window in the same way. The windows are write-only and read as zero. STATUS.PLAN_BANK and STATUS.MASK_BANK give the copy that is active, or will be once the pending commit completes.
+The plan windows (WIN_PLAN, WIN_PLAN_HDR, WIN_MF_SEED, WIN_MF_FACTOR) form one plan bank, and the channel-mask window (WIN_CHAN_MASK) forms one mask bank. Each has two copies. APB writes to a window go to its inactive copy. A commit with PLAN_SWAP set makes the written plan copy the active one for the epoch it starts, and every stream of every beam and resolution is blanked at that epoch. A commit without PLAN_SWAP keeps the active plan and its history. MASK_SWAP does the same for the channel masks without blanking. From a commit with PLAN_SWAP until it completes, writes to any plan window fail with PSLVERR, because the engine still runs jobs of the old epoch from the old copy. MASK_SWAP locks the mask window in the same way. The windows are write-only and read as zero. A plan copy is loaded once its header word 0 has been written since reset. A job that finds its active plan copy not loaded runs no operation and emits only its end marker, so an unwritten plan never runs. Mask words not written since reset read as zero. Writes to unused words inside a window (factor words 10 to 15 of a trial) are accepted and ignored. The lock of a window ends in the cycle after the commit completes. STATUS.PLAN_BANK and STATUS.MASK_BANK give the copy that is active, or will be once the pending commit completes.
 
 Beam and resolution enables
 ---------------------------
@@ -289,7 +293,7 @@ The decimator counts rounds from reset in a round index R (24 bits, wrapping). F
 
 with G_r = 181 for odd r and 128 for even r, and F_r = 8 + floor((r - 1) / 2), so that every resolution keeps the base noise level (q_0 = q). The sample is a gap when any of its spectra was a gap, and it starts blanking when any of its spectra did.
 
-When a round completes samples of enabled resolutions, the decimator queues one job per such resolution in ascending order, each carrying the round's spectra at that resolution for every beam in the round, the round index R, the round's time and its epoch. A round that queues no job, and every configuration marker, queue an empty job so that epoch markers keep flowing.
+When a round completes samples of enabled resolutions, the decimator queues one job per such resolution in ascending order, each carrying the round's spectra at that resolution for every beam in the round, the round index R, the round's time and its epoch. A round that queues no job, and every configuration marker, queue an empty job so that epoch markers keep flowing. A beam disabled within a decimation period is absent from the completing round and so is left out of that period's coarse sample. The invariant that every spectrum enters dedispersion once per resolution holds for spectra of beams that stay enabled until the sample completes.
 
 Dedispersion
 ------------
@@ -301,7 +305,7 @@ The engine runs the FDMT that the plan describes, on every beam of every job. Ev
 
 The result goes to the tail of the level FIFO (DST = FIFO), to ring word WR_BASE + (T mod WR_LEN) (DST = RING), or to the matched filter as trial WR_BASE (DST = TRIAL). A ring read sees every ring write of earlier operations of the same beam and step and of earlier steps. The level FIFO is first in, first out across the beams of a level.
 
-A ring whose base plus length exceeds STREAM_WORDS is outside the stream region. Its writes are suppressed, its reads return zero, ERR_STATUS.PLAN sets, and each suppressed access counts in CNT_PLAN_ERR and raises IRQ_PLAN_ERR. A POP from an empty level FIFO returns zero and sets ERR_STATUS.PLAN in the same way, so a bad plan can never hang the engine.
+A ring whose base plus length exceeds STREAM_WORDS is outside the stream region. Its writes are suppressed, its reads return zero, ERR_STATUS.PLAN sets, and each suppressed access counts in CNT_PLAN_ERR and raises IRQ_PLAN_ERR. A POP from an empty level FIFO returns zero, and a push to a full level FIFO is dropped, each setting ERR_STATUS.PLAN in the same way. A ring length code above 2^10 or 3 x 2^9 counts as outside the region, because stream steps wrap at 3 x 2^10. DST = 3 discards the result, and a MOVE of a channel at or above N_CHAN moves zero. A bad plan can therefore never hang the engine, although its trials are then meaningless. The plan compiler produces none of these cases, and never writes one ring word twice in one step.
 
 Matched filter
 --------------
@@ -314,7 +318,7 @@ With (y, k) = rsqrt(V) and sigma = (V x y) >> (11 + k) (Q.8), the S/N of width w
 
 in Q8.8. The matched filter forwards the largest SN_w with its width index, the smallest width on a tie.
 
-The statistics are updated from the value leaving the history, u = v(T - 31), once the stream is at least 31 steps past its seed: D = (u << 8) - mu, L = (MF_CTRL.CLIP x sigma) >> 4, D' = sat(D, -L, L), mu' = mu + (D' >> s) and V' = max(MF_VAR_MIN, V + ((((D' x D') >> 8) - V) >> s)) with s = MF_CTRL.SHIFT. The box of a pulse therefore never sees its own pulse in its noise estimate. The seed loads mu = 0 and V = SEED[d] from the plan.
+The statistics are updated from the value leaving the history, u = v(T - 31), once the stream is at least 31 steps past its seed: D = (u << 8) - mu, L = (MF_CTRL.CLIP x sigma) >> 4, D' = sat(D, -L, L), mu' = mu + (D' >> s) and V' = sat(V + ((((D' x D') >> 8) - V) >> s), MF_VAR_MIN, 2^32 - 1) with s = MF_CTRL.SHIFT. The box of a pulse therefore never sees its own pulse in its noise estimate. The seed loads mu = 0 and V = SEED[d] from the plan.
 
 Peak finder
 -----------
@@ -324,7 +328,7 @@ A trial's point is forwarded when its stream is live, its S/N is at or above THR
 Clustering
 ----------
 
-The clusterer works in base units: a point's time is its job's round index R and its delay is d x 2^r. Per beam it keeps up to CLUSTER_SLOTS open clusters. A point joins every open cluster of its beam whose round span, widened by LINK_T on each side, contains the point's round, and whose delay span, widened by LINK_DELAY on each side, contains its delay. When it joins more than one, those clusters merge into one. A point that joins none opens a new cluster. When the table is full the cluster with the oldest first round closes early with the EARLY flag (CNT_EARLY_CLOSE, IRQ_EARLY_CLOSE). A cluster's peak is its member with the highest S/N, the earlier one on a tie.
+The clusterer works in base units: a point's time is its job's round index R and its delay is d x 2^r. Per beam it keeps up to CLUSTER_SLOTS open clusters. A point joins every open cluster of its beam whose round span, widened by LINK_T on each side, contains the point's round, and whose delay span, widened by LINK_DELAY on each side, contains its delay. When it joins more than one, those clusters merge into one. A point that joins none opens a new cluster. When the table is full the cluster opened earliest closes early with the EARLY flag (CNT_EARLY_CLOSE, IRQ_EARLY_CLOSE). A cluster's peak is its member with the highest S/N, the earlier one on a tie. Round indices are compared as signed differences modulo 2^24, so a cluster must close within 2^23 rounds (about 8.5 minutes at the chip's rate), which the early close on a full table ensures in practice.
 
 A cluster closes when the newest processed round passes its last round by more than LINK_T + 15, where 15 is the x16 resolution's lag in base rounds. The newest processed round is the round index of the latest job end marker, and a configuration marker's job does not advance it. Each closed cluster is counted in CNT_CLUSTERS and sent to the DMA as a record. Clusters that close at the same marker leave in the order in which they were opened. The clusterer takes one point every four cycles through a point FIFO, which backpressures the matched filter when full.
 
@@ -366,7 +370,7 @@ Bits    Field     Meaning
 63:62   -         zero
 ======  ========  ===============================================================
 
-A ring length code has bit 4 set for 3 x 2^k words and clear for 2^k words, with k in bits 3:0. Every ring holds one value index of one merge and is at least its largest lag plus one, so lengths up to 2^10 and 3 x 2^9 are enough. Rings of one stream lie within its STREAM_WORDS words, and the plan compiler rejects a plan that does not fit.
+A ring length code has bit 4 set for 3 x 2^k words and clear for 2^k words, with k in bits 3:0. Every ring holds one value index of one merge and is at least its largest lag plus one, so lengths up to 2^10 and 3 x 2^9 are enough, and longer codes are errors. Rings of one stream lie within its STREAM_WORDS words, and the plan compiler rejects a plan that does not fit.
 
 The plan header window holds the words below.
 
@@ -425,7 +429,7 @@ Offset   Name              Type  Reset        Fields
 
 The interrupt sources, by bit of IRQ_STATUS and IRQ_ENABLE, are 0 COMMIT_DONE, 1 RECORD, 2 DROP, 3 AXI_ERR, 4 PLAN_ERR, 5 INGEST, 6 EARLY_CLOSE and 7 TRIGGER. ``irq`` is the OR of the enabled, latched sources.
 
-The counters are 32 bits and saturate at 2^32 - 1. Their indices are given below.
+The counters are 32 bits and saturate at 2^32 - 1. A counter counts the cycles in which its event occurs, except CNT_PLAN_ERR, which counts every suppressed access. Their indices are given below.
 
 =====  ================  ==============================================
 Index  Name              Counts
@@ -462,14 +466,14 @@ Requests                                                   Outcome
 =========================================================  ============================================================================
 APB clear of a counter in the cycle it increments          the counter becomes the increment, so no event is lost
 W1C of an IRQ_STATUS bit in the cycle its source fires     the bit stays set
-W1C of DMA_STATUS.ERR in the cycle of a new error          the new error sets ERR again and the drain restarts
+W1C of DMA_STATUS.ERR in the cycle of a new error          the response belongs to a burst outstanding at the clear and is discarded
 response
 commit in the cycle a round closes                         the marker is emitted after that round, which keeps the old epoch
 commit while a commit is pending                           PSLVERR, nothing changes
 plan window write while a PLAN_SWAP commit is pending      PSLVERR, nothing changes
 write to DMA_RD_IDX while a burst is issued                the full test uses the new value from the next cycle
-two plan writes to one ring word in one step               the later operation in plan order wins
-ring read and write of one word by one operation's step    the read sees the value before the write (lag 0 reads the earlier operation)
+window write in the cycle a commit completes               PSLVERR, the lock ends in the next cycle
+ring read of a word written earlier in the same step       the read waits for the write and returns its value
 state-memory read and write of one word in one cycle       the read returns the value before that cycle's write
 two packets for one slot                                   the first fills it, the second is late
 trigger and record of one cluster                          the trigger always comes first

@@ -17,13 +17,13 @@ localparam integer STATE_READ_DELAY  = 8;
 localparam integer STATE_WBUF_DEPTH  = 8;
 localparam integer CLUSTER_SLOTS     = 8;
 localparam integer REORDER_WINDOW    = 4;
-localparam integer GAP_FILL_MAX      = 32;
+localparam integer GAP_FILL_MAX      = 12;
 localparam integer RFI_BLOCK_MAX     = 16;
 localparam integer ROUND_QUEUE_DEPTH = 64;
 localparam integer JOB_SLOTS         = 8;
 localparam integer JOB_TAGS          = 32;
 localparam integer DMA_OUTSTANDING   = 4;
-localparam integer RECORD_FIFO_DEPTH = 16;
+localparam integer RECORD_FIFO_DEPTH = 32;
 localparam integer RSQRT_LATENCY     = 6;
 
 // ============================================================================

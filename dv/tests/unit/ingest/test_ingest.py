@@ -15,7 +15,9 @@ sys.path.insert(0, str(HERE.parents[1] / "common"))
 sys.path.insert(0, str(HERE.parents[2] / "model"))
 
 from ovfmodel.frontend import Config, Ingest  # noqa: E402
-from ovfmodel.consts import TEST_SIZE  # noqa: E402
+from ovfmodel.consts import P, TEST_SIZE  # noqa: E402
+
+GAP_FILL_MAX = P["GAP_FILL_MAX"]
 
 N_BEAM = TEST_SIZE.n_beam
 N_CHAN = TEST_SIZE.n_chan
@@ -382,9 +384,10 @@ async def test_forward_jump(dut):
     send_round(bench, expect, 1011, [2])                 # ahead by 10
     send_round(bench, expect, 1011, [0, 1, 3])
     send_round(bench, expect, 1012)
-    send_round(bench, expect, 1013 + 32, [1, 0])         # ahead by exactly GAP_FILL_MAX
-    send_round(bench, expect, 1045 + 33, [3])            # one past: resync
-    send_round(bench, expect, 1045 + 34)
+    top = 1012 + GAP_FILL_MAX
+    send_round(bench, expect, top, [1, 0])               # ahead by exactly GAP_FILL_MAX
+    send_round(bench, expect, top + GAP_FILL_MAX + 1, [3])   # one past: resync
+    send_round(bench, expect, top + GAP_FILL_MAX + 2)
     await bench.drain(expect)
     bench.check(expect)
     assert bench.evt["resync"] == 1
@@ -462,11 +465,12 @@ async def test_commit_markers(dut):
     assert bench.evt["disabled"] == 6 * 4 + 4 * 2 + 1
     # A commit while a long fill run is emitted: closed rounds keep the old epoch.
     bench.sink_ready = 0.3
-    send_round(bench, expect, 340, [0])
-    while len(bench.out) < len(expect.beats) - 20 * 2 * N_CHAN:
+    fill_end = 310 + GAP_FILL_MAX
+    send_round(bench, expect, fill_end, [0])
+    while len(bench.out) < len(expect.beats) - (GAP_FILL_MAX // 2) * 2 * N_CHAN:
         await RisingEdge(dut.clk)
     await commit(bench, expect, BEAM_EN=0xF, SPP=2)
-    send_round(bench, expect, 340, [1, 2, 3])
+    send_round(bench, expect, fill_end, [1, 2, 3])
     await bench.drain(expect)
     bench.check(expect)
 
