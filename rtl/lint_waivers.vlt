@@ -1,0 +1,17 @@
+// ----------------------------------------------------------------------------
+// lint_waivers.vlt: Verilator lint waivers with reasons
+// ----------------------------------------------------------------------------
+`verilator_config
+
+// Shared constant files: every module includes them and uses a subset.
+lint_off -rule UNUSEDPARAM -file "*ovf_params.vh"
+lint_off -rule UNUSEDPARAM -file "*ovf_regs.vh"
+
+// The enable latch of the clock gate is the one intended latch.
+lint_off -rule LATCH -file "*ovf_clock_gate.v" -match "*enable_latch*"
+
+// Reciprocal square root: bits below the kept result are dropped by design
+// (normalizing shift output above bit 15, product bits below 2^15).
+lint_off -rule UNUSEDSIGNAL -file "*ovf_rsqrt.v" -match "*rsq_scaled_s0*"
+lint_off -rule UNUSEDSIGNAL -file "*ovf_rsqrt.v" -match "*rsq_part_lo_s3*"
+lint_off -rule UNUSEDSIGNAL -file "*ovf_rsqrt.v" -match "*rsq_sum_s3*"

@@ -1,0 +1,157 @@
+#!/usr/bin/env python3
+# ----------------------------------------------------------------------------
+# run_mutants.py: applies each mutant to a copy and runs its test
+# ----------------------------------------------------------------------------
+"""Run the rows of dv/mutants/mutants.tsv.
+
+Each row is applied to its own copy of the tree in build/mutants/<id>/ by exact
+replacement of its old text on its line, and its test command runs there. A
+failing test (a testbench cycle watchdog included) kills the mutant. A mutant
+that does not build, whose line is gone, or whose test runs past the wall-clock
+limit is undecided, never killed. Results go to build/mutants/results.tsv. The
+exit status is non-zero when a selected mutant survives or is undecided.
+"""
+import argparse
+import os
+import shutil
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import draw_mutants  # noqa: E402
+import filelist  # noqa: E402
+
+REPO = Path(__file__).resolve().parents[1]
+ENABLED = REPO / "dv" / "mutants" / "enabled_units.txt"
+BUILD = REPO / "build" / "mutants"
+COPIED = ["rtl", "dv", "scripts", "Makefile"]
+
+
+def enabled_units():
+    if not ENABLED.is_file():
+        raise SystemExit(f"run_mutants: {ENABLED.relative_to(REPO)} missing")
+    units = []
+    for line in ENABLED.read_text().splitlines():
+        line = line.split("#")[0].strip()
+        if line:
+            units.append(line)
+    return units
+
+
+def copy_tree(target):
+    if target.exists():
+        shutil.rmtree(target)
+    target.mkdir(parents=True)
+    ignore = shutil.ignore_patterns("__pycache__", "*.pyc", "sim_build", "results.xml")
+    for name in COPIED:
+        source = REPO / name
+        if source.is_dir():
+            shutil.copytree(source, target / name, ignore=ignore)
+        elif source.is_file():
+            shutil.copy2(source, target / name)
+
+
+def unit_sources(tree, unit):
+    """Sources and include directories of the unit's list, inside the copy."""
+    lists = sorted((tree / "rtl" / unit).glob("*.f"))
+    if not lists:
+        return None, None
+    sources, includes = [], []
+    saved = filelist.REPO
+    try:
+        filelist.REPO = tree
+        for path in lists:
+            filelist.expand(str(path.relative_to(tree)), sources, includes)
+    finally:
+        filelist.REPO = saved
+    return sources, includes
+
+
+def builds(tree, unit, log):
+    """Verilator must parse and elaborate the mutated unit without an error."""
+    sources, includes = unit_sources(tree, unit)
+    if sources is None:
+        log.write(f"no file list for unit {unit}\n")
+        return False
+    command = ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+               "-Wno-MULTITOP"] + [f"-I{d}" for d in includes] + [str(s) for s in sources]
+    result = subprocess.run(command, cwd=tree, capture_output=True, text=True)
+    log.write("$ " + " ".join(command) + "\n" + result.stdout + result.stderr)
+    return result.returncode == 0
+
+
+def run_row(row, timeout):
+    tree = BUILD / row["id"]
+    copy_tree(tree)
+    BUILD.mkdir(parents=True, exist_ok=True)
+    with open(BUILD / f"{row['id']}.log", "w") as log:
+        target = tree / row["file"]
+        if not target.is_file():
+            return "line gone", 0.0
+        lines = target.read_text().split("\n")
+        index = int(row["line"]) - 1
+        if index >= len(lines) or lines[index] != row["old"]:
+            log.write("old text not found on its line\n")
+            return "line gone", 0.0
+        lines[index] = row["new"]
+        target.write_text("\n".join(lines))
+        if not builds(tree, row["unit"], log):
+            return "build error", 0.0
+        log.flush()
+        env = dict(os.environ, PYTHONDONTWRITEBYTECODE="1")
+        start = time.monotonic()
+        try:
+            result = subprocess.run(row["test"], shell=True, cwd=tree, env=env,
+                                    stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
+        except subprocess.TimeoutExpired:
+            return "timeout", time.monotonic() - start
+        elapsed = time.monotonic() - start
+        return ("killed" if result.returncode != 0 else "survived"), elapsed
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--all", action="store_true", help="every row, not only enabled units")
+    parser.add_argument("--id", action="append", default=[], help="run these rows only")
+    parser.add_argument("--jobs", type=int, default=min(4, os.cpu_count() or 1))
+    parser.add_argument("--timeout", type=float, default=1200.0, help="wall-clock seconds per row")
+    parser.add_argument("--keep", action="store_true", help="keep the copies")
+    args = parser.parse_args()
+
+    units = enabled_units()
+    if not (args.all or args.id or units):
+        print("run_mutants: no unit enabled in dv/mutants/enabled_units.txt")
+        return 0
+    rows = draw_mutants.read_table()
+    if not rows:
+        raise SystemExit("run_mutants: dv/mutants/mutants.tsv has no rows")
+    if args.id:
+        rows = [row for row in rows if row["id"] in args.id]
+    elif not args.all:
+        rows = [row for row in rows if row["unit"] in units]
+    if not rows:
+        raise SystemExit("run_mutants: no rows of the selected units or ids")
+
+    BUILD.mkdir(parents=True, exist_ok=True)
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        outcomes = list(pool.map(lambda row: run_row(row, args.timeout), rows))
+
+    lines = ["id\tunit\tclass\toperator\tresult\tseconds"]
+    counts = {}
+    for row, (result, seconds) in zip(rows, outcomes):
+        counts[result] = counts.get(result, 0) + 1
+        lines.append(f"{row['id']}\t{row['unit']}\t{row['class']}\t{row['operator']}\t{result}\t{seconds:.0f}")
+        print(f"{row['id']}  {row['unit']:<10} {row['class']:<8} {result}")
+        if not args.keep and result == "killed":
+            shutil.rmtree(BUILD / row["id"], ignore_errors=True)
+    (BUILD / "results.tsv").write_text("\n".join(lines) + "\n")
+    summary = ", ".join(f"{count} {result}" for result, count in sorted(counts.items()))
+    print(f"run_mutants: {len(rows)} mutants: {summary}")
+    return 0 if counts.get("killed", 0) == len(rows) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,62 @@
+# ----------------------------------------------------------------------------
+# config.mk: OpenROAD flow configuration for ASAP7
+# ----------------------------------------------------------------------------
+# OVF_SIZE selects the parameter set: chip for make synth, test for make pnr.
+# OVF_TOP, OVF_FILELIST and OVF_PARAMS let one unit or wrapper be run alone
+# from the same settings.
+
+OVF_ROOT     := $(abspath $(dir $(DESIGN_CONFIG))..)
+OVF_SIZE     ?= test
+OVF_TOP      ?= ovf_top
+OVF_FILELIST ?= rtl/ovf_top.f
+
+# ============================================================================
+# Design
+# ============================================================================
+export PLATFORM             = asap7
+export DESIGN_NAME          = $(OVF_TOP)
+export DESIGN_NICKNAME      = $(OVF_TOP)_$(OVF_SIZE)
+export VERILOG_FILES        := $(shell python3 $(OVF_ROOT)/scripts/filelist.py $(OVF_FILELIST))
+export VERILOG_INCLUDE_DIRS := $(shell python3 $(OVF_ROOT)/scripts/filelist.py --includes $(OVF_FILELIST))
+export SDC_FILE             = $(OVF_ROOT)/syn/constraint.sdc
+
+ifneq ($(OVF_PARAMS),)
+export VERILOG_TOP_PARAMS   = $(OVF_PARAMS)
+else ifeq ($(OVF_SIZE),chip)
+export VERILOG_TOP_PARAMS   = N_BEAM 4 N_CHAN 1024 N_DM 1024 STREAM_WORDS 331776
+else
+export VERILOG_TOP_PARAMS   = N_BEAM 4 N_CHAN 64 N_DM 128 STREAM_WORDS 6144
+endif
+
+# ============================================================================
+# Synthesis
+# ============================================================================
+export SYNTH_HDL_FRONTEND   = slang
+export SYNTH_ARGS           = -noabc
+export SYNTH_HIERARCHICAL   = 0
+export ADDER_MAP_FILE       :=
+
+# ============================================================================
+# Corners and macros
+# ============================================================================
+OVF_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 \
+             fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 \
+             fakeram7_2048x39
+
+export ADDITIONAL_LEFS      = $(foreach m,$(OVF_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS      = $(foreach m,$(OVF_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY      = fake.*
+
+export CORNER               = WC
+export CORNERS              = WC BC
+export WC_LIB_FILES         = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ============================================================================
+# Floorplan and placement
+# ============================================================================
+export CORE_UTILIZATION     ?= 40
+export CORE_ASPECT_RATIO    = 1
+export CORE_MARGIN          = 2
+export PLACE_DENSITY        ?= 0.55
+export MACRO_PLACE_HALO     = 2 2

@@ -1,0 +1,50 @@
+# ----------------------------------------------------------------------------
+# constraint.sdc: 600 MHz clock and port delays
+# ----------------------------------------------------------------------------
+# ASAP7 libraries work in picoseconds.
+
+# ============================================================================
+# Clock
+# ============================================================================
+set clk_period       1667
+set setup_margin     50
+set hold_margin      10
+set io_max_delay     [expr {$clk_period * 0.30}]
+set io_min_delay     40
+
+# The margins cover jitter and the skew left after clock tree synthesis.
+create_clock -name clk -period $clk_period [get_ports clk]
+set_clock_uncertainty -setup $setup_margin [get_clocks clk]
+set_clock_uncertainty -hold $hold_margin [get_clocks clk]
+
+# ============================================================================
+# Port delays
+# ============================================================================
+# Every data port sits between flops of the neighbouring block, which takes
+# 30 % of the cycle on the far side at the slow corner and at least 40 ps at
+# the fast corner.
+set_input_delay  -max $io_max_delay -clock clk [all_inputs -no_clocks]
+set_input_delay  -min $io_min_delay -clock clk [all_inputs -no_clocks]
+set_output_delay -max $io_max_delay -clock clk [all_outputs]
+set_output_delay -min $io_min_delay -clock clk [all_outputs]
+
+# ============================================================================
+# Exceptions
+# ============================================================================
+# rst_n is asynchronous and only reaches the reset synchronizer, whose
+# first stage may go metastable by design, so its path is not timed.
+if {[llength [get_ports -quiet rst_n]] > 0} {
+  set_false_path -from [get_ports rst_n]
+}
+
+# test_en only forces the clock gates open during scan shift, when the
+# functional clock is slow, so it is not timed at speed.
+if {[llength [get_ports -quiet test_en]] > 0} {
+  set_false_path -from [get_ports test_en]
+}
+
+# Resets are not buffered before placement, so make synth times data pins
+# only (OVF_DATA_PINS_ONLY). From floorplan on, recovery and removal are timed.
+if {[info exists ::env(OVF_DATA_PINS_ONLY)]} {
+  set_false_path -to [all_registers -async_pins]
+}
