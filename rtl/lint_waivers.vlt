@@ -4,8 +4,8 @@
 `verilator_config
 
 // Shared constant files: every module includes them and uses a subset.
-lint_off -rule UNUSEDPARAM -file "*ovf_params.vh"
-lint_off -rule UNUSEDPARAM -file "*ovf_regs.vh"
+lint_off -rule UNUSEDPARAM -file "*ovf_params.vh" -match "*"
+lint_off -rule UNUSEDPARAM -file "*ovf_regs.vh" -match "*"
 
 // The enable latch of the clock gate is the one intended latch.
 lint_off -rule LATCH -file "*ovf_clock_gate.v" -match "*enable_latch*"
@@ -15,3 +15,8 @@ lint_off -rule LATCH -file "*ovf_clock_gate.v" -match "*enable_latch*"
 lint_off -rule UNUSEDSIGNAL -file "*ovf_rsqrt.v" -match "*rsq_scaled_s0*"
 lint_off -rule UNUSEDSIGNAL -file "*ovf_rsqrt.v" -match "*rsq_part_lo_s3*"
 lint_off -rule UNUSEDSIGNAL -file "*ovf_rsqrt.v" -match "*rsq_sum_s3*"
+
+// Observation outputs left open at the top: the FIFO fill level of the round
+// time queue and the engine lane count serve the unit checkers only.
+lint_off -rule UNUSEDSIGNAL -file "*ovf_top.v" -match "*'rtq_count'*"
+lint_off -rule UNUSEDSIGNAL -file "*ovf_top.v" -match "*'eng_lanes_issued'*"

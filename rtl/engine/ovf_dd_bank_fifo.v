@@ -102,11 +102,9 @@ module ovf_dd_bank_fifo #(
   // bank of the slot-th element of a read that started at bank first
   function [BSEL_W-1:0] bf_src_bank;
     input [BSEL_W-1:0] first;
-    /* verilator lint_off UNUSEDSIGNAL */
-    input integer slot_index;
-    /* verilator lint_on UNUSEDSIGNAL */
+    input [BSEL_W-1:0] slot_index;
     begin
-      bf_src_bank = first + slot_index[BSEL_W-1:0];
+      bf_src_bank = first + slot_index;
     end
   endfunction
 
@@ -261,7 +259,7 @@ module ovf_dd_bank_fifo #(
     for (slot_2 = 0; slot_2 < BANKS; slot_2 = slot_2 + 1) begin
       if (slot_2[BCNT_W-1:0] < bf_fill_n) begin
         bf_pf[bf_pf_wp[PF_W-1:0]+slot_2[PF_W-1:0]] <=
-            bf_rdata[bf_src_bank(bf_fill_bank, slot_2)*WIDTH+:WIDTH];
+            bf_rdata[bf_src_bank(bf_fill_bank, slot_2[BSEL_W-1:0])*WIDTH+:WIDTH];
       end
     end
   end

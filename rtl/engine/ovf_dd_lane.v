@@ -136,12 +136,8 @@ module ovf_dd_lane #(
 
   function [BASE_W-1:0] res_base;
     input [RES_W-1:0] res;
-    /* verilator lint_off UNUSEDSIGNAL */
-    integer product;
-    /* verilator lint_on UNUSEDSIGNAL */
     begin
-      product  = res * STREAM_WORDS;
-      res_base = product[BASE_W-1:0];
+      res_base = {{(BASE_W - RES_W) {1'b0}}, res} * STREAM_WORDS[BASE_W-1:0];
     end
   endfunction
 
@@ -185,12 +181,13 @@ module ovf_dd_lane #(
   reg  [        STATE_W-1:0] ln_cur_s3;
   reg                        ln_rd_ok_s3;
   reg  [       SLOT_W_R-1:0] ln_rd_slot_s3;
-  // the carry bit of a base is only set for rings outside the region
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg  [         BASE_W-1:0] ln_rd_base_s3;
   reg                        ln_wr_ok_s3;
   reg                        ln_writer_s3;
   reg  [       SLOT_W_R-1:0] ln_wr_slot_s3;
+  // Bases past the state region are refused by the region check, so only
+  // the address bits of a base are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg  [         BASE_W-1:0] ln_rd_base_s3;
   reg  [         BASE_W-1:0] ln_wr_base_s3;
   /* verilator lint_on UNUSEDSIGNAL */
   reg  [                1:0] ln_err_s3;

@@ -77,19 +77,21 @@ module ovf_dd_trial_out #(
   // ==========================================================================
   // Signals
   // ==========================================================================
-  // one element leaves per cycle, the drop count and the side FIFO's valid
-  // are observed by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [          LANES*TE_W-1:0] to_head;
   wire [                     4:0] to_avail;
-  wire [            TR_CNT_W-1:0] to_total;
-  wire [              LCNT_W-1:0] to_drop;
   wire                            to_load;
   wire [                TE_W-1:0] to_elem;
   wire                            to_elem_mark;
   wire [              BEAM_W-1:0] to_elem_beam;
-  wire                            sd_out_valid;
   wire [              SIDE_W-1:0] sd_out;
+
+  // One element leaves per cycle, so only the first head lane is read. The
+  // drop count, fill levels and the side FIFO's valid are left to the bound
+  // checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [          LANES*TE_W-1:0] to_head;
+  wire [            TR_CNT_W-1:0] to_total;
+  wire [              LCNT_W-1:0] to_drop;
+  wire                            sd_out_valid;
   wire [$clog2(SIDE_DEPTH+1)-1:0] sd_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
