@@ -1,0 +1,178 @@
+// ----------------------------------------------------------------------------
+// ovf_cluster_chk.sv: clusterer handshake, sequencing and output assertions
+// ----------------------------------------------------------------------------
+module ovf_cluster_chk #(
+    parameter integer N_BEAM       = 4,
+    parameter integer N_CHAN       = 1024,
+    parameter integer N_DM         = 1024,
+    parameter integer STREAM_WORDS = 331776
+) (
+    clk,
+    rst_n,
+    pk_valid,
+    pk_ready,
+    pk_mark,
+    pk_beam,
+    pk_trial,
+    pk_snr,
+    pk_rnd,
+    pk_epoch,
+    clu_trg_valid,
+    clu_trg_width,
+    clu_rec_valid,
+    clu_rec_data,
+    clu_tag_retire,
+    clu_state,
+    clu_pop,
+    f_mark,
+    f_rnd,
+    clu_newest,
+    wb_write,
+    clu_sel_beam,
+    clu_valid,
+    clu_beam_en_act,
+    cfg_beam_en
+);
+
+  `include "ovf_params.vh"
+
+  localparam integer SLOTS = CLUSTER_SLOTS;
+  localparam [3:0] ST_COMPARE = 4'd1;
+  localparam [3:0] ST_SELECT = 4'd2;
+  localparam [3:0] ST_MERGE = 4'd3;
+  localparam [3:0] ST_WRITE = 4'd4;
+  localparam [3:0] ST_SCAN_MASK = 4'd5;
+  localparam [3:0] ST_SCAN_PICK = 4'd6;
+  localparam [3:0] ST_SCAN_EMIT = 4'd7;
+  localparam [3:0] ST_SCAN_RECORD = 4'd8;
+  localparam [3:0] ST_RETIRE = 4'd9;
+  // one cycle per beam, a hold trigger and a close of every slot, the last
+  // pick and the retire
+  localparam integer SCAN_MAX = N_BEAM + 5 * N_BEAM * SLOTS + 2;
+
+  input logic clk;
+  input logic rst_n;
+  input logic pk_valid;
+  input logic pk_ready;
+  input logic pk_mark;
+  input logic [BEAM_W-1:0] pk_beam;
+  input logic [DM_W-1:0] pk_trial;
+  input logic [SN_W-1:0] pk_snr;
+  input logic [RND_W-1:0] pk_rnd;
+  input logic [EPOCH_W-1:0] pk_epoch;
+  input logic clu_trg_valid;
+  input logic [WIDTH_W-1:0] clu_trg_width;
+  input logic clu_rec_valid;
+  input logic [RECORD_W-1:0] clu_rec_data;
+  input logic clu_tag_retire;
+  input logic [3:0] clu_state;
+  input logic clu_pop;
+  input logic f_mark;
+  input logic [RND_W-1:0] f_rnd;
+  input logic [RND_W-1:0] clu_newest;
+  input logic wb_write;
+  input logic [BEAM_W-1:0] clu_sel_beam;
+  input logic [N_BEAM*SLOTS-1:0] clu_valid;
+  input logic [N_BEAM-1:0] clu_beam_en_act;
+  input logic [31:0] cfg_beam_en;
+
+  logic              scanning;
+  int                scan_cycles;
+  logic [ RND_W-1:0] round_step;
+  logic [N_BEAM-1:0] pending_en;
+
+  assign pending_en = cfg_beam_en[N_BEAM-1:0];
+
+  assign round_step = f_rnd - clu_newest;
+
+  assign scanning = (clu_state == ST_SCAN_MASK) || (clu_state == ST_SCAN_PICK) ||
+      (clu_state == ST_SCAN_EMIT) || (clu_state == ST_SCAN_RECORD) || (clu_state == ST_RETIRE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_cycles <= 0;
+    end else begin
+      scan_cycles <= (scanning && !clu_pop) ? scan_cycles + 1 : 0;
+    end
+  end
+
+  // ==========================================================================
+  // Handshakes and known outputs
+  // ==========================================================================
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pk_valid && !pk_ready |=> pk_valid &&
+      $stable(
+      {pk_mark, pk_beam, pk_trial, pk_snr, pk_rnd, pk_epoch}
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {pk_ready, clu_trg_valid, clu_rec_valid, clu_tag_retire}
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) !(clu_trg_valid && clu_rec_valid));
+
+  // ==========================================================================
+  // Sequencing
+  // ==========================================================================
+  // a point takes exactly four cycles
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clu_state == ST_COMPARE |=> clu_state == ST_SELECT ##1 clu_state == ST_MERGE
+      ##1 clu_state == ST_WRITE);
+
+  // an end marker's scan finishes within its bound
+  assert property (@(posedge clk) disable iff (!rst_n) scan_cycles <= SCAN_MAX);
+
+  // one retire per marker, at the end of its scan
+  assert property (@(posedge clk) disable iff (!rst_n) clu_tag_retire |-> $past(
+      clu_state == ST_RETIRE
+  ));
+
+  // rounds of end markers never step back by half the counter range
+  assert property (@(posedge clk) disable iff (!rst_n) clu_pop && f_mark |-> !round_step[RND_W-1]);
+
+  // a slot write lands on a beam whose clock runs
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_write |-> clu_beam_en_act[clu_sel_beam] || pending_en[clu_sel_beam] ||
+      (|clu_valid[clu_sel_beam*SLOTS+:SLOTS]));
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clu_trg_valid |-> clu_trg_width inside {1, 2, 3, 4, 6, 8, 12, 16, 24, 32});
+  // BLANKED flag and reserved bytes stay zero
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clu_rec_valid |-> !clu_rec_data[64+56+3] && clu_rec_data[192+40+:8] == 8'd0);
+
+endmodule
+
+bind ovf_cluster ovf_cluster_chk #(
+    .N_BEAM      (N_BEAM),
+    .N_CHAN      (N_CHAN),
+    .N_DM        (N_DM),
+    .STREAM_WORDS(STREAM_WORDS)
+) u_cluster_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .pk_valid       (pk_valid),
+    .pk_ready       (pk_ready),
+    .pk_mark        (pk_mark),
+    .pk_beam        (pk_beam),
+    .pk_trial       (pk_trial),
+    .pk_snr         (pk_snr),
+    .pk_rnd         (pk_rnd),
+    .pk_epoch       (pk_epoch),
+    .clu_trg_valid  (clu_trg_valid),
+    .clu_trg_width  (clu_trg_width),
+    .clu_rec_valid  (clu_rec_valid),
+    .clu_rec_data   (clu_rec_data),
+    .clu_tag_retire (clu_tag_retire),
+    .clu_state      (clu_state),
+    .clu_pop        (clu_pop),
+    .f_mark         (f_mark),
+    .f_rnd          (f_rnd),
+    .clu_newest     (clu_newest),
+    .wb_write       (wb_write),
+    .clu_sel_beam   (clu_sel_beam),
+    .clu_valid      (clu_valid),
+    .clu_beam_en_act(clu_beam_en_act),
+    .cfg_beam_en    (cfg_beam_en)
+);

@@ -1,0 +1,194 @@
+// ----------------------------------------------------------------------------
+// ovf_mf_chk.sv: matched-filter handshake and macro assertions
+// ----------------------------------------------------------------------------
+module ovf_mf_chk #(
+    parameter integer N_BEAM       = 4,
+    parameter integer N_CHAN       = 1024,
+    parameter integer N_DM         = 1024,
+    parameter integer STREAM_WORDS = 331776
+) (
+    clk,
+    rst_n,
+    eng_tr_valid,
+    eng_tr_ready,
+    eng_tr_mark,
+    eng_tr_beam,
+    eng_tr_trial,
+    eng_tr_value,
+    eng_tr_epoch,
+    win_wr_valid,
+    win_wr_sel,
+    win_wr_bank,
+    mf_valid,
+    mf_ready,
+    mf_mark,
+    mf_beam,
+    mf_trial,
+    mf_snr,
+    mf_box,
+    mf_live,
+    mf_epoch,
+    mf_bank_act,
+    mf_switch,
+    mf_take,
+    mf_vld_pipe,
+    mf_pending,
+    mf_push,
+    mf_fifo_in_ready,
+    mf_awake,
+    mf_use_s0,
+    mf_use_s1,
+    mf_beam_s0,
+    mf_beam_s1,
+    mf_trial_s0,
+    mf_trial_s1,
+    mf_wr_s21,
+    mf_wr_beam_s21,
+    mf_wr_odd_s21
+);
+
+  `include "ovf_params.vh"
+
+  localparam integer S_OUT = 16;
+  localparam integer S_WRITE = 21;
+  localparam integer PEND_W = $clog2(S_OUT + 2);
+
+  input logic clk;
+  input logic rst_n;
+  input logic eng_tr_valid;
+  input logic eng_tr_ready;
+  input logic eng_tr_mark;
+  input logic [BEAM_W-1:0] eng_tr_beam;
+  input logic [DM_W-1:0] eng_tr_trial;
+  input logic [STATE_W-1:0] eng_tr_value;
+  input logic [EPOCH_W-1:0] eng_tr_epoch;
+  input logic win_wr_valid;
+  input logic [2:0] win_wr_sel;
+  input logic win_wr_bank;
+  input logic mf_valid;
+  input logic mf_ready;
+  input logic mf_mark;
+  input logic [BEAM_W-1:0] mf_beam;
+  input logic [DM_W-1:0] mf_trial;
+  input logic [SN_W-1:0] mf_snr;
+  input logic [BOX_W-1:0] mf_box;
+  input logic mf_live;
+  input logic [EPOCH_W-1:0] mf_epoch;
+  input logic mf_bank_act;
+  input logic mf_switch;
+  input logic mf_take;
+  input logic [S_WRITE:0] mf_vld_pipe;
+  input logic [PEND_W-1:0] mf_pending;
+  input logic mf_push;
+  input logic mf_fifo_in_ready;
+  input logic [N_BEAM-1:0] mf_awake;
+  input logic mf_use_s0;
+  input logic mf_use_s1;
+  input logic [BEAM_W-1:0] mf_beam_s0;
+  input logic [BEAM_W-1:0] mf_beam_s1;
+  input logic [DM_W-1:0] mf_trial_s0;
+  input logic [DM_W-1:0] mf_trial_s1;
+  input logic mf_wr_s21;
+  input logic [BEAM_W-1:0] mf_wr_beam_s21;
+  input logic mf_wr_odd_s21;
+
+  // ==========================================================================
+  // Handshakes
+  // ==========================================================================
+  // upstream holds an offered trial
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_tr_valid && !eng_tr_ready |=> eng_tr_valid &&
+      $stable(
+      {eng_tr_mark, eng_tr_beam, eng_tr_trial, eng_tr_value, eng_tr_epoch}
+  ));
+
+  // output holds until taken
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mf_valid && !mf_ready |=> mf_valid &&
+      $stable(
+      {mf_mark, mf_beam, mf_trial, mf_snr, mf_box, mf_live, mf_epoch}
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({mf_valid, eng_tr_ready}));
+  assert property (@(posedge clk) disable iff (!rst_n) mf_valid |-> !$isunknown(
+      {mf_mark, mf_live, mf_snr, mf_box}
+  ));
+
+  // ==========================================================================
+  // Pipeline and FIFO
+  // ==========================================================================
+  assert property (@(posedge clk) disable iff (!rst_n) mf_push |-> mf_fifo_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) mf_pending <= S_OUT + 1);
+  assert property (@(posedge clk) disable iff (!rst_n) mf_take && mf_switch |-> mf_vld_pipe == '0);
+
+  // a stream that is not live shows no S/N
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mf_valid && !mf_live |-> mf_snr == '0 && mf_box == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) mf_valid && mf_live |-> mf_box < N_BOX);
+
+  // ==========================================================================
+  // Macros
+  // ==========================================================================
+  // a read never meets a write on one bank, and no access reaches a sleeping beam
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(mf_use_s0 && mf_use_s1 && mf_beam_s0 == mf_beam_s1 && mf_trial_s0[0] == mf_trial_s1[0]));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(mf_use_s0 && mf_wr_s21 && mf_beam_s0 == mf_wr_beam_s21 && mf_trial_s0[0] == mf_wr_odd_s21));
+  assert property (@(posedge clk) disable iff (!rst_n) mf_use_s0 |-> mf_awake[mf_beam_s0]);
+  assert property (@(posedge clk) disable iff (!rst_n) mf_wr_s21 |-> mf_awake[mf_wr_beam_s21]);
+
+  // window writes land in the copy that is not read
+  assert property (@(posedge clk) disable iff (!rst_n)
+      win_wr_valid && (win_wr_sel == 3'd2 || win_wr_sel == 3'd3) && mf_vld_pipe != '0 |->
+      win_wr_bank != mf_bank_act);
+
+  // the next step of a stream comes after its statistics are written back
+  initial assert (N_DM > S_WRITE);
+
+endmodule
+
+bind ovf_mf ovf_mf_chk #(
+    .N_BEAM      (N_BEAM),
+    .N_CHAN      (N_CHAN),
+    .N_DM        (N_DM),
+    .STREAM_WORDS(STREAM_WORDS)
+) u_mf_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .eng_tr_valid    (eng_tr_valid),
+    .eng_tr_ready    (eng_tr_ready),
+    .eng_tr_mark     (eng_tr_mark),
+    .eng_tr_beam     (eng_tr_beam),
+    .eng_tr_trial    (eng_tr_trial),
+    .eng_tr_value    (eng_tr_value),
+    .eng_tr_epoch    (eng_tr_epoch),
+    .win_wr_valid    (win_wr_valid),
+    .win_wr_sel      (win_wr_sel),
+    .win_wr_bank     (win_wr_bank),
+    .mf_valid        (mf_valid),
+    .mf_ready        (mf_ready),
+    .mf_mark         (mf_mark),
+    .mf_beam         (mf_beam),
+    .mf_trial        (mf_trial),
+    .mf_snr          (mf_snr),
+    .mf_box          (mf_box),
+    .mf_live         (mf_live),
+    .mf_epoch        (mf_epoch),
+    .mf_bank_act     (mf_bank_act),
+    .mf_switch       (mf_switch),
+    .mf_take         (mf_take),
+    .mf_vld_pipe     (mf_vld_pipe),
+    .mf_pending      (mf_pending),
+    .mf_push         (mf_push),
+    .mf_fifo_in_ready(mf_fifo_in_ready),
+    .mf_awake        (mf_awake),
+    .mf_use_s0       (mf_use_s0),
+    .mf_use_s1       (mf_use_s1),
+    .mf_beam_s0      (mf_beam_s0),
+    .mf_beam_s1      (mf_beam_s1),
+    .mf_trial_s0     (mf_trial_s0),
+    .mf_trial_s1     (mf_trial_s1),
+    .mf_wr_s21       (mf_wr_s21),
+    .mf_wr_beam_s21  (mf_wr_beam_s21),
+    .mf_wr_odd_s21   (mf_wr_odd_s21)
+);

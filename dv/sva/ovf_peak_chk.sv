@@ -1,0 +1,110 @@
+// ----------------------------------------------------------------------------
+// ovf_peak_chk.sv: peak-finder handshake and point assertions
+// ----------------------------------------------------------------------------
+module ovf_peak_chk #(
+    parameter integer N_BEAM       = 4,
+    parameter integer N_CHAN       = 1024,
+    parameter integer N_DM         = 1024,
+    parameter integer STREAM_WORDS = 331776
+) (
+    clk,
+    rst_n,
+    mf_valid,
+    mf_ready,
+    mf_mark,
+    mf_beam,
+    mf_trial,
+    mf_snr,
+    mf_epoch,
+    pk_valid,
+    pk_ready,
+    pk_mark,
+    pk_beam,
+    pk_trial,
+    pk_snr,
+    pk_box,
+    pk_epoch,
+    pk_cand_act,
+    pk_epoch_act,
+    pk_hold_valid
+);
+
+  `include "ovf_params.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic mf_valid;
+  input logic mf_ready;
+  input logic mf_mark;
+  input logic [BEAM_W-1:0] mf_beam;
+  input logic [DM_W-1:0] mf_trial;
+  input logic [SN_W-1:0] mf_snr;
+  input logic [EPOCH_W-1:0] mf_epoch;
+  input logic pk_valid;
+  input logic pk_ready;
+  input logic pk_mark;
+  input logic [BEAM_W-1:0] pk_beam;
+  input logic [DM_W-1:0] pk_trial;
+  input logic [SN_W-1:0] pk_snr;
+  input logic [BOX_W-1:0] pk_box;
+  input logic [EPOCH_W-1:0] pk_epoch;
+  input logic [SN_W-1:0] pk_cand_act;
+  input logic [EPOCH_W-1:0] pk_epoch_act;
+  input logic pk_hold_valid;
+
+  // ==========================================================================
+  // Handshakes
+  // ==========================================================================
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mf_valid && !mf_ready |=> mf_valid && $stable(
+      {mf_mark, mf_beam, mf_trial, mf_snr, mf_epoch}
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pk_valid && !pk_ready |=> pk_valid &&
+      $stable(
+      {pk_mark, pk_beam, pk_trial, pk_snr, pk_box, pk_epoch}
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({pk_valid, mf_ready}));
+  assert property (@(posedge clk) disable iff (!rst_n) pk_valid |-> !$isunknown(pk_mark));
+
+  // ==========================================================================
+  // Points
+  // ==========================================================================
+  // a point clears the threshold of its own epoch
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pk_valid && !pk_mark && pk_epoch == pk_epoch_act |-> pk_snr >= pk_cand_act);
+  assert property (@(posedge clk) disable iff (!rst_n) pk_valid && !pk_mark |-> pk_box < N_BOX);
+
+  // a marker leaves only after the held trial of its job was decided
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mf_valid && mf_ready && mf_mark |-> !pk_hold_valid);
+
+endmodule
+
+bind ovf_peak ovf_peak_chk #(
+    .N_BEAM      (N_BEAM),
+    .N_CHAN      (N_CHAN),
+    .N_DM        (N_DM),
+    .STREAM_WORDS(STREAM_WORDS)
+) u_peak_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .mf_valid     (mf_valid),
+    .mf_ready     (mf_ready),
+    .mf_mark      (mf_mark),
+    .mf_beam      (mf_beam),
+    .mf_trial     (mf_trial),
+    .mf_snr       (mf_snr),
+    .mf_epoch     (mf_epoch),
+    .pk_valid     (pk_valid),
+    .pk_ready     (pk_ready),
+    .pk_mark      (pk_mark),
+    .pk_beam      (pk_beam),
+    .pk_trial     (pk_trial),
+    .pk_snr       (pk_snr),
+    .pk_box       (pk_box),
+    .pk_epoch     (pk_epoch),
+    .pk_cand_act  (pk_cand_act),
+    .pk_epoch_act (pk_epoch_act),
+    .pk_hold_valid(pk_hold_valid)
+);

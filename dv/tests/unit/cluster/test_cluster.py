@@ -1,0 +1,462 @@
+# ----------------------------------------------------------------------------
+# test_cluster.py: clustering, merging, early close, trigger hold and records
+# ----------------------------------------------------------------------------
+import random
+import sys
+from pathlib import Path
+
+import numpy as np
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, Edge, ReadOnly, RisingEdge
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parents[1] / "common"))
+sys.path.insert(0, str(HERE.parents[3] / "dv" / "model"))
+
+from ovfmodel.consts import R, TEST_SIZE  # noqa: E402
+from ovfmodel.detect import Clusterer, Point, Record  # noqa: E402
+from ovfmodel.frontend import Config  # noqa: E402
+
+N_BEAM = TEST_SIZE.n_beam
+N_DM = TEST_SIZE.n_dm
+SLOTS = 8
+FLAG_GAP, FLAG_EARLY, FLAG_TRIGGERED = 1, 2, 4
+MASK64 = (1 << 64) - 1
+
+
+def time_of(tag):
+    """Time the testbench's table returns for a tag."""
+    return ((tag + 1) * 0x0123456789AB + (tag << 56)) & MASK64
+
+
+def make_config(cand=0x0600, trig=0x0800, link_t=32, link_d=8, hold=16, beams=0xF):
+    config = Config()
+    config.regs["THRESH"] = (cand << R["THR_CAND_LSB"]) | (trig << R["THR_TRIG_LSB"])
+    config.regs["CLUSTER_CTRL"] = ((link_t << R["CLU_LINK_T_LSB"]) | (link_d << R["CLU_LINK_DM_LSB"])
+                                   | (hold << R["CLU_HOLD_LSB"]))
+    config.regs["BEAM_EN"] = beams
+    return config
+
+
+class LoggedClusterer(Clusterer):
+    """The model with its triggers and records in one ordered list."""
+
+    def __init__(self, sizes):
+        super().__init__(sizes)
+        self.events = []
+
+    def _trigger(self, cluster, config):
+        count = len(self.triggers)
+        super()._trigger(cluster, config)
+        if len(self.triggers) > count:
+            trigger = self.triggers[-1]
+            self.events.append(("trg", (trigger.beam, trigger.res, trigger.trial, trigger.width,
+                                        trigger.snr, trigger.time)))
+
+    def _close(self, cluster, config):
+        super()._close(cluster, config)
+        self.events.append(("rec", tuple(self.records[-1].words())))
+
+
+class Job:
+    def __init__(self, epoch, config, res, rnd, tag, points, cfg=False):
+        self.epoch = epoch
+        self.config = config
+        self.res = res
+        self.rnd = rnd
+        self.tag = tag
+        self.points = points       # list of (beam, trial, box, snr, gap), in beam then trial order
+        self.cfg = cfg             # the empty job of a configuration marker
+
+
+def expected_events(jobs):
+    model = LoggedClusterer(TEST_SIZE)
+    points = 0
+    for job in jobs:
+        for beam, trial, box, snr, gap in job.points:
+            model.point(Point(beam=beam, res=job.res, trial=trial, box=box, snr=snr, gap=bool(gap),
+                              rnd=job.rnd, epoch=job.epoch, time=time_of(job.tag)), job.config)
+            points += 1
+        if not job.cfg:
+            model.end_of_job(job.rnd, job.config)
+    return model.events, points
+
+
+# ============================================================================
+# Bench
+# ============================================================================
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.events = []
+        self.retired = 0
+        self.points_counted = 0
+        self.closed_counted = 0
+        self.early_counted = 0
+        self.cycle = 0
+        self.backpressure = 0
+        self.running = True
+
+    async def start(self):
+        dut = self.dut
+        Clock(dut.clk, 10, unit="ns").start()
+        dut.rst_n.value = 0
+        dut.test_en.value = 0
+        for name in ("pk_valid", "pk_mark", "pk_beam", "pk_res", "pk_trial", "pk_box", "pk_snr",
+                     "pk_rnd", "pk_tag", "pk_epoch", "pk_gap"):
+            getattr(dut, name).value = 0
+        dut.cfg_beam_en.value = 0
+        dut.cfg_thresh.value = R["RST_THRESH"]
+        dut.cfg_cluster_ctrl.value = R["RST_CLUSTER_CTRL"]
+        dut.dec_time.value = 0
+        for _ in range(3):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await RisingEdge(dut.clk)
+        cocotb.start_soon(self.time_server())
+        cocotb.start_soon(self.monitor())
+
+    async def time_server(self):
+        dut = self.dut
+        while True:
+            dut.dec_time.value = time_of(int(dut.clu_time_tag.value))
+            await Edge(dut.clu_time_tag)
+
+    async def monitor(self):
+        dut = self.dut
+        while self.running:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            self.cycle += 1
+            trg = int(dut.clu_trg_valid.value)
+            rec = int(dut.clu_rec_valid.value)
+            assert not (trg and rec), "trigger and record in one cycle"
+            if trg:
+                self.events.append(("trg", (int(dut.clu_trg_beam.value), int(dut.clu_trg_res.value),
+                                            int(dut.clu_trg_trial.value),
+                                            int(dut.clu_trg_width.value),
+                                            int(dut.clu_trg_snr.value),
+                                            int(dut.clu_trg_time.value))))
+            if rec:
+                data = int(dut.clu_rec_data.value)
+                self.events.append(("rec", tuple((data >> (64 * word)) & MASK64
+                                                 for word in range(4))))
+            self.retired += int(dut.clu_tag_retire.value)
+            self.points_counted += int(dut.clu_evt_point.value)
+            self.closed_counted += int(dut.clu_evt_closed.value)
+            self.early_counted += int(dut.clu_evt_early.value)
+            if int(dut.pk_valid.value) and not int(dut.pk_ready.value):
+                self.backpressure += 1
+
+    async def offer(self, fields, bubble):
+        dut = self.dut
+        while bubble and self.rng.random() < bubble:
+            dut.pk_valid.value = 0
+            await RisingEdge(dut.clk)
+        for name, value in fields.items():
+            getattr(dut, name).value = value
+        dut.pk_valid.value = 1
+        while True:
+            await ReadOnly()
+            taken = int(dut.pk_ready.value) == 1
+            await RisingEdge(dut.clk)
+            if taken:
+                break
+
+    async def drive(self, jobs, bubble=0.0):
+        """Offer every point and marker. A new epoch's configuration is
+        presented once the clusterer has taken up the previous epoch, as the
+        control unit holds a pending copy until its commit completes."""
+        dut = self.dut
+        epoch = None
+        for job in jobs:
+            if job.epoch != epoch:
+                if epoch is not None:
+                    dut.pk_valid.value = 0
+                    while int(dut.clu_epoch.value) != epoch:
+                        await RisingEdge(dut.clk)
+                epoch = job.epoch
+                dut.cfg_thresh.value = job.config.regs["THRESH"]
+                dut.cfg_cluster_ctrl.value = job.config.regs["CLUSTER_CTRL"]
+                dut.cfg_beam_en.value = job.config.regs["BEAM_EN"]
+            common = dict(pk_res=job.res, pk_rnd=job.rnd, pk_tag=job.tag, pk_epoch=job.epoch)
+            for beam, trial, box, snr, gap in job.points:
+                await self.offer(dict(common, pk_mark=0, pk_beam=beam, pk_trial=trial, pk_box=box,
+                                      pk_snr=snr, pk_gap=gap), bubble)
+            await self.offer(dict(common, pk_mark=1, pk_beam=0, pk_trial=0, pk_box=0, pk_snr=0,
+                                  pk_gap=0), bubble)
+        dut.pk_valid.value = 0
+
+    async def run(self, jobs, bubble=0.0):
+        expected, points = expected_events(jobs)
+        start = self.cycle
+        await self.drive(jobs, bubble)
+        while self.retired < len(jobs):
+            await RisingEdge(self.dut.clk)
+        for _ in range(4):
+            await RisingEdge(self.dut.clk)
+        return expected, points, self.cycle - start
+
+
+def describe(event):
+    kind, body = event
+    if kind == "trg":
+        return f"trigger beam {body[0]} res {body[1]} trial {body[2]} width {body[3]} snr {body[4]}"
+    record = Record.from_words(body)
+    return (f"record beam {record.beam} res {record.res} trial {record.trial} snr {record.snr} "
+            f"flags {record.flags} delay {record.delay_min}-{record.delay_max} "
+            f"t {record.t_before}/{record.t_after} members {record.members} seq {record.seq}")
+
+
+def compare(dut, got, want):
+    errors = 0
+    for index in range(max(len(got), len(want))):
+        g = got[index] if index < len(got) else None
+        w = want[index] if index < len(want) else None
+        if g != w:
+            errors += 1
+            if errors <= 8:
+                dut._log.error(f"event {index}: got {describe(g) if g else None}, "
+                               f"want {describe(w) if w else None}")
+    assert errors == 0, f"{errors} mismatching events ({len(got)} got, {len(want)} expected)"
+
+
+def records(events):
+    return [Record.from_words(body) for kind, body in events if kind == "rec"]
+
+
+def triggers(events):
+    return [body for kind, body in events if kind == "trg"]
+
+
+def flush_jobs(epoch, config, start, count, tag):
+    """Empty jobs that advance the newest round until every cluster closes."""
+    return [Job(epoch, config, 0, start + index, (tag + index) % 32, []) for index in range(count)]
+
+
+# ============================================================================
+# Tests
+# ============================================================================
+@cocotb.test()
+async def cluster_join_bridge(dut):
+    """Two clusters that a later point bridges merge into one record."""
+    bench = Bench(dut, 31)
+    await bench.start()
+    config = make_config(link_d=20, trig=0xF000)
+    jobs = [
+        Job(1, config, 0, 100, 0, [(0, 20, 3, 0x0900, 0), (0, 60, 5, 0x0A00, 0)]),
+        Job(1, config, 0, 102, 1, [(0, 24, 3, 0x0700, 1)]),
+        Job(1, config, 1, 104, 2, [(0, 20, 4, 0x0C00, 0)]),   # delay 40 bridges 24..60
+        Job(1, config, 0, 105, 3, [(2, 5, 0, 0x0700, 0)]),
+    ] + flush_jobs(1, config, 106, 60, 4)
+    expected, points, _ = await bench.run(jobs)
+    compare(dut, bench.events, expected)
+    recs = records(bench.events)
+    assert len(recs) == 2
+    merged = [r for r in recs if r.beam == 0][0]
+    assert merged.members == 4 and merged.delay_min == 20 and merged.delay_max == 60
+    assert merged.res == 1 and merged.trial == 20 and merged.snr == 0x0C00
+    assert merged.flags == FLAG_GAP and merged.t_before == 4 and merged.t_after == 0
+    assert merged.time == time_of(2) and merged.width == 6
+    assert bench.points_counted == points and bench.closed_counted == 2
+
+
+@cocotb.test()
+async def cluster_early_close(dut):
+    """A ninth separate cluster in a full table closes the oldest early."""
+    bench = Bench(dut, 32)
+    await bench.start()
+    config = make_config(link_d=2, trig=0x0900)
+    jobs = [Job(1, config, 0, 10 + index, index,
+                [(1, 10 * index + 3, 0, 0x0A00 if index == 0 else 0x0700, 0)])
+            for index in range(SLOTS + 1)]
+    jobs += flush_jobs(1, config, 30, 60, SLOTS + 1)
+    expected, _, _ = await bench.run(jobs)
+    compare(dut, bench.events, expected)
+    recs = records(bench.events)
+    assert recs[0].flags == FLAG_EARLY | FLAG_TRIGGERED and recs[0].trial == 3
+    assert bench.events[0][0] == "trg", "the early-closed cluster triggers before its record"
+    assert sum(1 for r in recs if r.flags & FLAG_EARLY) == 1 and bench.early_counted == 1
+    assert [r.seq for r in recs] == list(range(len(recs)))
+
+
+@cocotb.test()
+async def cluster_trigger_hold(dut):
+    """An early side lobe above the trigger threshold is held back, and the
+    trigger reports the true peak that follows it, once per cluster."""
+    bench = Bench(dut, 33)
+    await bench.start()
+    config = make_config(link_d=20, link_t=8, hold=16, trig=0x0800)
+    jobs = [
+        Job(1, config, 0, 200, 5, [(3, 40, 2, 0x0900, 0)]),      # side lobe
+        Job(1, config, 0, 201, 6, [(3, 44, 4, 0x0A00, 0)]),
+        Job(1, config, 0, 204, 7, [(3, 50, 6, 0x1400, 0)]),      # true peak
+        Job(1, config, 0, 206, 8, [(3, 52, 6, 0x1000, 0)]),
+    ]
+    jobs += [Job(1, config, 0, 207 + index, 9 + index, [(3, 52, 6, 0x0700, 0)] if index < 12 else [])
+             for index in range(20)]
+    jobs += flush_jobs(1, config, 227, 40, 29)
+    expected, _, _ = await bench.run(jobs)
+    compare(dut, bench.events, expected)
+    trgs = triggers(bench.events)
+    assert len(trgs) == 1, trgs
+    assert trgs[0][2] == 50 and trgs[0][4] == 0x1400 and trgs[0][5] == time_of(7)
+    recs = records(bench.events)
+    assert len(recs) == 1 and recs[0].flags & FLAG_TRIGGERED and recs[0].members == 16
+    trigger_index = bench.events.index(("trg", trgs[0]))
+    record_index = [i for i, e in enumerate(bench.events) if e[0] == "rec"][0]
+    assert trigger_index < record_index
+
+
+@cocotb.test()
+async def cluster_random(dut):
+    """Random points over four beams and five resolutions, epochs with new
+    link lengths and thresholds behind configuration markers, bubbles,
+    against the model."""
+    bench = Bench(dut, 34)
+    rng = np.random.default_rng(34)
+    await bench.start()
+    configs = [make_config(link_t=6, link_d=6, hold=4, trig=0x0A00),
+               make_config(link_t=3, link_d=10, hold=0, trig=0x0900),
+               make_config(link_t=12, link_d=3, hold=8, trig=0x0C00)]
+    jobs = []
+    rnd = 1000
+    tag = 0
+    for index in range(240):
+        epoch = 1 + index // 80
+        config = configs[epoch - 1]
+        if index % 80 == 0:
+            # the configuration marker's job carries the next round index
+            jobs.append(Job(epoch, config, 0, rnd + 1, tag, [], cfg=True))
+            tag = (tag + 1) % 32
+        rnd += int(rng.integers(0, 3))
+        res = int(rng.integers(0, 5))
+        points = []
+        for beam in range(N_BEAM):
+            count = int(rng.poisson(1.2))
+            centre = int(rng.integers(0, N_DM >> res))
+            trials = sorted(set(int(t) for t in np.clip(
+                centre + rng.integers(-12, 13, size=count), 0, (N_DM >> res) - 1)))
+            for trial in trials:
+                snr = int(rng.choice([0x0600, 0x0800, 0x0A00, 0x0C00, int(rng.integers(0x600, 0x1800))]))
+                points.append((beam, trial, int(rng.integers(0, 10)), snr, int(rng.random() < 0.05)))
+        jobs.append(Job(epoch, config, res, rnd, tag, points))
+        tag = (tag + 1) % 32
+    jobs += flush_jobs(3, configs[2], rnd + 1, 40, tag)
+    expected, points, cycles = await bench.run(jobs, bubble=0.2)
+    compare(dut, bench.events, expected)
+    dut._log.info(f"{points} points, {len(triggers(expected))} triggers, "
+                  f"{len(records(expected))} records in {cycles} cycles")
+    assert len(records(expected)) > 50 and any(r.flags & FLAG_EARLY for r in records(expected))
+
+
+@cocotb.test()
+async def cluster_burst(dut):
+    """Every trial of every beam crosses: N_DM / 2 points per block fill the
+    point FIFO, which holds the peak finder back, and every point is taken
+    at one per four cycles."""
+    bench = Bench(dut, 35)
+    await bench.start()
+    config = make_config(link_t=2, link_d=2, trig=0x1000)
+    jobs = []
+    for step in range(3):
+        points = [(beam, trial, 0, 0x0900 + trial, 0)
+                  for beam in range(N_BEAM) for trial in range(1, N_DM, 2)]
+        jobs.append(Job(1, config, 0, 50 + 4 * step, step, points))
+    jobs += flush_jobs(1, config, 70, 30, 3)
+    expected, points, cycles = await bench.run(jobs)
+    compare(dut, bench.events, expected)
+    dut._log.info(f"{points} points in {cycles} cycles, {bench.backpressure} cycles of backpressure")
+    assert bench.backpressure > 1000
+    assert bench.points_counted == points
+    # four cycles per point plus the scans of the markers
+    assert cycles <= 4 * points + 40 * len(jobs) + 100
+
+
+@cocotb.test()
+async def cluster_beam_gate(dut):
+    """A beam disabled with an open cluster keeps its slot clock until the
+    cluster has closed and left as a record, then its clock stops."""
+    bench = Bench(dut, 37)
+    await bench.start()
+    both = make_config(trig=0x0800, hold=2, beams=0b1001)
+    one = make_config(trig=0x0800, hold=2, beams=0b0001)
+    jobs = [Job(1, both, 0, 300, 0, [(0, 10, 1, 0x0900, 0), (3, 40, 2, 0x0C00, 0)]),
+            Job(2, one, 0, 301, 1, [], cfg=True)]
+    jobs += [Job(2, one, 0, 301 + index, (2 + index) % 32, []) for index in range(60)]
+    ticks = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            ticks.append((int(dut.g_beam[3].u_slots.sl_clk.value),
+                          int(dut.clu_valid.value) >> 24, int(dut.clu_epoch_act.value)))
+
+    watcher = cocotb.start_soon(watch())
+    expected, _, _ = await bench.run(jobs)
+    watcher.cancel()
+    compare(dut, bench.events, expected)
+    recs = records(bench.events)
+    assert [r.beam for r in recs] == [0, 3] and all(r.flags & FLAG_TRIGGERED for r in recs)
+    closed = [index for index, tick in enumerate(ticks) if tick[2] == 2 and tick[1] == 0]
+    assert closed, "beam 3 never emptied"
+    # one edge after the last valid bit clears, the gate has closed for good
+    assert not any(tick[0] for tick in ticks[closed[0] + 2:]), "beam 3 still clocked"
+
+
+@cocotb.test()
+async def cluster_reset_mid_traffic(dut):
+    """A reset with open clusters and a full point FIFO forgets them, shows
+    no trigger or record while asserted, and a point offered in the first
+    cycle after it opens a fresh table."""
+    bench = Bench(dut, 36)
+    rng = np.random.default_rng(36)
+    await bench.start()
+    config = make_config(link_t=4, link_d=4, hold=2, trig=0x0800)
+
+    def sequence(count, start):
+        jobs = []
+        for index in range(count):
+            points = [(beam, int(trial), int(rng.integers(0, 10)), int(rng.integers(0x600, 0x1000)), 0)
+                      for beam in range(N_BEAM)
+                      for trial in sorted(set(rng.integers(0, N_DM, size=6).tolist()))]
+            jobs.append(Job(1, config, 0, start + index, index % 32, points))
+        return jobs
+
+    drive = cocotb.start_soon(bench.drive(sequence(10, 500)))
+    await ClockCycles(dut.clk, 400)
+    drive.cancel()
+    dut.rst_n.value = 0
+    dut.pk_valid.value = 0
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        assert not int(dut.clu_trg_valid.value) and not int(dut.clu_rec_valid.value)
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    bench.events = []
+    bench.retired = 0
+    jobs = sequence(20, 900) + flush_jobs(1, config, 920, 30, 20)
+    expected, _, _ = await bench.run(jobs)
+    compare(dut, bench.events, expected)
+    assert len(records(expected)) > 20
+
+
+# ============================================================================
+# pytest entry point
+# ============================================================================
+def test_cluster():
+    from ovf_build import TEST_SIZE as BUILD_SIZE, REPO, run_cocotb
+    run_cocotb(
+        toplevel="ovf_cluster",
+        filelists=["rtl/detect/detect.f"],
+        test_module="test_cluster",
+        build_name="detect/cluster",
+        parameters=BUILD_SIZE,
+        extra_sources=[REPO / "dv/sva/ovf_cluster_chk.sv"],
+        test_dir=HERE,
+    )

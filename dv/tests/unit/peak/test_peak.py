@@ -1,0 +1,267 @@
+# ----------------------------------------------------------------------------
+# test_peak.py: peak-finder local maxima, threshold, gap and marker tests
+# ----------------------------------------------------------------------------
+import random
+import sys
+from pathlib import Path
+
+import numpy as np
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parents[1] / "common"))
+sys.path.insert(0, str(HERE.parents[3] / "dv" / "model"))
+
+from ovfmodel.consts import R, TEST_SIZE  # noqa: E402
+from ovfmodel.detect import MfOutput, find_peaks  # noqa: E402
+from ovfmodel.fdmt import TrialBlock  # noqa: E402
+from ovfmodel.frontend import Config  # noqa: E402
+
+N_BEAM = TEST_SIZE.n_beam
+N_DM = TEST_SIZE.n_dm
+GAP_MAX = (1 << TEST_SIZE.gap_w) - 1
+
+
+def thresh(cand, trig=0x0800):
+    return (cand << R["THR_CAND_LSB"]) | (trig << R["THR_TRIG_LSB"])
+
+
+class Job:
+    def __init__(self, epoch, thresh_value, res, rnd, tag, blocks):
+        self.epoch = epoch
+        self.thresh = thresh_value
+        self.res = res
+        self.rnd = rnd
+        self.tag = tag
+        self.blocks = blocks      # list of (beam, snr[], box[], live, since_gap)
+
+
+def expected_outputs(jobs):
+    expected = []
+    for job in jobs:
+        config = Config()
+        config.regs["THRESH"] = job.thresh
+        for beam, snr, box, live, since_gap in job.blocks:
+            block = TrialBlock(beam=beam, res=job.res, rnd=job.rnd, epoch=job.epoch,
+                               trials=np.arange(N_DM), values=np.zeros(N_DM, dtype=np.int64),
+                               warm=True, since_gap=since_gap, step=0)
+            mf = MfOutput(snr=np.asarray(snr), box=np.asarray(box), live=live, seeded_steps=0)
+            for point in find_peaks(block, mf, config):
+                expected.append(dict(mark=0, beam=point.beam, res=point.res, trial=point.trial,
+                                     box=point.box, snr=point.snr, rnd=point.rnd, tag=job.tag,
+                                     epoch=point.epoch, gap=int(point.gap)))
+        expected.append(dict(mark=1, res=job.res, rnd=job.rnd, tag=job.tag, epoch=job.epoch))
+    return expected
+
+
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.outputs = []
+        self.cycles = 0
+
+    async def start(self):
+        dut = self.dut
+        Clock(dut.clk, 10, unit="ns").start()
+        dut.rst_n.value = 0
+        for name in ("mf_valid", "mf_mark", "mf_beam", "mf_trial", "mf_res", "mf_rnd", "mf_tag",
+                     "mf_epoch", "mf_snr", "mf_box", "mf_live", "mf_since_gap"):
+            getattr(dut, name).value = 0
+        dut.cfg_thresh.value = R["RST_THRESH"]
+        dut.pk_ready.value = 1
+        for _ in range(3):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await RisingEdge(dut.clk)
+
+    async def drive(self, jobs, bubble):
+        dut = self.dut
+        for job in jobs:
+            dut.cfg_thresh.value = job.thresh
+            beats = []
+            for beam, snr, box, live, since_gap in job.blocks:
+                for trial in range(N_DM):
+                    beats.append((0, beam, trial, int(snr[trial]) if live else 0,
+                                  int(box[trial]) if live else 0, int(live), since_gap))
+            beats.append((1, 0, 0, 0, 0, 0, 0))
+            for mark, beam, trial, snr, box, live, since_gap in beats:
+                while bubble and self.rng.random() < bubble:
+                    dut.mf_valid.value = 0
+                    await RisingEdge(dut.clk)
+                dut.mf_valid.value = 1
+                dut.mf_mark.value = mark
+                dut.mf_beam.value = beam
+                dut.mf_trial.value = trial
+                dut.mf_res.value = job.res
+                dut.mf_rnd.value = job.rnd
+                dut.mf_tag.value = job.tag
+                dut.mf_epoch.value = job.epoch
+                dut.mf_snr.value = snr
+                dut.mf_box.value = box
+                dut.mf_live.value = live
+                dut.mf_since_gap.value = since_gap
+                while True:
+                    await ReadOnly()
+                    taken = int(dut.mf_ready.value) == 1
+                    await RisingEdge(dut.clk)
+                    self.cycles += 1
+                    if taken:
+                        break
+        dut.mf_valid.value = 0
+
+    async def monitor(self, count, ready_prob):
+        dut = self.dut
+        while len(self.outputs) < count:
+            await RisingEdge(dut.clk)
+            dut.pk_ready.value = 1 if self.rng.random() < ready_prob else 0
+            await ReadOnly()
+            if int(dut.pk_valid.value) and int(dut.pk_ready.value):
+                self.outputs.append(dict(
+                    mark=int(dut.pk_mark.value), beam=int(dut.pk_beam.value),
+                    res=int(dut.pk_res.value), trial=int(dut.pk_trial.value),
+                    box=int(dut.pk_box.value), snr=int(dut.pk_snr.value),
+                    rnd=int(dut.pk_rnd.value), tag=int(dut.pk_tag.value),
+                    epoch=int(dut.pk_epoch.value), gap=int(dut.pk_gap.value)))
+
+    async def run(self, jobs, ready_prob=1.0, bubble=0.0):
+        expected = expected_outputs(jobs)
+        monitor = cocotb.start_soon(self.monitor(len(expected), ready_prob))
+        await self.drive(jobs, bubble)
+        await monitor
+        for _ in range(5):
+            await RisingEdge(self.dut.clk)
+        assert int(self.dut.pk_valid.value) == 0, "extra output after the last marker"
+        return expected
+
+
+def compare(dut, outputs, expected):
+    assert len(outputs) == len(expected), f"{len(outputs)} outputs, {len(expected)} expected"
+    errors = 0
+    for index, (got, want) in enumerate(zip(outputs, expected)):
+        bad = [key for key in want if got[key] != want[key]]
+        if bad:
+            errors += 1
+            if errors <= 10:
+                dut._log.error(f"output {index}: " + ", ".join(
+                    f"{key} got {got[key]} want {want[key]}" for key in bad))
+    assert errors == 0, f"{errors} mismatching outputs"
+
+
+def random_snr(rng, style):
+    if style == "plateau":
+        snr = rng.choice([0, 0x500, 0x600, 0x700], size=N_DM)
+    elif style == "ramp":
+        snr = np.minimum(np.arange(N_DM) * 40, 65535)
+    elif style == "edges":
+        snr = rng.integers(0, 0x400, size=N_DM)
+        snr[0] = 0x900
+        snr[-1] = 0xA00
+    else:
+        snr = rng.integers(0, 0x1000, size=N_DM)
+    return snr.astype(np.int64)
+
+
+# ============================================================================
+# Tests
+# ============================================================================
+@cocotb.test()
+async def peak_random(dut):
+    """Random S/N with ties, plateaus, edges and not-live blocks, threshold
+    changes by epoch, bubbles and backpressure, against the model."""
+    bench = Bench(dut, 21)
+    rng = np.random.default_rng(21)
+    await bench.start()
+    jobs = []
+    styles = ["random", "plateau", "ramp", "edges"]
+    for index in range(60):
+        epoch = 1 + index // 20
+        cand = [0x600, 0x400, 0x700][index // 20]
+        beams = sorted(rng.choice(N_BEAM, size=int(rng.integers(0, N_BEAM + 1)), replace=False))
+        blocks = []
+        for beam in beams:
+            snr = random_snr(rng, styles[int(rng.integers(0, 4))])
+            box = rng.integers(0, 10, size=N_DM)
+            live = bool(rng.random() < 0.85)
+            since_gap = int(rng.choice([0, 5, 60, 130, GAP_MAX]))
+            blocks.append((int(beam), snr, box, live, since_gap))
+        jobs.append(Job(epoch, thresh(cand), int(rng.integers(0, 5)), index, index % 32, blocks))
+    expected = await bench.run(jobs, ready_prob=0.7, bubble=0.1)
+    compare(dut, bench.outputs, expected)
+    points = sum(1 for e in expected if not e["mark"])
+    dut._log.info(f"{points} points and {len(jobs)} markers checked")
+    assert points > 500
+
+
+@cocotb.test()
+async def peak_burst(dut):
+    """Every trial above the threshold in a zigzag gives N_DM / 2 points per
+    block at one trial per cycle."""
+    bench = Bench(dut, 22)
+    await bench.start()
+    zigzag = np.array([0x2000 if trial % 2 else 0x1000 for trial in range(N_DM)])
+    boxes = np.zeros(N_DM, dtype=np.int64)
+    jobs = [Job(1, thresh(0x600), 0, step, step,
+                [(beam, zigzag, boxes, True, GAP_MAX) for beam in range(N_BEAM)])
+            for step in range(4)]
+    expected = await bench.run(jobs)
+    compare(dut, bench.outputs, expected)
+    points = sum(1 for e in expected if not e["mark"])
+    assert points == 4 * N_BEAM * N_DM // 2
+    beats = 4 * (N_BEAM * N_DM + 1)
+    dut._log.info(f"{beats} beats in {bench.cycles} cycles")
+    assert bench.cycles <= beats + 4
+
+
+@cocotb.test()
+async def peak_reset_mid_traffic(dut):
+    """A reset with a trial held and points waiting drops them, shows no
+    output while asserted, and a trial offered in the first cycle after it
+    starts a clean job."""
+    bench = Bench(dut, 23)
+    rng = np.random.default_rng(23)
+    await bench.start()
+
+    def sequence(count):
+        jobs = []
+        for index in range(count):
+            blocks = [(beam, random_snr(rng, "random"), rng.integers(0, 10, size=N_DM), True,
+                       GAP_MAX) for beam in range(N_BEAM)]
+            jobs.append(Job(1, thresh(0x0500), 0, index, index % 32, blocks))
+        return jobs
+
+    drive = cocotb.start_soon(bench.drive(sequence(4), 0.0))
+    monitor = cocotb.start_soon(bench.monitor(1 << 30, 0.5))
+    await ClockCycles(dut.clk, 700)
+    drive.cancel()
+    monitor.cancel()
+    dut.rst_n.value = 0
+    dut.mf_valid.value = 0
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        assert int(dut.pk_valid.value) == 0, "output valid during reset"
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    bench.outputs = []
+    expected = await bench.run(sequence(6), ready_prob=0.8)
+    compare(dut, bench.outputs, expected)
+
+
+# ============================================================================
+# pytest entry point
+# ============================================================================
+def test_peak():
+    from ovf_build import TEST_SIZE as BUILD_SIZE, REPO, run_cocotb
+    run_cocotb(
+        toplevel="ovf_peak",
+        filelists=["rtl/detect/detect.f"],
+        test_module="test_peak",
+        build_name="detect/peak",
+        parameters=BUILD_SIZE,
+        extra_sources=[REPO / "dv/sva/ovf_peak_chk.sv"],
+        test_dir=HERE,
+    )

@@ -1,0 +1,10 @@
++incdir+rtl/include
+-f rtl/common/common.f
+rtl/detect/ovf_mf_mult.v
+rtl/detect/ovf_mf_box.v
+rtl/detect/ovf_mf_stats.v
+rtl/detect/ovf_mf_snr.v
+rtl/detect/ovf_mf.v
+rtl/detect/ovf_peak.v
+rtl/detect/ovf_cluster_slots.v
+rtl/detect/ovf_cluster.v

@@ -1,0 +1,138 @@
+// ----------------------------------------------------------------------------
+// ovf_mf_box.v: boxcar sums over the trial history
+// ----------------------------------------------------------------------------
+module ovf_mf_box #(
+    parameter integer N_BEAM       = 4,
+    parameter integer N_CHAN       = 1024,
+    parameter integer N_DM         = 1024,
+    parameter integer STREAM_WORDS = 331776
+) (
+    clk,
+    box_value,
+    box_hist,
+    box_sums
+);
+
+  `include "ovf_params.vh"
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+  localparam integer HIST_W = HIST_DEPTH * STATE_W;
+  localparam integer SUM_W = STATE_W + 5;
+  localparam integer TAPS = BOX_MAX;
+
+  input clk;
+  input [STATE_W-1:0] box_value;
+  input [HIST_W-1:0] box_hist;
+  output [N_BOX*SUM_W-1:0] box_sums;
+
+  // sign extension of one tap
+  function signed [SUM_W-1:0] tap;
+    input [STATE_W-1:0] value;
+    begin
+      tap = {{(SUM_W - STATE_W) {value[STATE_W-1]}}, value};
+    end
+  endfunction
+
+  // ==========================================================================
+  // Taps, newest first
+  // ==========================================================================
+  wire signed [SUM_W-1:0] box_tap_s2[0:TAPS-1];
+
+  genvar tap_index;
+  generate
+    assign box_tap_s2[0] = tap(box_value);
+    for (tap_index = 1; tap_index < TAPS; tap_index = tap_index + 1) begin : g_tap
+      assign box_tap_s2[tap_index] = tap(box_hist[(tap_index-1)*STATE_W+:STATE_W]);
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Stage 1: pairs and quads
+  // ==========================================================================
+  wire signed [SUM_W-1:0] box_pair_s2  [0:TAPS/2-1];
+  reg signed  [SUM_W-1:0] box_quad_s3  [0:TAPS/4-1];
+  reg signed  [SUM_W-1:0] box_pair0_s3;
+  reg signed  [SUM_W-1:0] box_pair2_s3;
+  reg signed  [SUM_W-1:0] box_tap0_s3;
+  reg signed  [SUM_W-1:0] box_tap2_s3;
+  integer                 quad;
+
+  generate
+    for (tap_index = 0; tap_index < TAPS / 2; tap_index = tap_index + 1) begin : g_pair
+      assign box_pair_s2[tap_index] = box_tap_s2[2*tap_index] + box_tap_s2[2*tap_index+1];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    for (quad = 0; quad < TAPS / 4; quad = quad + 1) begin
+      box_quad_s3[quad] <= box_pair_s2[2*quad] + box_pair_s2[2*quad+1];
+    end
+    box_pair0_s3 <= box_pair_s2[0];
+    box_pair2_s3 <= box_pair_s2[2];
+    box_tap0_s3  <= box_tap_s2[0];
+    box_tap2_s3  <= box_tap_s2[2];
+  end
+
+  // ==========================================================================
+  // Stage 2: octets, halves and the narrow boxes
+  // ==========================================================================
+  wire signed [SUM_W-1:0] box_oct0_s3;
+  wire signed [SUM_W-1:0] box_oct1_s3;
+  wire signed [SUM_W-1:0] box_oct2_s3;
+  wire signed [SUM_W-1:0] box_oct3_s3;
+  reg signed  [SUM_W-1:0] box_half0_s4;
+  reg signed  [SUM_W-1:0] box_half1_s4;
+  reg signed  [SUM_W-1:0] box_oct2_s4;
+  reg signed  [SUM_W-1:0] box_w1_s4;
+  reg signed  [SUM_W-1:0] box_w2_s4;
+  reg signed  [SUM_W-1:0] box_w3_s4;
+  reg signed  [SUM_W-1:0] box_w4_s4;
+  reg signed  [SUM_W-1:0] box_w6_s4;
+  reg signed  [SUM_W-1:0] box_w8_s4;
+  reg signed  [SUM_W-1:0] box_w12_s4;
+
+  assign box_oct0_s3 = box_quad_s3[0] + box_quad_s3[1];
+  assign box_oct1_s3 = box_quad_s3[2] + box_quad_s3[3];
+  assign box_oct2_s3 = box_quad_s3[4] + box_quad_s3[5];
+  assign box_oct3_s3 = box_quad_s3[6] + box_quad_s3[7];
+
+  always @(posedge clk) begin
+    box_half0_s4 <= box_oct0_s3 + box_oct1_s3;
+    box_half1_s4 <= box_oct2_s3 + box_oct3_s3;
+    box_oct2_s4  <= box_oct2_s3;
+    box_w1_s4    <= box_tap0_s3;
+    box_w2_s4    <= box_pair0_s3;
+    box_w3_s4    <= box_pair0_s3 + box_tap2_s3;
+    box_w4_s4    <= box_quad_s3[0];
+    box_w6_s4    <= box_quad_s3[0] + box_pair2_s3;
+    box_w8_s4    <= box_oct0_s3;
+    box_w12_s4   <= box_oct0_s3 + box_quad_s3[2];
+  end
+
+  // ==========================================================================
+  // Stage 3: wide boxes
+  // ==========================================================================
+  reg signed [SUM_W-1:0] box_sum_s5[0:N_BOX-1];
+
+  always @(posedge clk) begin
+    box_sum_s5[0] <= box_w1_s4;
+    box_sum_s5[1] <= box_w2_s4;
+    box_sum_s5[2] <= box_w3_s4;
+    box_sum_s5[3] <= box_w4_s4;
+    box_sum_s5[4] <= box_w6_s4;
+    box_sum_s5[5] <= box_w8_s4;
+    box_sum_s5[6] <= box_w12_s4;
+    box_sum_s5[7] <= box_half0_s4;
+    box_sum_s5[8] <= box_half0_s4 + box_oct2_s4;
+    box_sum_s5[9] <= box_half0_s4 + box_half1_s4;
+  end
+
+  generate
+    for (tap_index = 0; tap_index < N_BOX; tap_index = tap_index + 1) begin : g_out
+      assign box_sums[tap_index*SUM_W+:SUM_W] = box_sum_s5[tap_index];
+    end
+  endgenerate
+
+endmodule
