@@ -126,7 +126,7 @@ def candidates():
     found = {"control": [], "data": []}
     for path in sorted((REPO / "rtl").rglob("*.v")):
         relative = path.relative_to(REPO)
-        if relative.parts[1] in ("common", "include"):
+        if relative.parts[1] in ("common", "include", "top"):
             continue
         for number, text in enumerate(path.read_text().splitlines(), start=1):
             if not text.strip() or SKIP.match(text) or "\t" in text or "rst_n" in text:
@@ -135,6 +135,19 @@ def candidates():
                 continue
             found[classify(text)].append(f"{relative}:{number}")
     return found
+
+
+def unit_test(file_name):
+    """The unit test folder that exercises a file."""
+    path = Path(file_name)
+    folder = path.parts[1]
+    if folder == "detect":
+        for prefix, test in (("ovf_mf", "mf"), ("ovf_peak", "peak"), ("ovf_cluster", "cluster")):
+            if path.name.startswith(prefix):
+                return test
+    if folder == "output":
+        return "dma"
+    return folder
 
 
 def shuffled(items, seed, count):
@@ -189,7 +202,7 @@ def main():
             file_name, number = item.rsplit(":", 1)
             text = (REPO / file_name).read_text().splitlines()[int(number) - 1]
             operator, new = mutate(text)
-            unit = Path(file_name).parts[1]
+            unit = unit_test(file_name)
             rows.append({
                 "id": f"M{next_id:03d}", "unit": unit, "file": file_name, "line": number,
                 "class": kind, "operator": operator, "old": text, "new": new,
