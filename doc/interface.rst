@@ -244,7 +244,7 @@ The shared reciprocal square root takes an unsigned 32-bit V and returns a manti
 3. i = M >> 10 (16 to 63) and y0 = TABLE[i] = round(2^15 / sqrt((i + 0.5) / 16)), rounding half up.
 4. t = (M x y0 x y0) >> 30 and y = min(65535, (y0 x (49152 - t)) >> 15).
 
-The unit takes one input per cycle and returns it RSQRT_LATENCY = 6 cycles later.
+The unit takes one input per cycle and returns it RSQRT_LATENCY = 6 cycles later. Over every normalized M the relative error of y x 2^-(15+k) against 1/sqrt(V) is below 3.5e-4, the clamp to 65535 never acts, and 49152 - t is never negative.
 
 Normalizer
 ----------
@@ -330,7 +330,7 @@ Clustering
 
 The clusterer works in base units: a point's time is its job's round index R and its delay is d x 2^r. Per beam it keeps up to CLUSTER_SLOTS open clusters. A point joins every open cluster of its beam whose round span, widened by LINK_T on each side, contains the point's round, and whose delay span, widened by LINK_DELAY on each side, contains its delay. When it joins more than one, those clusters merge into one. A point that joins none opens a new cluster. When the table is full the cluster opened earliest closes early with the EARLY flag (CNT_EARLY_CLOSE, IRQ_EARLY_CLOSE). A cluster's peak is its member with the highest S/N, the earlier one on a tie. Round indices are compared as signed differences modulo 2^24, so a cluster must close within 2^23 rounds (about 8.5 minutes at the chip's rate), which the early close on a full table ensures in practice.
 
-A cluster closes when the newest processed round passes its last round by more than LINK_T + 15, where 15 is the x16 resolution's lag in base rounds. The newest processed round is the round index of the latest job end marker, and a configuration marker's job does not advance it. Each closed cluster is counted in CNT_CLUSTERS and sent to the DMA as a record. Clusters that close at the same marker leave in the order in which they were opened. The clusterer takes one point every four cycles through a point FIFO, which backpressures the matched filter when full.
+A cluster closes when the newest processed round passes its last round by more than LINK_T + 15, where 15 is the x16 resolution's lag in base rounds. The newest processed round is the round index of the latest job end marker, and a configuration marker's job does not advance it. Each closed cluster is counted in CNT_CLUSTERS and sent to the DMA as a record. At each end marker the triggers of held peaks are sent first and then the closed clusters, each group in the order in which the clusters were opened, across every beam. The first end marker of a new epoch belongs to the configuration marker's job, so it switches the clusterer's configuration and retires its tag without advancing the newest processed round. The clusterer takes one point every four cycles through a point FIFO, which backpressures the matched filter when full.
 
 Latency
 -------
@@ -386,7 +386,7 @@ The matched-filter tables are part of the plan bank. SEED[d] is written at WIN_M
 Registers
 =========
 
-Every register is 32 bits at a word-aligned byte address. Accesses with PSTRB other than 4'hF write only the enabled bytes. An access to an address outside the map fails with PSLVERR, and a failed write changes nothing. Every transfer completes with one or two wait states. The access types are RO (read only, writes fail with PSLVERR), RW, S (shadowed RW, section `Configuration`_), W1C (write one to clear), WO (write only, reads as zero) and RC (read, write of any value clears). The table below lists the registers.
+Every register is 32 bits at a word-aligned byte address. Accesses with PSTRB other than 4'hF write only the enabled bytes of a register, while window writes need PSTRB = 4'hF and fail with PSLVERR otherwise. An access to an unaligned address or an address outside the map, including window words beyond the sizes of the build, fails with PSLVERR, and a failed write changes nothing. Every transfer completes with one wait state and takes effect in its first access cycle, which is the cycle that the contention rules below refer to. Reserved bits read as zero and ignore writes. The access types are RO (read only, writes fail with PSLVERR), RW, S (shadowed RW, section `Configuration`_), W1C (write one to clear), WO (write only, reads as zero) and RC (read, write of any value clears). The table below lists the registers.
 
 =======  ================  ====  ===========  ===================================================================================
 Offset   Name              Type  Reset        Fields

@@ -22,6 +22,7 @@ detect.py      matched filter, peak finder, clusterer, records, sensitivity    b
 dma.py         host-ring protocol checker                                      bit-exact
 top.py         whole block from packets to triggers and records                bit-exact
 stimulus.py    Gaussian noise spectra with dispersed pulses                    float64
+search.py      ideal search of the same data, expected false events            float64
 =============  ==============================================================  ==========
 
 Plan compiler
@@ -77,12 +78,31 @@ The direct dedispersion sums each channel at its path delay. The model tests che
 Front end and detection
 =======================
 
-Every stage follows the Processing section of the specification in integer arithmetic. The RFI stage holds each spectral-kurtosis block and releases it with its masks when the block ends or a configuration marker arrives. The matched filter computes S/N with the statistics from before the step's update. The clusterer evaluates trigger hold and closing at every job end marker, in the order the clusters were opened.
+Every stage follows the Processing section of the specification in integer arithmetic. The RFI stage holds each spectral-kurtosis block and releases it with its masks when the block ends or a configuration marker arrives. The matched filter computes S/N with the statistics from before the step's update. The clusterer evaluates trigger hold and closing at every job end marker except that of a configuration marker, over the clusters of every beam in the order they were opened. A merged cluster keeps the opening order of its oldest part.
 
 Sensitivity model
 =================
 
 A pulse is a top-hat of the given width in base samples, ending at a given fractional time at the centre of channel 0 and arriving earlier at higher channels by the inverse-square law. Its sampled signal is the overlap of the pulse with each sample. The float64 optimum S/N is the matched-filter S/N of that sampled signal in unit white noise after zero-DM subtraction, that is the norm of the signal with each spectrum's channel mean removed. The reported S/N is compared with this optimum.
+
+The expected number of false events comes from ``search.py``. It normalizes the raw samples of each channel, removes each spectrum's mean, sums 2^r spectra for resolution r, dedisperses along the plan's path delays and divides every box by the standard deviation of its own series over the run. Local maxima over DM at or above a threshold are clustered with the block's rules. The threshold at which this search finds a given number of clusters is found by bisection.
+
+Known limits of the design
+--------------------------
+
+The runs of the model show three effects that the specification's arithmetic produces and that the tests measure. The table below gives them.
+
+=================================================  ===============================================================================
+Effect                                             Size in the model
+=================================================  ===============================================================================
+matched-filter mean update uses a floor shift      mu settles 0.5 trial units low at MF_CTRL.SHIFT = 8, so a width-w box gains
+                                                   0.5 w / sigma_box (about +0.9 S/N at trial 0, +0.23 at trial 60, width 32)
+a bright pulse leaves the box history              the trial variance near its DM rises by about min(S^2, 16 w) / 2^SHIFT of itself
+                                                   (+140% for width 32 at S/N 20) and decays over 2^SHIFT steps
+trial 0 seed                                       the seed assumes rounding noise only, the measured trial-0 variance is 1.6 times
+                                                   the seed
+=================================================  ===============================================================================
+
 
 Choices where the specification is open
 =======================================
@@ -97,6 +117,8 @@ S/N and the statistics update in one step                   S/N uses the statist
 packet of wrong length or beam                             no effect on round assembly
 plan swap                                                  blanks the engine streams only, the normalizer keeps its statistics
 since_gap after reset                                      saturated
-configuration marker job                                   round index of the last round, does not advance the clusterer's newest round
-order of records closed at one end marker                  the order in which the clusters were opened
+configuration marker job                                   round index of the next round (the decimator's round count), resolution 0, does not advance the clusterer's newest round
+order of records closed at one end marker                  the order in which the clusters were opened, across every beam
+opening order of a merged cluster                          that of its oldest part
+resolution of an empty job                                 0 (not compared at the observation point)
 =========================================================  ===============================================================
