@@ -18,7 +18,7 @@ export TMPDIR := /tmp
 
 ORFS = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk OVF_TOP=$(TOP) OVF_FILELIST=$(FILELIST)
 
-.PHONY: all lint test elab formal synth pnr mutants clean check-filelist
+.PHONY: all lint test test-long elab formal synth pnr mutants clean check-filelist
 
 all: lint test elab
 
@@ -41,7 +41,7 @@ lint: check-filelist
 	  verilator --lint-only -Wall rtl/lint_waivers.vlt $$includes $$sources --top-module $(TOP) \
 	    $$(for p in $$params; do echo -G$$p; done); \
 	  echo "== slang, $$size size"; \
-	  slang -q $$includes $$sources --top $(TOP) $$(for p in $$params; do echo -G $$p; done); \
+	  slang -q -Werror $$includes $$sources --top $(TOP) $$(for p in $$params; do echo -G $$p; done); \
 	done
 	@echo "lint: passed"
 
@@ -49,7 +49,11 @@ lint: check-filelist
 # Tests
 # ============================================================================
 test:
-	$(PYTHON) -m pytest dv/model/tests dv/tests -q -ra $(PYTEST_ARGS)
+	$(PYTHON) -m pytest dv/model/tests dv/tests -q -ra -m "not long" $(PYTEST_ARGS)
+
+# Long top-level scenarios (sensitivity, false alarms, full rate, corner cases).
+test-long:
+	$(PYTHON) -m pytest dv/tests/top -q -ra -m long $(PYTEST_ARGS)
 
 # ============================================================================
 # Elaboration
@@ -71,7 +75,7 @@ formal:
 	@for job in dv/formal/*.sby; do \
 	  name=$$(basename $$job .sby); \
 	  echo "== sby $$name"; \
-	  sby -f -d $(BUILD)/formal/$$name $$job; \
+	  sby -f --prefix $(BUILD)/formal/$$name $$job; \
 	done
 	@echo "formal: passed"
 
@@ -83,11 +87,44 @@ synth: check-filelist
 	OVF_DATA_PINS_ONLY=1 $(ORFS) WORK_HOME=$(CURDIR)/$(BUILD)/syn/chip OVF_SIZE=chip synth-report
 	$(PYTHON) scripts/synth_summary.py $(BUILD)/syn/chip/reports/asap7/$(TOP)_chip/base
 
-pnr: check-filelist
+# make pnr lays out each unit alone at the test size, because the whole block
+# is past the flow's practical size. PNR_UNITS picks the units, and UNIT_LIST_*
+# gives each one its file list.
+PNR_UNITS ?= ovf_regs ovf_trigger ovf_peak ovf_ingest ovf_dma \
+             ovf_decimator ovf_norm_requant ovf_norm_stats ovf_rfi \
+             ovf_mf ovf_cluster ovf_state_mem ovf_dd_engine
+
+UNIT_LIST_ovf_regs         := rtl/regs/regs.f
+UNIT_LIST_ovf_ingest       := rtl/ingest/ingest.f
+UNIT_LIST_ovf_norm_stats   := rtl/norm/norm.f
+UNIT_LIST_ovf_norm_requant := rtl/norm/norm.f
+UNIT_LIST_ovf_rfi          := rtl/rfi/rfi.f
+UNIT_LIST_ovf_decimator    := rtl/decim/decim.f
+UNIT_LIST_ovf_dd_engine    := rtl/engine/engine.f
+UNIT_LIST_ovf_state_mem    := rtl/state_mem/state_mem.f
+UNIT_LIST_ovf_mf           := rtl/detect/detect.f
+UNIT_LIST_ovf_peak         := rtl/detect/detect.f
+UNIT_LIST_ovf_cluster      := rtl/detect/detect.f
+UNIT_LIST_ovf_trigger      := rtl/output/output.f
+UNIT_LIST_ovf_dma          := rtl/output/output.f
+
+PNR_HOME = $(CURDIR)/$(BUILD)/pnr
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	@echo "pnr: passed ($(PNR_UNITS))"
+
+pnr-%:
 	@test -d $(FLOW_HOME) || { echo "error: FLOW_HOME $(FLOW_HOME) not found"; exit 1; }
-	$(ORFS) WORK_HOME=$(CURDIR)/$(BUILD)/syn/test OVF_SIZE=test finish
-	@grep -A3 "report_worst_slack\|report_tns\|report_wns" \
-	  $(BUILD)/syn/test/reports/asap7/$(TOP)_test/base/6_finish.rpt || true
+	@test -n "$(UNIT_LIST_$*)" || { echo "error: no file list for unit $*"; exit 1; }
+	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk OVF_TOP=$* \
+	  OVF_FILELIST=$(UNIT_LIST_$*) OVF_SIZE=test WORK_HOME=$(PNR_HOME) finish
+	$(PYTHON) scripts/check_pnr.py $(PNR_HOME) $*_test
+
+# Synthesis alone, to size a unit before it is laid out
+pnr-synth-%:
+	@test -n "$(UNIT_LIST_$*)" || { echo "error: no file list for unit $*"; exit 1; }
+	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk OVF_TOP=$* \
+	  OVF_FILELIST=$(UNIT_LIST_$*) OVF_SIZE=test WORK_HOME=$(PNR_HOME) synth
 
 # ============================================================================
 # Mutants

@@ -26,32 +26,32 @@ WriteMonitor           every write of the job buffer (``dec_jb``)
 Top-level tests
 ===============
 
-Every test below is its own pytest entry, and all of them share one Verilator build, so that a failing scenario does not hide the others. The table below gives each test with its traffic and its simulated length. The wall time was measured on one core of the development machine.
+Every test below is its own pytest entry, and all of them share one Verilator build (about 85 s), so that a failing scenario does not hide the others. The table below gives each test with its traffic, its simulated length and its last measured wall time. Up to three simulations shared the machine during these runs, and a blank time means the test has not yet finished a run on the RTL.
 
 ==========================  ====================================================================  ==========  ==========
 Test                        Traffic                                                               Rounds      Wall time
 ==========================  ====================================================================  ==========  ==========
 test_register_reset_and...  APB only                                                              0           0.1 s
 test_commit_rules           commits with no beam, threshold commit, 8 rounds                      8           11 s
-test_reset_in_traffic       reset with packets, APB and AXI bursts in flight, then 200 rounds     360         see README
-test_dma_ring_and_errors    noise at S/N 3 thresholds, ring of 8, SLVERR on burst 6               360         see README
-test_every_trial_crosses    candidate threshold 0 for 12 rounds at x1, x2 and x4                  300         see README
-test_dm0_burst_on_pulse     flat and sloped bursts of 3 and 12 sigma inside pulse sweeps          700         see README
-test_decimation_boundary    pulses whose edges fall inside x2 and x4 samples                      440         see README
-test_gaps_and_restart       lost packet, silent beam, sequence restart at 0                       1,100       see README
-test_plan_change_in_flight  plan swap with sweeps in flight                                       700         see README
-test_beam_sleep_and_wake    beam 2 asleep for 200 rounds                                          900         see README
+test_reset_in_traffic       reset with packets, APB and AXI bursts in flight, then 200 rounds     360         131 s
+test_dma_ring_and_errors    noise and 32 pulses at S/N 3 thresholds, ring of 8, SLVERR on burst   360         172 s
+test_every_trial_crosses    candidate threshold 0 for 12 rounds at x1, x2 and x4                  300         215 s
+test_dm0_burst_on_pulse     flat and sloped bursts of 3 and 12 sigma inside pulse sweeps          700         254 s
+test_decimation_boundary    pulses whose edges fall inside x2 and x4 samples                      440         512 s
+test_gaps_and_restart       lost packet, silent beam, sequence restart at 0                       1,100       756 s
+test_plan_change_in_flight  plan swap with sweeps in flight                                       700         474 s
+test_beam_sleep_and_wake    beam 2 asleep for 200 rounds                                          900
 test_pulses_full_rate       four beams, five resolutions, random DMA backpressure                 1,100       see README
 test_sensitivity_grid       40 pulses over DM, width and phase, bright and low-DM wide            2,070       see README
 test_false_alarm_rate       pure noise at the threshold for 100 expected events                   1,200       see README
 ==========================  ====================================================================  ==========  ==========
 
-The top level simulates at about 5,000 cycles per second with the cocotb build (100,000 idle cycles take 19 s with no Python activity), so a run of 1,000 rounds at full rate takes about eight minutes. The suite therefore does not yet meet its aim of five minutes, and the README gives the measured times.
+The top level simulates at about 5,000 cycles per second with the cocotb build (100,000 idle cycles take 19 s with no Python activity), so a run of 1,000 rounds at full rate takes about eight minutes. The suite therefore takes well over its aim of five minutes.
 
 Checks
 ======
 
-The table below maps each requirement and corner case to the test that covers it and gives its state. "Model" means the check runs against the reference model only. "Written" means the top-level test exists but its result on the RTL is not yet recorded here.
+The table below maps each requirement and corner case to the test that covers it and gives its state. "Model" means the check runs against the reference model only. "Written" means the top-level test exists but has not yet finished a run on the RTL. Where a test fails on a target while the RTL equals the model bit for bit, the state says so.
 
 =========================================================  ====================================================  ==================
 Requirement or case                                        Test                                                  State
@@ -61,9 +61,10 @@ warm trials independent of unwritten ring words            test_fdmt.py test_war
 ring lengths, fit check, plan fields, APB list             test_plan.py                                          passing
 SEED and FACTOR against simulated zero-DM noise            test_plan.py test_seed_matches_simulated_noise        passing
 rsqrt error bound                                          test_frontend.py test_rsqrt_error_bound               passing
-every spectrum enters dedispersion once per resolution     Bench.check_jobs (descriptors and samples), all       written
-                                                           traffic tests
-the integer transform equals the model's                   Bench.check_trials in a window of warm steps          written
+every spectrum enters dedispersion once per resolution     Bench.check_jobs (descriptors and samples), all       passing in seven
+                                                           traffic tests                                         tests
+the integer transform equals the model's                   Bench.check_trials in a window of warm steps          passing (56 blocks,
+                                                                                                                 decimation test)
 a trigger follows each crossing within its bound           Bench.check_triggers and check_pulses                 written
 four beams at full rate, random DMA backpressure,          test_pulses_full_rate                                 written
 no spectrum dropped
@@ -79,24 +80,27 @@ false events on Gaussian noise within a factor of two      test_false_alarm_rate
                                                                                                                  passes and lowest
                                                                                                                  DM range fails in
                                                                                                                  the model (5.3)
-pulse straddling a decimation boundary                     test_decimation_boundary                              written, fails in
-                                                                                                                 the model (5.1)
-broadband burst at DM 0 on a real pulse                    test_dm0_burst_on_pulse                               written, one DM
-                                                                                                                 miss in the model
-input gap in a sweep, GAP flag in records                  test_gaps_and_restart                                 written
-DM-plan change with sweeps in flight                       test_plan_change_in_flight                            written
+pulse straddling a decimation boundary                     test_decimation_boundary                              failing on S/N and
+                                                                                                                 DM (5.1), RTL
+                                                                                                                 equals the model
+broadband burst at DM 0 on a real pulse                    test_dm0_burst_on_pulse                               failing, one DM
+                                                                                                                 miss, RTL equals
+                                                                                                                 the model
+input gap in a sweep, GAP flag in records                  test_gaps_and_restart                                 passing
+DM-plan change with sweeps in flight                       test_plan_change_in_flight                            passing
 beam re-enabled from sleep                                 test_beam_sleep_and_wake                              written
 commit with every beam disabled                            test_commit_rules                                     passing
 committed threshold against a later shadow write           test_commit_rules                                     passing
 second commit while pending, plan write while pending      test_commit_rules                                     passing
 register reset values and access types                     test_register_reset_and_access                        passing
 counter saturation                                         not reachable in a test run (2^32 events)             not covered
-reset in mid-traffic, access on every port in the first    test_reset_in_traffic                                 written
+reset in mid-traffic, access on every port in the first    test_reset_in_traffic                                 passing
 cycle after it
-DMA ring nearly full, four bursts outstanding, error       test_dma_ring_and_errors                              written
+DMA ring nearly full, four bursts outstanding, error       test_dma_ring_and_errors                              failing, at most
+                                                                                                                 two outstanding
 response in mid-stream, random backpressure
-every trial above the candidate threshold                  test_every_trial_crosses                              written
-lost packet, long-silent beam, sequence restart at 0       test_gaps_and_restart                                 written
+every trial above the candidate threshold                  test_every_trial_crosses                              passing
+lost packet, long-silent beam, sequence restart at 0       test_gaps_and_restart                                 passing
 =========================================================  ====================================================  ==================
 
 Design review items
@@ -107,19 +111,19 @@ The table below maps the design-review findings to their tests.
 =====  ==========================================================  ==================================
 Item   Test                                                        State
 =====  ==========================================================  ==================================
-DR-1   test_gaps_and_restart, restart at 0                         written
-DR-2   test_gaps_and_restart, lost packet and silent beam          written
+DR-1   test_gaps_and_restart, restart at 0                         passing
+DR-2   test_gaps_and_restart, lost packet and silent beam          passing
 DR-3   test_frontend.py test_normalizer_follows_level_step         passing (model)
 DR-4   test_beam_sleep_and_wake                                    written
 DR-5   test_sensitivity_grid, bright wide pulses                   written, fails in the model (5.1)
 DR-6   test_sensitivity_grid low-DM wide pulses,                   written, fails in the model
        test_false_alarm_rate by DM range                           (5.1, 5.3)
-DR-7   test_dma_ring_and_errors                                    written
+DR-7   test_dma_ring_and_errors                                    failing, four outstanding not seen
 DR-8   test_commit_rules                                           passing
 DR-9   test_commit_rules                                           passing
 DR-10  wall time of each top test                                  fails (section 2)
 DR-11  synthesis report                                            outside this plan
-DR-12  test_every_trial_crosses                                    written
+DR-12  test_every_trial_crosses                                    passing
 DR-13  test_pulses_full_rate, longest TREADY stall logged          written
 SR-1   test_pulses_full_rate (trigger from the held peak)          written
 SR-2   test_beam_sleep_and_wake (warm flag at the trial bus)       written

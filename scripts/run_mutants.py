@@ -54,9 +54,9 @@ def copy_tree(target):
             shutil.copy2(source, target / name)
 
 
-def unit_sources(tree, unit):
-    """Sources and include directories of the unit's list, inside the copy."""
-    lists = sorted((tree / "rtl" / unit).glob("*.f"))
+def unit_sources(tree, folder):
+    """Sources and include directories of the lists of one rtl/ folder, inside the copy."""
+    lists = sorted((tree / "rtl" / folder).glob("*.f"))
     if not lists:
         return None, None
     sources, includes = [], []
@@ -70,11 +70,11 @@ def unit_sources(tree, unit):
     return sources, includes
 
 
-def builds(tree, unit, log):
+def builds(tree, folder, log):
     """Verilator must parse and elaborate the mutated unit without an error."""
-    sources, includes = unit_sources(tree, unit)
+    sources, includes = unit_sources(tree, folder)
     if sources is None:
-        log.write(f"no file list for unit {unit}\n")
+        log.write(f"no file list in rtl/{folder}\n")
         return False
     command = ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                "-Wno-MULTITOP"] + [f"-I{d}" for d in includes] + [str(s) for s in sources]
@@ -94,11 +94,17 @@ def run_row(row, timeout):
         lines = target.read_text().split("\n")
         index = int(row["line"]) - 1
         if index >= len(lines) or lines[index] != row["old"]:
-            log.write("old text not found on its line\n")
-            return "line gone", 0.0
+            # Edits above a drawn line move it; the row still applies while its
+            # text stands exactly once in the file.
+            matches = [number for number, text in enumerate(lines) if text == row["old"]]
+            if len(matches) != 1:
+                log.write("old text not found once in the file\n")
+                return "line gone", 0.0
+            index = matches[0]
+            log.write(f"old text moved to line {index + 1}\n")
         lines[index] = row["new"]
         target.write_text("\n".join(lines))
-        if not builds(tree, row["unit"], log):
+        if not builds(tree, Path(row["file"]).parts[1], log):
             return "build error", 0.0
         log.flush()
         env = dict(os.environ, PYTHONDONTWRITEBYTECODE="1")

@@ -6,7 +6,7 @@ from collections import deque
 
 from cocotb.triggers import First, RisingEdge
 
-from ovf_bfm_util import value
+from ovf_bfm_util import cycle, value
 
 OKAY = 0
 SLVERR = 2
@@ -35,6 +35,10 @@ class AxiWriteSlave:
         self.pending = deque()      # [ready cycle countdown, bresp]
         self.burst_count = 0
         self.protocol_errors = []
+        self.aw_events = []         # (cycle, address) of every accepted address
+        self.b_events = []          # (cycle, bresp) of every accepted response
+        self.words = []
+        self.data_bursts = deque()  # data bursts that arrived ahead of their address
         dut.m_axi_awready.value = 0
         dut.m_axi_wready.value = 0
         dut.m_axi_bvalid.value = 0
@@ -42,12 +46,20 @@ class AxiWriteSlave:
         dut.m_axi_bid.value = 0
 
     def busy(self):
-        return bool(self.addresses or self.pending or value(self.dut.m_axi_awvalid)
+        return bool(self.addresses or self.data_bursts or self.pending
+                    or value(self.dut.m_axi_awvalid)
                     or value(self.dut.m_axi_wvalid))
+
+    def reset(self):
+        """The interconnect is reset with the block: bursts in flight are forgotten."""
+        self.addresses.clear()
+        self.data_bursts.clear()
+        self.pending.clear()
+        self.words = []
+        self.dut.m_axi_bvalid.value = 0
 
     async def run(self):
         dut = self.dut
-        words = []
         while True:
             if not self.busy():
                 dut.m_axi_awready.value = 0
@@ -64,16 +76,19 @@ class AxiWriteSlave:
             if value(dut.m_axi_awvalid) and value(dut.m_axi_awready):
                 self._check_aw()
                 self.addresses.append(value(dut.m_axi_awaddr))
+                self.aw_events.append((cycle(), value(dut.m_axi_awaddr)))
+                self._pair()
             if value(dut.m_axi_wvalid) and value(dut.m_axi_wready):
-                words.append(value(dut.m_axi_wdata))
+                self.words.append(value(dut.m_axi_wdata))
                 if value(dut.m_axi_wstrb) != 0xFF:
                     self.protocol_errors.append("WSTRB not all ones")
                 if value(dut.m_axi_wlast):
-                    if len(words) != 4:
-                        self.protocol_errors.append(f"burst of {len(words)} beats")
-                    self._complete(words)
-                    words = []
-            if offer_b and value(dut.m_axi_bready):
+                    if len(self.words) != 4:
+                        self.protocol_errors.append(f"burst of {len(self.words)} beats")
+                    self._complete(self.words)
+                    self.words = []
+            if offer_b and value(dut.m_axi_bready) and self.pending:
+                self.b_events.append((cycle(), self.pending[0][1]))
                 self.pending.popleft()
                 dut.m_axi_bvalid.value = 0
             for entry in self.pending:
@@ -87,17 +102,21 @@ class AxiWriteSlave:
             self.protocol_errors.append(f"AW fields {fields}")
 
     def _complete(self, words):
-        if not self.addresses:
-            self.protocol_errors.append("write data ahead of its address")
-            return
-        address = self.addresses.popleft()
-        bresp = self.error_for(self.burst_count)
-        self.burst_count += 1
-        if bresp == OKAY:
-            for index, word in enumerate(words):
-                self.memory[address + 8 * index] = word
-        self.bursts.append((address, list(words), bresp))
-        self.pending.append([self.rng.randint(*self.b_delay), bresp])
+        """Pair a finished data burst with its address; AXI4 lets data come first."""
+        self.data_bursts.append(list(words))
+        self._pair()
+
+    def _pair(self):
+        while self.addresses and self.data_bursts:
+            address = self.addresses.popleft()
+            data = self.data_bursts.popleft()
+            bresp = self.error_for(self.burst_count)
+            self.burst_count += 1
+            if bresp == OKAY:
+                for index, word in enumerate(data):
+                    self.memory[address + 8 * index] = word
+            self.bursts.append((address, data, bresp))
+            self.pending.append([self.rng.randint(*self.b_delay), bresp])
 
     def read_record(self, address):
         return [self.memory.get(address + 8 * i) for i in range(4)]

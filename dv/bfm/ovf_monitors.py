@@ -1,9 +1,9 @@
 # ----------------------------------------------------------------------------
 # ovf_monitors.py: trigger, job and trial monitors
 # ----------------------------------------------------------------------------
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import First, RisingEdge, Timer
 
-from ovf_bfm_util import cycle, value
+from ovf_bfm_util import CLOCK_PS, cycle, value
 
 
 class TriggerMonitor:
@@ -31,8 +31,8 @@ class TriggerMonitor:
 class HandshakeMonitor:
     """Samples named signals of a valid/ready bus on every accepted beat.
 
-    prefix is the hierarchy path of the bus, for example dut.dec_job; fields
-    are the suffixes to record.
+    prefix is the name of the bus, for example dec_job; fields are the
+    suffixes to record. Each beat also holds the cycle it was accepted in.
     """
 
     def __init__(self, dut, clock, prefix, fields):
@@ -44,14 +44,21 @@ class HandshakeMonitor:
         self.signals = {name: getattr(dut, f"{prefix}_{name}") for name in fields}
         self.beats = []
 
-    async def run(self):
-        while True:
+    async def run(self, stop_cycle=None):
+        while stop_cycle is None or cycle() < stop_cycle:
             if not value(self.valid):
-                await RisingEdge(self.valid)
+                if stop_cycle is None:
+                    await RisingEdge(self.valid)
+                else:
+                    await First(RisingEdge(self.valid),
+                                Timer(max(1, stop_cycle - cycle()) * CLOCK_PS, unit="ps"))
+                    continue
             await RisingEdge(self.clock)
             while value(self.valid):
                 if value(self.ready):
-                    self.beats.append({name: value(sig) for name, sig in self.signals.items()})
+                    beat = {name: value(sig) for name, sig in self.signals.items()}
+                    beat["cycle"] = cycle()
+                    self.beats.append(beat)
                 await RisingEdge(self.clock)
 
 
@@ -70,5 +77,7 @@ class WriteMonitor:
                 await RisingEdge(self.valid)
             await RisingEdge(self.clock)
             while value(self.valid):
-                self.beats.append({name: value(sig) for name, sig in self.signals.items()})
+                beat = {name: value(sig) for name, sig in self.signals.items()}
+                beat["cycle"] = cycle()
+                self.beats.append(beat)
                 await RisingEdge(self.clock)

@@ -270,13 +270,15 @@ class Clusterer:
         link_t = config.reg_field("CLUSTER_CTRL", R["CLU_LINK_T_LSB"], 8)
         hold = config.reg_field("CLUSTER_CTRL", R["CLU_HOLD_LSB"], 8)
         self.newest = rnd if self.newest is None else max(self.newest, rnd)
-        for table in self.slots:
-            for cluster in sorted(table, key=lambda c: c.order):
-                if self.newest - cluster.peak.rnd >= hold:
-                    self._trigger(cluster, config)
-            for cluster in sorted(table, key=lambda c: c.order):
-                if self.newest - cluster.last > link_t + RES_LAG:
-                    self._close(cluster, config)
+        opened = sorted((c for table in self.slots for c in table), key=lambda c: c.order)
+        for cluster in opened:
+            if self.newest - cluster.peak.rnd >= hold:
+                self._trigger(cluster, config)
+
+        # clusters of every beam leave in the order they were opened
+        for cluster in opened:
+            if self.newest - cluster.last > link_t + RES_LAG:
+                self._close(cluster, config)
 
     def _trigger(self, cluster, config):
         thresh = config.reg_field("THRESH", R["THR_TRIG_LSB"], 16)

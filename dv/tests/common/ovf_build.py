@@ -36,8 +36,12 @@ def read_filelist(name):
 
 def run_cocotb(toplevel, filelists, test_module, build_name, parameters=None,
                extra_sources=(), defines=None, testcase=None, seed=1, plusargs=(),
-               test_dir=None, extra_env=None):
-    """Build with Verilator (assertions on, random initial state) and run the cocotb module."""
+               test_dir=None, extra_env=None, build=True):
+    """Build with Verilator (assertions on, random initial state) and run the cocotb module.
+
+    With build=False the simulator already in build/<build_name> is run, so
+    several pytest entries can share one build.
+    """
     sources, includes = [], []
     for filelist in filelists:
         more_sources, more_includes = read_filelist(filelist)
@@ -46,17 +50,20 @@ def run_cocotb(toplevel, filelists, test_module, build_name, parameters=None,
     sources += [Path(s) for s in extra_sources]
     build_dir = REPO / "build" / build_name
     runner = get_runner("verilator")
-    runner.build(
-        sources=sources,
-        includes=includes,
-        hdl_toplevel=toplevel,
-        parameters=parameters or {},
-        defines=defines or {},
-        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique",
-                    "-O2", "--timing"] + SIM_WAIVERS,
-        build_dir=build_dir,
-        always=True,
-    )
+    if build:
+        runner.build(
+            sources=sources,
+            includes=includes,
+            hdl_toplevel=toplevel,
+            parameters=parameters or {},
+            defines=defines or {},
+            build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique",
+                        "-O2", "--timing"] + SIM_WAIVERS,
+            build_dir=build_dir,
+            always=True,
+        )
+    elif not (build_dir / toplevel).exists() and not (build_dir / "Vtop").exists():
+        raise FileNotFoundError(f"no simulator built in {build_dir}")
     paths = [str(REPO / "dv"), str(REPO / "dv" / "model"), str(REPO / "dv" / "tests" / "common")]
     if test_dir is not None:
         paths.insert(0, str(test_dir))
@@ -66,6 +73,7 @@ def run_cocotb(toplevel, filelists, test_module, build_name, parameters=None,
     results = runner.test(
         test_module=test_module,
         hdl_toplevel=toplevel,
+        hdl_toplevel_lang="verilog",
         build_dir=build_dir,
         test_dir=build_dir,
         testcase=testcase,

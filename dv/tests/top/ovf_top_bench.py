@@ -20,19 +20,25 @@ from ovf_axi_slave import AxiWriteSlave                               # noqa: E4
 from ovf_axis_source import AxisSource                                # noqa: E402
 from ovf_bfm_util import CLOCK_PS, cycle, value, wait_cycles          # noqa: E402
 from ovf_monitors import HandshakeMonitor, TriggerMonitor, WriteMonitor  # noqa: E402
-from ovfmodel.consts import R, TEST_SIZE                              # noqa: E402
+from ovfmodel.consts import N_RES, R, TEST_SIZE                       # noqa: E402
 from ovfmodel.detect import Record                                    # noqa: E402
+from ovfmodel.dma import DmaModel                                     # noqa: E402
 from ovfmodel.frontend import SHADOWED, Config                        # noqa: E402
+from ovfmodel.plan import compile_plan                                # noqa: E402
+from ovfmodel.stimulus import Pulse, make_spectra                     # noqa: E402
 from ovfmodel.top import TopModel, spectrum_beats                     # noqa: E402
 
 # ============================================================================
 # Rates and addresses
 # ============================================================================
 ROUND_CYCLES = 2289
+LIGHT_ROUND_CYCLES = 1200
 TRIGGER_BOUND_ROUNDS = 64
 RING_BASE = 0x8000_0000
 RING_LOG2 = 10
 N_BEAM = TEST_SIZE.n_beam
+N_DM = TEST_SIZE.n_dm
+SNR_ONE = 256
 
 
 def reg(name):
@@ -47,7 +53,11 @@ def counter(index_name):
 # Bench
 # ============================================================================
 class Bench:
-    """DUT, bus models, monitors and the reference model of one test."""
+    """DUT, bus models, monitors and the reference model of one test.
+
+    The trial monitor wakes Python on most clock edges while trials flow, so
+    it runs only inside the window given to watch_trials().
+    """
 
     def __init__(self, dut, seed=1, axi=None, source_gaps=0.0):
         self.dut = dut
@@ -65,13 +75,15 @@ class Bench:
                                        ("mark", "beam", "trial", "value", "res", "rnd", "epoch",
                                         "warm", "since_gap"))
         self.round_cycle = {}
+        self.period = ROUND_CYCLES
         self.sent_packets = 0
+        self.register_events = []          # (cycle, name, value) of ring register writes
         dut.test_en.value = 0
 
     async def start(self):
-        Clock(self.dut.clk, CLOCK_PS, unit="ps").start()
+        Clock(self.dut.clk, CLOCK_PS, unit="ps", period_high=CLOCK_PS // 2 + 1).start()
         await self.reset()
-        for monitor in (self.triggers, self.jobs, self.job_writes, self.trials, self.axi):
+        for monitor in (self.triggers, self.jobs, self.job_writes, self.axi):
             cocotb.start_soon(monitor.run())
 
     async def reset(self, cycles=5):
@@ -82,6 +94,15 @@ class Bench:
         await RisingEdge(self.dut.clk)
         await RisingEdge(self.dut.clk)
 
+    def watch_trials(self, first_round, rounds):
+        """Record eng_tr_* from the sending of first_round for the given rounds."""
+        async def window():
+            while first_round not in self.round_cycle:
+                await wait_cycles(self.period)
+            stop = self.round_cycle[first_round] + rounds * self.period
+            await self.trials.run(stop_cycle=stop)
+        cocotb.start_soon(window())
+
     # ------------------------------------------------------------------------
     # Configuration
     # ------------------------------------------------------------------------
@@ -89,6 +110,10 @@ class Bench:
         await self.apb.write(reg("DMA_BASE_LO"), RING_BASE & 0xFFFFFFFF)
         await self.apb.write(reg("DMA_BASE_HI"), RING_BASE >> 32)
         await self.apb.write(reg("DMA_CTRL"), 1 | (log2 << R["DMA_LOG2_LSB"]))
+
+    async def write_read_index(self, index):
+        await self.apb.write(reg("DMA_RD_IDX"), index & 0xFFFF)
+        self.register_events.append((cycle() - 1, "rd", index & 0xFFFF))
 
     async def commit(self, config, wait=True):
         """Write the shadows and the plan bank, commit, and tell the model."""
@@ -110,48 +135,68 @@ class Bench:
             await wait_cycles(ROUND_CYCLES // 8)
         raise AssertionError("commit did not complete")
 
+    async def read_counter(self, name):
+        return await self.apb.read(counter(name))
+
     # ------------------------------------------------------------------------
     # Traffic
     # ------------------------------------------------------------------------
-    async def send(self, data, first_seq=0, drop=(), rounds=None, period=ROUND_CYCLES,
-                   seq_of=None):
+    async def send(self, data, first_seq=0, drop=(), rounds=None, period=None, seq_of=None):
         """Send rounds of data[round, beam] at the given period, feeding the model.
 
         drop holds (round, beam) pairs that are not sent.
         """
+        period = self.period if period is None else period
+        self.period = period
         rounds = range(data.shape[0]) if rounds is None else rounds
         start = cycle()
         for slot, index in enumerate(rounds):
             seq = seq_of(index) if seq_of else first_seq + index
             await wait_cycles(start + slot * period - cycle())
+            self.round_cycle[index] = cycle()
             for beam in range(N_BEAM):
                 if (index, beam) in drop:
                     continue
                 await self.source.send_packet(spectrum_beats(beam, seq, data[index, beam]))
                 self.model.packet(beam, seq, data[index, beam])
                 self.sent_packets += 1
-            self.round_cycle[index] = cycle()
 
     async def drain(self, rounds=80):
-        await wait_cycles(rounds * ROUND_CYCLES)
-        self.model.flush()
+        """Let the pipeline empty; the last partial RFI block stays held, as in the block."""
+        await wait_cycles(rounds * self.period)
 
     # ------------------------------------------------------------------------
     # Scoreboards
     # ------------------------------------------------------------------------
     def check_jobs(self):
-        """Every spectrum enters dedispersion once per enabled resolution."""
-        expected = [(j.res, j.rnd, j.epoch, _mask(j.beams), _mask(b for b in j.blank if j.blank[b]),
-                     _mask(b for b in j.gap if j.gap[b]), int(j.cfg))
-                    for j in self.model.trace.jobs]
-        observed = [(b["res"], b["rnd"], b["epoch"], b["beams"], b["blank"], b["gap"], b["cfg"])
-                    for b in self.jobs.beats]
+        """Every spectrum enters dedispersion once per enabled resolution, with its samples."""
+        expected = [_job_key(j) for j in self.model.trace.jobs]
+        observed = [(b["res"] if b["beams"] else 0, b["rnd"], b["epoch"], b["beams"], b["blank"],
+                     b["gap"], b["cfg"]) for b in self.jobs.beats]
         assert observed == expected[:len(observed)], _first_difference(observed, expected)
         assert len(observed) >= len(expected) - 8, \
             f"{len(observed)} jobs seen, model queued {len(expected)}"
+        self._check_job_samples()
+        return len(observed)
+
+    def _check_job_samples(self):
+        """The job buffer holds the model's requantized samples when the job is queued."""
+        words = TEST_SIZE.n_chan // 16
+        buffer = {}
+        writes = iter(self.job_writes.beats)
+        pending = next(writes, None)
+        for index, beat in enumerate(self.jobs.beats):
+            while pending is not None and pending["cycle"] < beat["cycle"]:
+                buffer[(pending["slot"], pending["beam"], pending["word"])] = pending["data"]
+                pending = next(writes, None)
+            job = self.model.trace.jobs[index]
+            for beam in job.beams:
+                packed = [buffer.get((beat["slot"], beam, word)) for word in range(words)]
+                assert packed == _pack_samples(job.samples[beam]), \
+                    f"job {index} (res {job.res}, round {job.rnd}) beam {beam}: samples differ"
 
     def check_trials(self):
-        """Every warm trial equals the model's."""
+        """Every warm trial block seen in the window equals the model's."""
         expected = self.model.warm_trials()
         blocks = {}
         for beat in self.trials.beats:
@@ -161,6 +206,8 @@ class Bench:
             blocks.setdefault(key, {})[beat["trial"]] = (_signed(beat["value"]), beat["warm"])
         compared = 0
         for key, trials in blocks.items():
+            if len(trials) != N_DM:
+                continue
             warm = all(w for _, w in trials.values())
             if key in expected:
                 assert warm, f"block {key} not warm, model warm"
@@ -180,32 +227,78 @@ class Bench:
                            for t in self.model.triggers)
         assert observed == expected, f"triggers differ: extra {observed - expected}, " \
                                      f"missing {expected - observed}"
+        return len(self.triggers.events)
 
-    def check_records(self):
+    def check_records(self, allow_drops=False):
+        """Every record written equals the model's record of the same RECORD_SEQ."""
         assert not self.axi.protocol_errors, self.axi.protocol_errors
-        records = [Record.from_words(words) for _, words, bresp in self.axi.bursts if bresp == 0]
-        expected = self.model.records
-        observed = [(r.beam, r.res, r.trial, r.width, r.snr, r.time, r.flags) for r in records]
-        wanted = [(r.beam, r.res, r.trial, r.width, r.snr, r.time, r.flags) for r in expected]
-        assert Counter(observed) == Counter(wanted[:len(observed)]), \
-            "records differ from the model"
-        return len(records)
+        assert not self.axi.data_bursts, f"{len(self.axi.data_bursts)} data bursts never got " \
+                                         f"an address"
+        assert not self.axi.addresses, f"{len(self.axi.addresses)} addresses never got data"
+        expected = {r.seq: r for r in self.model.records}
+        seqs = []
+        for _, words, bresp in self.axi.bursts:
+            record = Record.from_words(words)
+            assert record.seq in expected, f"record {record.seq} not closed by the model"
+            assert record == expected[record.seq], \
+                f"record {record.seq}: {record}, model {expected[record.seq]}"
+            seqs.append(record.seq)
+        assert seqs == sorted(seqs), "records written out of order"
+        if not allow_drops:
+            assert len(seqs) == len(expected), \
+                f"{len(seqs)} records written, model closed {len(expected)}"
+        return len(seqs)
+
+    def deadline(self, pulse_round):
+        """Cycle by which a trigger for a pulse completed in pulse_round must come."""
+        target = pulse_round + TRIGGER_BOUND_ROUNDS
+        if target in self.round_cycle:
+            return self.round_cycle[target]
+        last = max(self.round_cycle)
+        return self.round_cycle[last] + (target - last) * self.period
 
     def check_pulses(self, pulses, trial_scale):
-        """Pulses without a matching trigger within the bound of their completing round."""
+        """Pulses without a trigger within the bound that matches them in beam, DM and time."""
         misses = []
         for pulse in pulses:
             found = False
             for event in self.triggers.events:
-                step = 1 << event["res"]
-                done = self.round_cycle.get((pulse.last_round // step) * step + step - 1)
-                if done is None or not pulse_matches(event, pulse, trial_scale):
+                if event["beam"] != pulse.beam:
                     continue
-                if 0 <= event["cycle"] - done <= TRIGGER_BOUND_ROUNDS * ROUND_CYCLES:
+                done = completing_round(pulse, event["res"])
+                if done not in self.round_cycle:
+                    continue
+                if pulse_matches(event, pulse, trial_scale) and \
+                        self.round_cycle[done] <= event["cycle"] <= self.deadline(done):
                     found = True
             if not found:
                 misses.append(pulse)
         return misses
+
+    def unmatched_triggers(self, pulses, trial_scale):
+        """Triggers that match no pulse (false triggers)."""
+        return [t for t in self.triggers.events
+                if not any(pulse_matches(t, p, trial_scale) for p in pulses)]
+
+
+# ============================================================================
+# Helpers
+# ============================================================================
+def _job_key(job):
+    beams = _mask(job.beams)
+    return (job.res if beams else 0, job.rnd, job.epoch, beams,
+            _mask(b for b in job.blank if job.blank[b]),
+            _mask(b for b in job.gap if job.gap[b]), int(job.cfg))
+
+
+def _pack_samples(samples):
+    words = []
+    for start in range(0, len(samples), 16):
+        word = 0
+        for index, sample in enumerate(samples[start:start + 16]):
+            word |= (int(sample) & 0xF) << (4 * index)
+        words.append(word)
+    return words
 
 
 def _mask(beams):
@@ -226,30 +319,48 @@ def _first_difference(observed, expected):
     return "length differs"
 
 
-def pulse_matches(trigger, pulse, trial_scale):
-    """Beam, DM within one trial and time within one sample at the trigger's resolution."""
-    res = trigger["res"] if isinstance(trigger, dict) else trigger.res
-    trial = trigger["trial"] if isinstance(trigger, dict) else trigger.trial
-    time = trigger["time"] if isinstance(trigger, dict) else trigger.time
-    beam = trigger["beam"] if isinstance(trigger, dict) else trigger.beam
+def _field(event, name):
+    return event[name] if isinstance(event, dict) else getattr(event, name)
+
+
+def completing_round(pulse, res):
+    """Last base round of the resolution-res sample that holds the pulse's end."""
+    step = 1 << res
+    return (pulse.last_round // step) * step + step - 1
+
+
+def pulse_matches(event, pulse, trial_scale):
+    """Beam, DM within one trial and time within one sample, at the event's resolution.
+
+    event is a trigger (dict or model Trigger) or a Record. trial_scale is
+    the full-band delay of one trial in base samples (max_delay / (N_DM - 1)).
+    """
+    res = _field(event, "res")
     step = 1 << res
     expected_trial = pulse.dm_delay / step / trial_scale
     tolerance = max(1.0, 1.0 / trial_scale)
-    sample_end = (pulse.last_round // step) * step + step - 1
-    return (beam == pulse.beam and abs(trial - expected_trial) <= tolerance
-            and abs(time - sample_end) <= step)
+    return (_field(event, "beam") == pulse.beam
+            and abs(_field(event, "trial") - expected_trial) <= tolerance
+            and abs(_field(event, "time") - completing_round(pulse, res)) <= step)
 
 
-def config_for(plan, beams=0xF, resolutions=0x7, **regs):
-    """Test configuration: fast seeding, short settle, thresholds in Q8.8."""
+def event_near(event, pulse, slack=48):
+    """The event lies in the pulse's beam and time, whatever its DM."""
+    end = pulse.last_round
+    return (_field(event, "beam") == pulse.beam
+            and -slack <= _field(event, "time") - end <= slack + pulse.width)
+
+
+def config_for(plan, beams=0xF, resolutions=0x7, settle=16, cand=7.0, trig=10.0, **regs):
+    """Test configuration: reset matched-filter statistics, thresholds in S/N."""
     config = Config(plan=plan, plan_swap=True)
     config.regs.update({
         "BEAM_EN": beams,
         "RES_EN": resolutions,
         "NORM_CTRL": (0x60 << R["NORM_CLIP_LSB"]) | 8,
         "RFI_CTRL": (0x060 << R["RFI_CHAN_THR_LSB"]) | 0x1 | (3 << R["RFI_SK_M_LSB"]),
-        "MF_CTRL": (64 << R["MF_SETTLE_LSB"]) | (0x40 << R["MF_CLIP_LSB"]) | 4,
-        "THRESH": (0x0A00 << R["THR_TRIG_LSB"]) | 0x0700,
+        "MF_CTRL": (settle << R["MF_SETTLE_LSB"]) | (0x40 << R["MF_CLIP_LSB"]) | 8,
+        "THRESH": (q88(trig) << R["THR_TRIG_LSB"]) | q88(cand),
         "CLUSTER_CTRL": (16 << R["CLU_HOLD_LSB"]) | (8 << R["CLU_LINK_DM_LSB"]) | 8,
     })
     for name, number in regs.items():
@@ -257,26 +368,150 @@ def config_for(plan, beams=0xF, resolutions=0x7, **regs):
     return config
 
 
+def q88(snr):
+    return min(0xFFFF, int(round(snr * SNR_ONE)))
+
+
 def noise_rounds(n_rounds, freqs, pulses=(), seed=1):
-    from ovfmodel.stimulus import make_spectra
     return make_spectra(n_rounds, N_BEAM, freqs, pulses, seed)
+
+
+def live_round(plan, res, settle=16):
+    """First round at which every stream of resolution res is searched after a blank at 0."""
+    return (plan.warmup + 32 + settle + 1) << res
 
 
 # ============================================================================
 # Scenarios
 # ============================================================================
-def pulse_scenario(seed=1, n_rounds=1300, max_delay=31, start=760, spacing=90):
-    """Short-DM plan and one pulse per beam every spacing rounds from start."""
-    from ovfmodel.plan import compile_plan
-    from ovfmodel.stimulus import Pulse
+def pulse_scenario(seed=1, n_rounds=1100, max_delay=127, start=620, spacing=110):
+    """Full-range plan and one pulse per beam every spacing rounds from start."""
     rng = np.random.default_rng(seed)
     plan = compile_plan(max_delay=max_delay)
     pulses = []
-    for index, t_end in enumerate(range(start, n_rounds - 80, spacing)):
+    for t_end in range(start, n_rounds - 80, spacing):
         for beam in range(N_BEAM):
             width = float(rng.choice([1, 2, 3, 4, 6, 8, 12]))
-            delay = float(rng.uniform(2.0, max_delay - 1.0))
+            delay = float(rng.uniform(4.0, max_delay - 4.0))
             pulses.append(Pulse(beam, delay, width, t_end + beam * 7 + rng.uniform(0, 1),
-                                float(rng.uniform(14, 24))))
+                                float(rng.uniform(16, 24))))
     data = noise_rounds(n_rounds, plan.freqs, pulses, seed)
     return plan, pulses, data
+
+
+GRID_DELAYS = (6.0, 30.0, 64.0, 110.0)
+GRID_WIDTHS = (1.0, 3.0, 8.0, 16.0)
+GRID_PHASES = (0.0, 0.5)
+GRID_SNR = 20.0
+BRIGHT_WIDE = ((40.0, 32.0, 0.25, 40.0), (90.0, 32.0, 0.75, 40.0))
+LOW_DM_WIDE = ((16.0, 16.0, 0.0, GRID_SNR), (32.0, 32.0, 0.5, GRID_SNR),
+               (24.0, 32.0, 0.25, GRID_SNR), (12.0, 16.0, 0.75, GRID_SNR))
+
+
+def grid_scenario(seed=31, start=420, spacing=150):
+    """Sensitivity grid over DM, width and arrival phase, plus bright and low-DM wide pulses.
+
+    Pulses of one beam are spacing rounds apart, narrow ones first, because a
+    wide pulse raises the matched filter's variance near its DM for about
+    2^MF_SHIFT steps once it leaves the box history.
+    """
+    plan = compile_plan()
+    cases = [(delay, width, phase, GRID_SNR, "grid") for width in GRID_WIDTHS
+             for delay in GRID_DELAYS for phase in GRID_PHASES]
+    cases += [case + ("bright wide",) for case in BRIGHT_WIDE]
+    cases += [case + ("low-DM wide",) for case in LOW_DM_WIDE]
+    cases.sort(key=lambda case: (case[1], case[3], case[0]))
+    pulses, kinds = [], []
+    for index, (delay, width, phase, snr, kind) in enumerate(cases):
+        beam = index % N_BEAM
+        slot = index // N_BEAM
+        t_end = start + slot * spacing + 3 * beam + phase
+        pulses.append(Pulse(beam, delay, width, t_end, snr))
+        kinds.append(kind)
+    n_rounds = start + (len(cases) // N_BEAM + 1) * spacing
+    data = noise_rounds(n_rounds, plan.freqs, pulses, seed)
+    return plan, pulses, kinds, data
+
+
+def boundary_scenario(seed=41, start=420, spacing=120):
+    """Pulses placed to straddle the sample boundaries of resolutions 1 and 2."""
+    plan = compile_plan(max_delay=31)
+    shapes = [
+        (20.0, 48.0, 1, 18.0),      # x2 box 24, edges mid-sample
+        (12.0, 96.0, 2, 18.0),      # x4 box 24, edges mid-sample
+        (50.0, 2.0, 1, 18.0),       # beyond the x1 range, split over two x2 samples
+        (100.0, 4.0, 2, 18.0),      # beyond the x2 range, split over two x4 samples
+    ]
+    pulses, placed = [], []
+    for slot in range(2):
+        for beam, (delay, width, res, snr) in enumerate(shapes):
+            step = 1 << res
+            boundary = ((start + slot * spacing + 9 * beam) // step) * step
+            # the end falls in the middle of a sample of resolution res
+            t_end = boundary + step / 2 + 0.5 * slot
+            pulses.append(Pulse(beam, delay, width, t_end, snr))
+            placed.append(res)
+    n_rounds = start + 2 * spacing + 80
+    data = noise_rounds(n_rounds, plan.freqs, pulses, seed)
+    return plan, pulses, placed, data
+
+
+def burst_scenario(seed=51, n_rounds=700, start=420, spacing=120):
+    """Broadband bursts at DM 0 laid over real dispersed pulses."""
+    plan = compile_plan()
+    rng = np.random.default_rng(seed)
+    pulses = []
+    bursts = []
+    for slot, t_end in enumerate(range(start, n_rounds - 100, spacing)):
+        for beam in range(N_BEAM):
+            delay = float(rng.uniform(20.0, 110.0))
+            end = t_end + 5 * beam + 0.3
+            pulses.append(Pulse(beam, delay, 2.0, end, 20.0))
+            # the burst lands inside the pulse's sweep
+            bursts.append((beam, int(end - delay / 2), 2, 3.0 + 9.0 * slot))
+    data = noise_rounds(n_rounds, plan.freqs, pulses, seed).astype(np.float64)
+    n_chan = data.shape[2]
+    slope = np.linspace(0.6, 1.4, n_chan)
+    for index, (beam, first, length, sigma) in enumerate(bursts):
+        shape = slope if index % 2 else np.ones(n_chan)
+        data[first:first + length, beam, :] += 8.0 * sigma * shape
+    return plan, pulses, bursts, np.clip(data, 0, 255).astype(np.int64)
+
+
+class DmaChecker:
+    """Host-ring rules checked on the bursts, responses and register writes seen."""
+
+    def __init__(self, base, log2, burst_words):
+        self.model = DmaModel(base=base, log2=log2, enabled=True)
+        self.burst_words = burst_words
+        self.most_outstanding = 0
+        self.errors = []
+
+    def replay(self, aw_events, b_events, register_events):
+        # a register write takes effect in its first access cycle, one before PREADY, and
+        # the DMA sees it from the next cycle
+        events = [(c, 0, "aw", a) for c, a in aw_events]
+        events += [(c, 1, "b", r) for c, r in b_events]
+        events += [(c, 2, name, v) for c, name, v in register_events]
+        outstanding = 0
+        issued = 0
+        for when, _, kind, payload in sorted(events, key=lambda e: (e[0], e[1])):
+            if kind == "rd":
+                self.model.rd_idx = payload
+            elif kind == "clear":
+                self.model.clear_error()
+            elif kind == "aw":
+                if self.model.ring_full():
+                    self.errors.append(f"cycle {when}: burst issued into a full ring")
+                words = self.burst_words[issued] if issued < len(self.burst_words) else []
+                issued += 1
+                expected = self.model.burst(words)
+                if payload != expected:
+                    self.errors.append(f"cycle {when}: address {payload:#x}, expected "
+                                       f"{expected:#x}")
+                outstanding += 1
+                self.most_outstanding = max(self.most_outstanding, outstanding)
+            else:
+                outstanding -= 1
+                self.model.response(payload)
+        return self.model

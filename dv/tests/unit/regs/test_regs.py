@@ -249,6 +249,11 @@ async def test_access_types(dut):
     assert int(dut.reg_dma_rd_idx.value) == 0x1234
     await bench.write(IRQ_ENABLE, MAX32)
     assert await bench.read(IRQ_ENABLE) == 0xFF
+    await bench.write(IRQ_ENABLE, 0x5A)
+    assert await bench.read(IRQ_ENABLE) == 0x5A
+    await bench.write(DMA_BASE_LO, 0xFFFFFFA5)
+    assert await bench.read(IRQ_ENABLE) == 0x5A, "IRQ_ENABLE taken from another register's write"
+    await bench.write(DMA_BASE_LO, 0x89ABC000)
     dut.dma_err.value = 1
     dut.dma_drain.value = 1
     assert await bench.read(DMA_STATUS) == 0x3
