@@ -318,7 +318,7 @@ With (y, k) = rsqrt(V) and sigma = (V x y) >> (11 + k) (Q.8), the S/N of width w
 
 in Q8.8. The matched filter forwards the largest SN_w with its width index, the smallest width on a tie.
 
-The statistics are updated from the value leaving the history, u = v(T - 31), once the stream is at least 31 steps past its seed: D = (u << 8) - mu, L = (MF_CTRL.CLIP x sigma) >> 4, D' = sat(D, -L, L), mu' = mu + (D' >> s) and V' = sat(V + ((((D' x D') >> 8) - V) >> s), MF_VAR_MIN, 2^32 - 1) with s = MF_CTRL.SHIFT. The box of a pulse therefore never sees its own pulse in its noise estimate. The seed loads mu = 0 and V = SEED[d] from the plan.
+The statistics are updated from the value leaving the history, u = v(T - 31), once the stream is at least 31 steps past its seed: D = (u << 8) - mu, L = (MF_CTRL.CLIP x sigma) >> 4, D' = sat(D, -L, L), mu' = mu + rnd(D', s) and V' = sat(V + ((((D' x D') >> 8) - V) >> s), MF_VAR_MIN, 2^32 - 1) with s = MF_CTRL.SHIFT. The box of a pulse therefore never sees its own pulse in its noise estimate. The seed loads mu = 0 and V = SEED[d] from the plan.
 
 Peak finder
 -----------

@@ -214,26 +214,40 @@ module ovf_mf_stats #(
   end
 
   // ==========================================================================
-  // Mean update mu' = mu + (D' >> s)
+  // Mean update mu' = mu + rnd(D', s)
   // ==========================================================================
-  // The new mean lies between the old mean and the departing value, so it
-  // always fits the mean width.
-  wire signed [   DIFF_W-1:0] st_step_s14;
-  wire signed [   DIFF_W-1:0] st_mean_ext_s14;
+  // Halves round away from zero, as (D' + 2^(s-1) - sign) >> s, so the mean
+  // carries no offset. The bias add takes its own stage ahead of the shift.
+  wire signed [   DIFF_W-1:0] st_half_s14;
+  wire signed [   DIFF_W-1:0] st_bias_s14;
+  reg signed  [   DIFF_W-1:0] st_biased_s15;
+  wire signed [   DIFF_W-1:0] st_step_s15;
+  wire signed [   DIFF_W-1:0] st_mean_ext_s15;
   // The top bit only repeats the sign, because the new mean fits.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [   DIFF_W-1:0] st_mean_sum_s14;
+  wire signed [   DIFF_W-1:0] st_mean_sum_s15;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg         [MF_MEAN_W-1:0] st_mean_new_pipe[S_MEAN+1:S_OUT];
+  reg         [MF_MEAN_W-1:0] st_mean_new_pipe[S_MEAN+2:S_OUT];
   integer                     mean_stage;
 
-  assign st_step_s14     = st_clipped_s14 >>> cfg_shift;
-  assign st_mean_ext_s14 = $signed({st_mean_pipe[S_MEAN][MF_MEAN_W-1], st_mean_pipe[S_MEAN]});
-  assign st_mean_sum_s14 = st_mean_ext_s14 + st_step_s14;
+  assign st_half_s14 = (cfg_shift == 4'd0) ? {DIFF_W{1'b0}} :
+      ({{(DIFF_W - 1) {1'b0}}, 1'b1} <<< (cfg_shift - 4'd1));
+  assign st_bias_s14 = (cfg_shift == 4'd0) ? {DIFF_W{1'b0}} :
+      st_half_s14 - {{(DIFF_W - 1) {1'b0}}, st_clipped_s14[DIFF_W-1]};
 
   always @(posedge clk) begin
-    st_mean_new_pipe[S_MEAN+1] <= st_mean_sum_s14[MF_MEAN_W-1:0];
-    for (mean_stage = S_MEAN + 2; mean_stage <= S_OUT; mean_stage = mean_stage + 1) begin
+    st_biased_s15 <= st_clipped_s14 + st_bias_s14;
+  end
+
+  // The new mean lies between the old mean and the departing value, so it
+  // always fits the mean width.
+  assign st_step_s15     = st_biased_s15 >>> cfg_shift;
+  assign st_mean_ext_s15 = $signed({st_mean_pipe[S_MEAN+1][MF_MEAN_W-1], st_mean_pipe[S_MEAN+1]});
+  assign st_mean_sum_s15 = st_mean_ext_s15 + st_step_s15;
+
+  always @(posedge clk) begin
+    st_mean_new_pipe[S_MEAN+2] <= st_mean_sum_s15[MF_MEAN_W-1:0];
+    for (mean_stage = S_MEAN + 3; mean_stage <= S_OUT; mean_stage = mean_stage + 1) begin
       st_mean_new_pipe[mean_stage] <= st_mean_new_pipe[mean_stage-1];
     end
   end

@@ -13,7 +13,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from .consts import BOX_MAX, BOX_WIDTHS, HIST_DEPTH, N_RES, P, R
-from .frontend import rsqrt, sat
+from .frontend import round_away, rsqrt, sat
 
 WIDTHS = np.array(BOX_WIDTHS, dtype=np.int64)
 FLAG_GAP = 1 << P["REC_FLAG_GAP"]
@@ -92,8 +92,9 @@ class MatchedFilter:
             sigma = (var * y) >> (11 + k)
             limit = (clip * sigma) >> 4
             diff = sat((leaving << 8) - mean, -limit, limit)
-            self.mean[beam, res] = mean + (diff >> shift)
-            self.var[beam, res] = np.maximum(vmin, var + ((((diff * diff) >> 8) - var) >> shift))
+            self.mean[beam, res] = mean + round_away(diff, shift)
+            self.var[beam, res] = np.clip(var + ((((diff * diff) >> 8) - var) >> shift),
+                                          vmin, (1 << 32) - 1)
 
         self.hist[beam, res] = np.concatenate([values[:, None], hist[:, :-1]], axis=1)
         settle = config.reg_field("MF_CTRL", R["MF_SETTLE_LSB"], 12)

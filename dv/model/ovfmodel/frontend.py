@@ -99,6 +99,8 @@ def sat(values, low, high):
 def round_away(values, shift):
     """Round to nearest with halves away from zero (array or int)."""
     values = np.asarray(values, dtype=np.int64)
+    if shift == 0:
+        return values if values.ndim else int(values)
     half = np.int64(1) << (shift - 1)
     out = np.where(values >= 0, (values + half) >> shift, -((-values + half) >> shift))
     return out if out.ndim else int(out)
