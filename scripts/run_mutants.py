@@ -26,6 +26,8 @@ import filelist  # noqa: E402
 
 REPO = Path(__file__).resolve().parents[1]
 ENABLED = REPO / "dv" / "mutants" / "enabled_units.txt"
+WAIVERS = REPO / "dv" / "mutants" / "waivers.tsv"
+MAX_WAIVERS = 2
 BUILD = REPO / "build" / "mutants"
 COPIED = ["rtl", "dv", "scripts", "Makefile"]
 
@@ -39,6 +41,20 @@ def enabled_units():
         if line:
             units.append(line)
     return units
+
+
+def waivers():
+    """Rows shown equivalent to the design, with the reason for each."""
+    waived = {}
+    if WAIVERS.is_file():
+        for line in WAIVERS.read_text().splitlines():
+            if line.startswith("#") or not line.strip():
+                continue
+            row_id, reason = line.split("\t", 1)
+            waived[row_id] = reason
+    if len(waived) > MAX_WAIVERS:
+        raise SystemExit(f"run_mutants: {len(waived)} waivers, at most {MAX_WAIVERS} allowed")
+    return waived
 
 
 def copy_tree(target):
@@ -141,9 +157,11 @@ def main():
     if not rows:
         raise SystemExit("run_mutants: no rows of the selected units or ids")
 
+    waived = waivers()
     BUILD.mkdir(parents=True, exist_ok=True)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = list(pool.map(lambda row: run_row(row, args.timeout), rows))
+        outcomes = list(pool.map(
+            lambda row: ("waived", 0.0) if row["id"] in waived else run_row(row, args.timeout), rows))
 
     lines = ["id\tunit\tclass\toperator\tresult\tseconds"]
     counts = {}
@@ -156,7 +174,7 @@ def main():
     (BUILD / "results.tsv").write_text("\n".join(lines) + "\n")
     summary = ", ".join(f"{count} {result}" for result, count in sorted(counts.items()))
     print(f"run_mutants: {len(rows)} mutants: {summary}")
-    return 0 if counts.get("killed", 0) == len(rows) else 1
+    return 0 if counts.get("killed", 0) + counts.get("waived", 0) == len(rows) else 1
 
 
 if __name__ == "__main__":

@@ -133,6 +133,8 @@ class Bench:
             assert int(dut.m_axi_awvalid.value) == 0
             assert int(dut.m_axi_wvalid.value) == 0
             assert int(dut.m_axi_bready.value) == 0
+            for event in ("dma_evt_record", "dma_evt_drop", "dma_evt_axi_err"):
+                assert int(getattr(dut, event).value) == 0, f"{event} in reset"
         self.slave.reset()
         self.rd_idx = 0
         self.model = DmaModel(base=self.base, log2=self.log2, enabled=bool(self.enable))

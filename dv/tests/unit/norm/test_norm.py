@@ -272,6 +272,21 @@ async def stats_epoch_change(dut):
 
 
 @cocotb.test()
+async def stats_first_epoch_after_reset(dut):
+    """The first beat after reset takes its configuration even at the last epoch value."""
+    rng = np.random.default_rng(16)
+    pace = random.Random(16)
+    config = norm_config(epoch=15, shift=3, clip=0x40, vmin=0x200)
+    await stats_start(dut, config)
+    rounds = [(config, False, [(beam, noise(rng, 90, 4), False, False) for beam in range(N_BEAM)])
+              for _ in range(8)]
+    beats, expected, _ = stats_run(rounds, Normalizer(TEST_SIZE))
+    outputs, _, _ = await stream(dut, "ing", STATS_IN, beats, "nst", STATS_OUT, pace,
+                                 valid_rate=0.9, ready_rate=0.9)
+    compare(outputs, expected, {"z": Z_W}, "first epoch after reset")
+
+
+@cocotb.test()
 async def stats_reset_mid_traffic(dut):
     """Reset under traffic, then a fresh start over stale RAM contents, bit-exact."""
     rng = np.random.default_rng(15)
