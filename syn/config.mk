@@ -60,3 +60,9 @@ export CORE_ASPECT_RATIO    = 1
 export CORE_MARGIN          = 2
 export PLACE_DENSITY        ?= 0.55
 export MACRO_PLACE_HALO     = 2 2
+
+# ============================================================================
+# Sign-off report
+# ============================================================================
+# make pnr reads per-corner slack, routing and power from this extra report.
+export POST_FINAL_REPORT_TCL = $(OVF_ROOT)/scripts/pnr_report.tcl

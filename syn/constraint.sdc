@@ -31,9 +31,11 @@ set_output_delay -min $io_min_delay -clock clk [all_outputs]
 # ============================================================================
 # Exceptions
 # ============================================================================
-# rst_n is asynchronous and only reaches the reset synchronizer, whose
-# first stage may go metastable by design, so its path is not timed.
-if {[llength [get_ports -quiet rst_n]] > 0} {
+# At the top, rst_n is asynchronous and only reaches the reset synchronizer,
+# whose first stage may go metastable by design, so its path is not timed.
+# A unit laid out alone gets rst_n from the last flop of that synchronizer,
+# so there it keeps its port delays and recovery and removal are timed.
+if {$::env(DESIGN_NAME) eq "ovf_top" && [llength [get_ports -quiet rst_n]] > 0} {
   set_false_path -from [get_ports rst_n]
 }
 
