@@ -289,7 +289,7 @@ class Bench:
         dut = self.dut
         dut._log.info("end state: err %s drain %s wr_idx %s rd_idx %d fifo %s outstanding %s issue %s",
                       dut.dma_err.value, dut.dma_drain.value, int(dut.dma_wr_idx.value), self.rd_idx,
-                      int(dut.u_record_fifo.count.value), int(dut.dma_outstanding.value),
+                      int(dut.fifo_count.value), int(dut.dma_outstanding.value),
                       int(dut.dma_issue_ptr.value))
         arrived = len(self.arrivals)
         self.dut._log.info("%d records: %d published, %d dropped, %d AXI errors, %d bursts",
