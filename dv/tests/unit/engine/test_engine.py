@@ -22,6 +22,11 @@ from ovfmodel.consts import N_RES, TEST_SIZE  # noqa: E402
 from ovfmodel.fdmt import FdmtEngine, Job  # noqa: E402
 from ovfmodel.plan import compile_plan, decode_entry  # noqa: E402
 
+# Simulated-time watchdog per test, several times the longest passing run,
+# so a hang fails the test instead of running into the wall-clock limit.
+WATCHDOG_MS = 2
+
+
 # ============================================================================
 # Sizes (test build)
 # ============================================================================
@@ -429,7 +434,7 @@ class Bench:
 # ============================================================================
 # Tests
 # ============================================================================
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def bit_exact_full_dm(dut):
     """Full-DM plan, four beams at x1 with some x2 jobs, warm trials bit-exact."""
     bench = Bench(dut, seed=11)
@@ -444,7 +449,7 @@ async def bit_exact_full_dm(dut):
     assert bench.counters()["tb_plan_errs"] == 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def bit_exact_bands(dut):
     """Two other bands and a short-DM plan over all five resolutions."""
     bench = Bench(dut, seed=12)
@@ -462,7 +467,7 @@ async def bit_exact_bands(dut):
     assert bench.check("bands") > 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def plan_change_queued(dut):
     """A plan change behind queued jobs blanks every stream, no mixed sums."""
     bench = Bench(dut, seed=13)
@@ -483,7 +488,7 @@ async def plan_change_queued(dut):
     assert bench.check("plan change") > 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def beams_disabled_and_empty_jobs(dut):
     """Beam enables change across epochs, jobs with missing beams and no beams."""
     bench = Bench(dut, seed=14)
@@ -511,7 +516,7 @@ async def beams_disabled_and_empty_jobs(dut):
     assert int(dut.tb_slot_frees.value) == sum(1 for job in jobs if job.beams)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def out_of_region_plan(dut):
     """A plan with rings outside the region raises errors and never hangs."""
     bench = Bench(dut, seed=15)
@@ -535,7 +540,7 @@ async def out_of_region_plan(dut):
     assert bench.check("after out of region") > 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def stall_and_backpressure(dut):
     """Random read stall, write backpressure and trial backpressure."""
     bench = Bench(dut, seed=16)
@@ -552,7 +557,7 @@ async def stall_and_backpressure(dut):
     assert bench.check("stall") > 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def reset_in_traffic(dut):
     """Reset while jobs run, then a job in the first cycles after reset."""
     bench = Bench(dut, seed=17)
@@ -587,7 +592,7 @@ async def reset_in_traffic(dut):
     assert bench.check("after reset") > 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def throughput_full_rate(dut):
     """Four beams at the full round rate with the full-DM plan."""
     bench = Bench(dut, seed=19)

@@ -23,6 +23,12 @@ from ovfmodel.fdmt import TrialBlock  # noqa: E402
 from ovfmodel.frontend import Config  # noqa: E402
 from ovfmodel.plan import compile_plan  # noqa: E402
 
+# Simulated-time watchdog per test, several times the longest passing run,
+# so a hang fails the test instead of running into the wall-clock limit.
+WATCHDOG_MS = 3
+CHIP_WATCHDOG_MS = 30
+
+
 # ============================================================================
 # Sizes (test build unless the chip-size entry point asks otherwise)
 # ============================================================================
@@ -266,7 +272,7 @@ def noise(rng, seeds, scale=1.0):
 # ============================================================================
 # Tests
 # ============================================================================
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def mf_exact(dut):
     """Bit-exact S/N and statistics over seeding, box fill, live, a reseed,
     a plan-bank swap, bubbles and backpressure."""
@@ -301,7 +307,7 @@ async def mf_exact(dut):
     assert live > 10000
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def mf_throughput(dut):
     """One trial per cycle sustained with four beams and no backpressure."""
     bench = Bench(dut, 12)
@@ -322,7 +328,7 @@ async def mf_throughput(dut):
     assert bench.stalls <= 1, f"{bench.stalls} stall cycles"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def mf_bright_pulse(dut):
     """Bright pulses of width 32 and 8 report at least 75% of their S/N,
     because the statistics see the pulse only after it leaves the history."""
@@ -358,7 +364,7 @@ async def mf_bright_pulse(dut):
         assert ratio >= 0.75, f"width {width} pulse at {ratio:.2f} of its S/N"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def mf_sleep_wake(dut):
     """A beam disabled, slept and enabled again reseeds and matches the model."""
     bench = Bench(dut, 14)
@@ -414,7 +420,7 @@ async def mf_sleep_wake(dut):
     assert after_wake and after_wake[0] == 40 + 5 + 32 + 1, after_wake[:3]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def mf_reset_mid_traffic(dut):
     """A reset in mid-traffic clears every stream's seeding, outputs nothing
     while asserted, and a trial offered in the first cycle after it is taken
@@ -452,7 +458,7 @@ async def mf_reset_mid_traffic(dut):
     assert live > 1000
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=CHIP_WATCHDOG_MS, timeout_unit="ms")
 async def mf_chip_smoke(dut):
     """At the chip size: one beam from seed to live with wide trial values,
     bit-exact against the model. Run by the chip-size entry point only."""

@@ -236,6 +236,9 @@ async def test_access_types(dut):
     await bench.write(COMMIT, 0)
     assert await bench.read(COMMIT) == 0
     assert int(dut.cfg_epoch.value) == 0, "COMMIT without GO committed"
+    await bench.write(DMA_CTRL, 0x00000300)
+    await bench.write(DMA_CTRL, 0xFFFFFF01, strobe=0b0001)
+    assert await bench.read(DMA_CTRL) == 0x301, "DMA_CTRL bytes outside the strobe changed"
     await bench.write(DMA_CTRL, MAX32)
     assert await bench.read(DMA_CTRL) == 0xF01
     assert int(dut.reg_dma_ctrl.value) == 0xF01
