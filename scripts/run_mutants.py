@@ -110,13 +110,13 @@ def run_row(row, timeout):
         lines = target.read_text().split("\n")
         index = int(row["line"]) - 1
         if index >= len(lines) or lines[index] != row["old"]:
-            # Edits above a drawn line move it; the row still applies while its
-            # text stands exactly once in the file.
+            # Edits above a drawn line move it; the row applies to the nearest
+            # line that still holds its text.
             matches = [number for number, text in enumerate(lines) if text == row["old"]]
-            if len(matches) != 1:
-                log.write("old text not found once in the file\n")
+            if not matches:
+                log.write("old text not found in the file\n")
                 return "line gone", 0.0
-            index = matches[0]
+            index = min(matches, key=lambda number: abs(number - index))
             log.write(f"old text moved to line {index + 1}\n")
         lines[index] = row["new"]
         target.write_text("\n".join(lines))

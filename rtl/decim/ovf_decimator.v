@@ -142,6 +142,15 @@ module ovf_decimator #(
     end
   endfunction
 
+  // jobs queued by a round marker, one empty job when the mask is clear
+  function [COUNT5_W-1:0] round_job_count;
+    input [N_RES-1:0] mask;
+    begin
+      round_job_count = (mask == {N_RES{1'b0}}) ? {{(COUNT5_W - 1) {1'b0}}, 1'b1} :
+          count_ones(mask);
+    end
+  endfunction
+
   // ==========================================================================
   // Round state and active configuration
   // ==========================================================================
@@ -192,8 +201,28 @@ module ovf_decimator #(
       round_jobs
   ) : {{(COUNT5_W - 1) {1'b0}}, 1'b1};
 
-  wire sample_ok = round_open | ({{(SLOT_CNT_W - COUNT5_W) {1'b0}}, alloc_count} <= free_slots);
-  wire mark_ok = ~rec_busy & ({{(TAG_CNT_W - COUNT5_W) {1'b0}}, mark_jobs} <= free_tags) & (~round_mark_in | rtq_valid);
+  // Credit checks
+  // The credits are checked for both the active and the pending enables,
+  // and the port epoch only selects the result, to keep the input-to-ready
+  // paths short.
+  wire [N_RES-1:0] alloc_mask_act = res_complete & res_en_act;
+  wire [N_RES-1:0] alloc_mask_cfg = res_complete & cfg_res_en[N_RES-1:0];
+
+  wire slots_ok_act = {{(SLOT_CNT_W - COUNT5_W) {1'b0}}, count_ones(alloc_mask_act)} <= free_slots;
+  wire slots_ok_cfg = {{(SLOT_CNT_W - COUNT5_W) {1'b0}}, count_ones(alloc_mask_cfg)} <= free_slots;
+
+  wire [COUNT5_W-1:0] jobs_open = round_job_count(round_mask);
+  wire [COUNT5_W-1:0] jobs_act = round_job_count(alloc_mask_act);
+  wire [COUNT5_W-1:0] jobs_cfg = round_job_count(alloc_mask_cfg);
+
+  wire tags_ok_one = free_tags != {TAG_CNT_W{1'b0}};
+  wire tags_ok_open = {{(TAG_CNT_W - COUNT5_W) {1'b0}}, jobs_open} <= free_tags;
+  wire tags_ok_act = {{(TAG_CNT_W - COUNT5_W) {1'b0}}, jobs_act} <= free_tags;
+  wire tags_ok_cfg = {{(TAG_CNT_W - COUNT5_W) {1'b0}}, jobs_cfg} <= free_tags;
+  wire tags_ok_round = round_open ? tags_ok_open : (epoch_change ? tags_ok_cfg : tags_ok_act);
+
+  wire sample_ok = round_open | (epoch_change ? slots_ok_cfg : slots_ok_act);
+  wire mark_ok = ~rec_busy & (round_mark_in ? rtq_valid & tags_ok_round : tags_ok_one);
 
   assign nrq_ready = rst_n & (sample_in ? sample_ok : mark_ok);
 

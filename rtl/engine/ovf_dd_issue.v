@@ -208,7 +208,7 @@ module ovf_dd_issue #(
     iq_writer_beams = {N_BEAM{1'b0}};
     iq_sb_inc       = {(N_BEAM * LCNT_W) {1'b0}};
     iq_last_next    = iq_last;
-    iq_go           = iq_adv;
+    iq_go           = 1'b1;
     iq_head         = {QP_W{1'b0}};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       iq_head = iq_rp[QP_W-1:0] + lane[QP_W-1:0];
@@ -291,6 +291,22 @@ module ovf_dd_issue #(
         end
       end
       iq_go = c_ok;
+    end
+
+    // The stall arrives late in the cycle, so the lanes are chosen as if the
+    // state memory accepts and the stall only clears the results.
+    if (!iq_adv) begin
+      iq_issue     = {LANES{1'b0}};
+      iq_cur_err   = {LANES{1'b0}};
+      iq_n         = {LCNT_W{1'b0}};
+      iq_ops       = {LCNT_W{1'b0}};
+      iq_pops      = {LCNT_W{1'b0}};
+      iq_trials    = {LCNT_W{1'b0}};
+      iq_ring      = 1'b0;
+      iq_move      = 1'b0;
+      iq_move_key  = {(SLOT_W + BEAM_W + WORD_W) {1'b0}};
+      iq_sb_inc    = {(N_BEAM * LCNT_W) {1'b0}};
+      iq_last_next = iq_last;
     end
   end
 

@@ -183,7 +183,9 @@ module ovf_rfi #(
   // ==========================================================================
   // Declarations shared across sections
   // ==========================================================================
-  reg  [   SAMPLES_W-1:0] buf_used;
+  wire [   SAMPLES_W-1:0] buf_used;
+  reg  [   SAMPLES_W-1:0] buf_in_total;
+  reg  [   SAMPLES_W-1:0] buf_out_total;
   reg  [  DESC_CNT_W-1:0] desc_used;
   reg  [       BLK_W-1:0] blk_in;
   reg  [       BLK_W-1:0] blk_closed;
@@ -224,6 +226,10 @@ module ovf_rfi #(
                                      | (win_wr_bank == cfg_mask_bank));
   assign blk_ahead = blk_in - blk_retired;
 
+  // The buffer occupancy is kept as two running totals, so that the late
+  // take strobes only enable an increment and never feed an adder.
+  assign buf_used = buf_in_total - buf_out_total;
+
   assign nst_ready = rst_n
                    & (buf_used < SAMPLES_FULL)
                    & (desc_used < DESC_FULL)
@@ -237,16 +243,12 @@ module ovf_rfi #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      buf_used  <= {SAMPLES_W{1'b0}};
+      buf_in_total <= {SAMPLES_W{1'b0}};
+      buf_out_total <= {SAMPLES_W{1'b0}};
       desc_used <= {DESC_CNT_W{1'b0}};
     end else begin
-      case ({
-        nst_take_sample, out_take & ~out_entry[OE_MARK]
-      })
-        2'b10:   buf_used <= buf_used + SAMPLES_ONE;
-        2'b01:   buf_used <= buf_used - SAMPLES_ONE;
-        default: buf_used <= buf_used;
-      endcase
+      if (nst_take_sample) buf_in_total <= buf_in_total + SAMPLES_ONE;
+      if (out_take & ~out_entry[OE_MARK]) buf_out_total <= buf_out_total + SAMPLES_ONE;
       case ({
         nst_take_desc, desc_pop
       })
@@ -633,8 +635,17 @@ module ovf_rfi #(
   // Descriptors keep spectra and markers in input order.
   wire                  desc_push;
   wire [    DESC_W-1:0] desc_in;
-  wire                  desc_valid;
-  wire [    DESC_W-1:0] desc_head;
+  reg                   desc_valid;
+  reg  [    DESC_W-1:0] desc_head;
+  reg                   head_closed;
+  wire                  desc_fifo_valid;
+  wire                  desc_fifo_ready;
+  wire [    DESC_W-1:0] desc_fifo_data;
+  wire                  desc_load;
+  wire [     BLK_W-1:0] head_block_next;
+  wire                  blk_close;
+  wire [     BLK_W-1:0] blk_closed_next;
+  wire [     BLK_W-1:0] head_age_next;
   // The occupancy counts guarantee room, and the bound checker asserts it.
   /* verilator lint_off UNUSEDSIGNAL */
   wire                  desc_in_ready;
@@ -654,10 +665,12 @@ module ovf_rfi #(
     s7_block
   };
 
+  assign blk_close = s7_valid & s7_beat[BT_MARK] & s7_beat[BT_CLOSE];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       blk_closed <= {BLK_W{1'b0}};
-    end else if (s7_valid & s7_beat[BT_MARK] & s7_beat[BT_CLOSE]) begin
+    end else if (blk_close) begin
       blk_closed <= blk_closed + BLK_ONE;
     end
   end
@@ -671,11 +684,40 @@ module ovf_rfi #(
       .in_valid (desc_push),
       .in_ready (desc_in_ready),
       .in_data  (desc_in),
-      .out_valid(desc_valid),
-      .out_ready(desc_pop),
-      .out_data (desc_head),
+      .out_valid(desc_fifo_valid),
+      .out_ready(desc_fifo_ready),
+      .out_data (desc_fifo_data),
       .count    (desc_count)
   );
+
+  // Descriptor head register
+  // The read mux of the long FIFO and the block age compare are too slow to
+  // feed the fetch decision and the buffer RAM address in the same cycle, so
+  // the head is registered and its closed flag is formed a cycle ahead from
+  // the next head and the next closed-block count.
+  assign desc_load = ~desc_valid | desc_pop;
+  assign desc_fifo_ready = desc_load;
+  assign head_block_next = desc_load ? desc_fifo_data[DS_BLOCK+:BLK_W] : desc_head[DS_BLOCK+:BLK_W];
+  assign blk_closed_next = blk_close ? blk_closed + BLK_ONE : blk_closed;
+  assign head_age_next = blk_closed_next - head_block_next;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_valid  <= 1'b0;
+      head_closed <= 1'b0;
+    end else begin
+      if (desc_load) begin
+        desc_valid <= desc_fifo_valid;
+      end
+      head_closed <= (head_age_next != {BLK_W{1'b0}}) & (head_age_next <= BLK_AGE_MAX);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (desc_load) begin
+      desc_head <= desc_fifo_data;
+    end
+  end
 
   // ==========================================================================
   // Output fetch
@@ -684,9 +726,6 @@ module ovf_rfi #(
   // kurtosis flags are final. Markers need no flags and leave in order.
   wire                 head_mark;
   wire                 head_last;
-  wire [    BLK_W-1:0] head_block;
-  wire [    BLK_W-1:0] head_age;
-  wire                 head_closed;
   wire                 out_space;
   wire                 fetch;
   wire                 fetch_sample;
@@ -695,9 +734,6 @@ module ovf_rfi #(
   reg                  f1_valid;
 
   assign head_mark    = desc_head[DS_MARK];
-  assign head_block   = desc_head[DS_BLOCK+:BLK_W];
-  assign head_age     = blk_closed - head_block;
-  assign head_closed  = (head_age != {BLK_W{1'b0}}) & (head_age <= BLK_AGE_MAX);
   assign head_last    = fetch_chan == CHAN_LAST;
   assign out_space    = (out_count + {{(OUT_CNT_W - 1) {1'b0}}, f1_valid}) < OUT_FULL;
   assign fetch        = desc_valid & out_space & (head_mark | head_closed);
@@ -705,7 +741,7 @@ module ovf_rfi #(
   assign desc_pop     = fetch & (head_mark | head_last);
   assign buf_rd       = fetch_sample & ~fetch_chan[0];
   assign flag_rd      = fetch_sample & (fetch_chan[WORD_SEL_W-1:0] == {WORD_SEL_W{1'b0}});
-  assign flag_rd_bank = head_block[FLAG_BANK_W-1:0];
+  assign flag_rd_bank = desc_head[DS_BLOCK+:FLAG_BANK_W];
   assign flag_rd_addr = {desc_head[DS_BEAM+:BEAM_W], fetch_chan[CHAN_W-1:WORD_SEL_W]};
 
   always @(posedge clk or negedge rst_n) begin
