@@ -459,7 +459,8 @@ async def requant_reset_mid_traffic(dut):
 # pytest entry points
 # ============================================================================
 STATS_TESTS = ["stats_random_traffic", "stats_level_step", "stats_constant_then_live",
-               "stats_epoch_change", "stats_reset_mid_traffic", "stats_full_rate"]
+               "stats_epoch_change", "stats_first_epoch_after_reset", "stats_reset_mid_traffic",
+               "stats_full_rate"]
 REQUANT_TESTS = ["requant_random_traffic", "requant_epoch_change", "requant_full_rate",
                  "requant_reset_mid_traffic"]
 
