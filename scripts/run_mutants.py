@@ -27,6 +27,7 @@ import filelist  # noqa: E402
 REPO = Path(__file__).resolve().parents[1]
 ENABLED = REPO / "dv" / "mutants" / "enabled_units.txt"
 WAIVERS = REPO / "dv" / "mutants" / "waivers.tsv"
+EQUIVALENT = REPO / "dv" / "mutants" / "equivalent.tsv"
 MAX_WAIVERS = 2
 BUILD = REPO / "build" / "mutants"
 COPIED = ["rtl", "dv", "scripts", "Makefile"]
@@ -55,6 +56,45 @@ def waivers():
     if len(waived) > MAX_WAIVERS:
         raise SystemExit(f"run_mutants: {len(waived)} waivers, at most {MAX_WAIVERS} allowed")
     return waived
+
+
+def equivalence_rows():
+    """Rows checked with eqy instead of a test: id, top module, its file list."""
+    rows = {}
+    if EQUIVALENT.is_file():
+        for line in EQUIVALENT.read_text().splitlines():
+            if line.startswith("#") or not line.strip():
+                continue
+            row_id, top, filelist_name = line.split("\t")[:3]
+            rows[row_id] = (top, filelist_name)
+    return rows
+
+
+def prove_equivalent(tree, row, top, filelist_name, log, timeout):
+    """eqy between the module in the sources and in the mutated copy, at the test size."""
+    def read(root):
+        saved = filelist.REPO
+        sources, includes = [], []
+        try:
+            filelist.REPO = root
+            filelist.expand(filelist_name, sources, includes)
+        finally:
+            filelist.REPO = saved
+        return ("read_slang " + " ".join(f"-I{d}" for d in includes) + " "
+                + " ".join(str(s) for s in sources)
+                + f" --top {top} -U SYNTHESIS -G N_CHAN=64 -G N_DM=128 -G STREAM_WORDS=6144\n"
+                + f"prep -top {top}\n")
+    work = tree / "eqy"
+    work.mkdir(exist_ok=True)
+    (work / "mutant.eqy").write_text("[gold]\n" + read(REPO) + "\n[gate]\n" + read(tree)
+                                     + "\n[strategy sat]\nuse sat\ndepth 5\n")
+    env = dict(os.environ, TMPDIR="/tmp")
+    try:
+        result = subprocess.run(["eqy", "-f", "mutant.eqy"], cwd=work, env=env, stdout=log,
+                                stderr=subprocess.STDOUT, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "timeout"
+    return "equivalent" if result.returncode == 0 else "unproved"
 
 
 def copy_tree(target):
@@ -122,6 +162,12 @@ def run_row(row, timeout):
         target.write_text("\n".join(lines))
         if not builds(tree, Path(row["file"]).parts[1], log):
             return "build error", 0.0
+        equivalent = equivalence_rows()
+        if row["id"] in equivalent:
+            start = time.monotonic()
+            top, filelist_name = equivalent[row["id"]]
+            log.flush()
+            return prove_equivalent(tree, row, top, filelist_name, log, timeout), time.monotonic() - start
         log.flush()
         env = dict(os.environ, PYTHONDONTWRITEBYTECODE="1")
         start = time.monotonic()
@@ -169,12 +215,13 @@ def main():
         counts[result] = counts.get(result, 0) + 1
         lines.append(f"{row['id']}\t{row['unit']}\t{row['class']}\t{row['operator']}\t{result}\t{seconds:.0f}")
         print(f"{row['id']}  {row['unit']:<10} {row['class']:<8} {result}")
-        if not args.keep and result == "killed":
+        if not args.keep and result in ("killed", "equivalent"):
             shutil.rmtree(BUILD / row["id"], ignore_errors=True)
     (BUILD / "results.tsv").write_text("\n".join(lines) + "\n")
     summary = ", ".join(f"{count} {result}" for result, count in sorted(counts.items()))
     print(f"run_mutants: {len(rows)} mutants: {summary}")
-    return 0 if counts.get("killed", 0) + counts.get("waived", 0) == len(rows) else 1
+    settled = counts.get("killed", 0) + counts.get("waived", 0) + counts.get("equivalent", 0)
+    return 0 if settled == len(rows) else 1
 
 
 if __name__ == "__main__":
