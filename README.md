@@ -70,11 +70,11 @@ Every figure below names the make target or test that measured it. Targets are t
 |---|---|---|---|
 | lint at both sizes | clean | clean | `make lint` |
 | elaboration | no unintended latch, loop, undriven or multiply driven net | 13 latches, all in clock gates, 0 problems | `make elab` |
-| unit tests | pass | 93 cocotb tests in 14 pytest entries pass | `make test` |
+| unit tests | pass | 93 cocotb tests in 26 pytest entries pass | `make test` |
 | reference model tests | pass | 26 pass | `make test` |
 | short top-level tests (registers, commit rules, reset in traffic, every trial crossing) | pass | pass | `make test` |
 | long top-level scenarios | pass | gaps and restart, plan change in flight pass; three fail (see known issues); four not run to the end | `make test-long` |
-| trials equal to the model | every warm trial | 0 mismatches over about 190,000 warm trials | test_engine; test_top observation point |
+| trials equal to the model | every warm trial | 0 mismatches over about 205,000 warm trials | test_engine; test_top observation point |
 | engine load at full rate, test size | no input backpressure | 65% lane occupancy, 3.86 operations per busy cycle, no job-queue backpressure | test_engine.throughput_full_rate |
 | state memory ordering and fixed delay | proved | unbounded for flow and bank, 14-cycle bound end to end | `make formal` |
 | mutants | every mutant killed or proved equivalent | 27 killed, 1 proved equivalent by eqy, 2 waived with reasons (dv/mutants/waivers.tsv) | `make mutants` |
