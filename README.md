@@ -73,6 +73,7 @@ Every figure below names the make target or test that measured it. Targets are t
 | unit tests | pass | 93 cocotb tests in 26 pytest entries pass | `make test` |
 | reference model tests | pass | 26 pass | `make test` |
 | short top-level tests (registers, commit rules, reset in traffic, every trial crossing) | pass | pass | `make test` |
+| `make test` run time on 8 cores | ten minutes for CI as a whole | 984 s (56 passed) | `.ci/run` on a fresh clone |
 | long top-level scenarios | pass | gaps and restart, plan change in flight pass; three fail (see known issues); four not run to the end | `make test-long` |
 | trials equal to the model | every warm trial | 0 mismatches over about 205,000 warm trials | test_engine; test_top observation point |
 | engine load at full rate, test size | no input backpressure | 65% lane occupancy, 3.86 operations per busy cycle, no job-queue backpressure | test_engine.throughput_full_rate |
@@ -125,4 +126,4 @@ Each line gives an issue and its reason. Tests that fail are marked expected fai
 18. Review cases RV-1 (unloaded plan), RV-11 (long ring code), RV-14 (variance saturation) and RV-16 (round index wrap) have no directed test yet.
 19. The plan compiler's variance seed for trial 0 is 1.6 times below the variance the model measures.
 20. The model's DMA drop count misses records whose responses return after an error clear, so the DMA bench does not compare drop counts.
-21. `make test` takes longer than the ten-minute aim of CI.
+21. `make test` takes 984 s and `.ci/run` about half an hour with the mutants, longer than the ten-minute aim of CI.
