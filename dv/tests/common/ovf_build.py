@@ -40,7 +40,8 @@ def run_cocotb(toplevel, filelists, test_module, build_name, parameters=None,
     """Build with Verilator (assertions on, random initial state) and run the cocotb module.
 
     With build=False the simulator already in build/<build_name> is run, so
-    several pytest entries can share one build.
+    several pytest entries can share one build. OVF_BUILD_ROOT moves the
+    build folder, so that separate checkouts or runs do not share one.
     """
     sources, includes = [], []
     for filelist in filelists:
@@ -48,7 +49,7 @@ def run_cocotb(toplevel, filelists, test_module, build_name, parameters=None,
         sources += [s for s in more_sources if s not in sources]
         includes += [i for i in more_includes if i not in includes]
     sources += [Path(s) for s in extra_sources]
-    build_dir = REPO / "build" / build_name
+    build_dir = Path(os.environ.get("OVF_BUILD_ROOT", REPO / "build")) / build_name
     runner = get_runner("verilator")
     if build:
         runner.build(
