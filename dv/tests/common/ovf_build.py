@@ -41,7 +41,8 @@ def run_cocotb(toplevel, filelists, test_module, build_name, parameters=None,
 
     With build=False the simulator already in build/<build_name> is run, so
     several pytest entries can share one build. OVF_BUILD_ROOT moves the
-    build folder, so that separate checkouts or runs do not share one.
+    build folder, so that separate checkouts or runs do not share one, and
+    OVF_EXTRA_BUILD_ARGS adds Verilator options (coverage, tracing).
     """
     sources, includes = [], []
     for filelist in filelists:
@@ -59,7 +60,8 @@ def run_cocotb(toplevel, filelists, test_module, build_name, parameters=None,
             parameters=parameters or {},
             defines=defines or {},
             build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique",
-                        "-O2", "--timing"] + SIM_WAIVERS,
+                        "-O2", "--timing"] + SIM_WAIVERS
+                       + os.environ.get("OVF_EXTRA_BUILD_ARGS", "").split(),
             build_dir=build_dir,
             always=True,
         )
