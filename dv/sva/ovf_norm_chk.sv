@@ -75,11 +75,18 @@ module ovf_norm_chk #(
   // ==========================================================================
   // Reset
   // ==========================================================================
+  // An asynchronous reset that starts low gives the units no reset edge in
+  // simulation, so their flops clear only at the first clock edge. That edge
+  // is skipped by the reset checks.
+  logic armed = 1'b0;
+
+  always @(posedge clk) armed <= 1'b1;
+
   a_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !in_ready);
+  assert property (@(posedge clk) armed && !rst_n |-> !in_ready);
 
   a_no_valid_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !out_valid);
+  assert property (@(posedge clk) armed && !rst_n |-> !out_valid);
 
   // ==========================================================================
   // Handshakes

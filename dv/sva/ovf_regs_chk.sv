@@ -17,6 +17,7 @@ module ovf_regs_chk #(
     cfg_plan_bank,
     cfg_mask_bank,
     cfg_pending,
+    cfg_beam_en,
     commit_pending,
     clu_epoch,
     win_wr_valid,
@@ -46,6 +47,7 @@ module ovf_regs_chk #(
   input cfg_plan_bank;
   input cfg_mask_bank;
   input [PENDING_W-1:0] cfg_pending;
+  input [31:0] cfg_beam_en;
   input commit_pending;
   input [EPOCH_W-1:0] clu_epoch;
   input win_wr_valid;
@@ -61,8 +63,15 @@ module ovf_regs_chk #(
   // ==========================================================================
   // APB
   // ==========================================================================
+  // An asynchronous reset that starts low gives the units no reset edge in
+  // simulation, so their flops clear only at the first clock edge. That edge
+  // is skipped by the reset checks.
+  logic armed = 1'b0;
+
+  always @(posedge clk) armed <= 1'b1;
+
   a_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !pready && !irq);
+  assert property (@(posedge clk) armed && !rst_n |-> !pready && !irq);
 
   a_ready_after_access :
   assert property (@(posedge clk) disable iff (!rst_n) pready |-> $past(psel && penable));
@@ -125,26 +134,45 @@ module ovf_regs_chk #(
   genvar i;
   generate
     for (i = 0; i < N_COUNTERS; i = i + 1) begin : g_counter
-      wire [31:0] value = counter[i*32+:32];
+      logic [31:0] value;
+      logic [31:0] value_prev;
+      logic        evt_prev;
+
+      assign value = counter[i*32+:32];
+
+      always @(posedge clk) begin
+        value_prev <= value;
+        evt_prev   <= evt[i];
+      end
 
       a_counter_no_wrap :
-      assert property (@(posedge clk) disable iff (!rst_n) value < $past(value) |-> value <= 32'd1);
+      assert property (@(posedge clk) disable iff (!rst_n)
+          armed && value < value_prev |-> value <= 32'd1);
 
       a_counter_saturates :
-      assert property (@(posedge clk) disable iff (!rst_n) $past(
-          value
-      ) == 32'hFFFF_FFFF |-> value == 32'hFFFF_FFFF || value <= 32'd1);
+      assert property (@(posedge clk) disable iff (!rst_n)
+          armed && value_prev == 32'hFFFF_FFFF |-> value == 32'hFFFF_FFFF || value <= 32'd1);
 
       a_counter_counts :
-      assert property (@(posedge clk) disable iff (!rst_n) $past(
-          evt[i]
-      ) && $past(
-          value
-      ) != 32'hFFFF_FFFF |-> value != $past(
-          value
-      ) || value == 32'd1);
+      assert property (@(posedge clk) disable iff (!rst_n)
+          armed && evt_prev && value_prev != 32'hFFFF_FFFF |-> value != value_prev || value == 32'd1);
     end
   endgenerate
+
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+  c_commit_plan_swap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cfg_epoch != $past(cfg_epoch) && cfg_plan_bank != $past(cfg_plan_bank));
+
+  c_commit_no_swap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cfg_epoch != $past(cfg_epoch) && cfg_plan_bank == $past(cfg_plan_bank));
+
+  c_commit_no_beam :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cfg_epoch != $past(cfg_epoch) && cfg_beam_en[N_BEAM-1:0] == {N_BEAM{1'b0}});
 
 endmodule
 
@@ -164,6 +192,7 @@ bind ovf_regs ovf_regs_chk #(
     .cfg_plan_bank    (cfg_plan_bank),
     .cfg_mask_bank    (cfg_mask_bank),
     .cfg_pending      (pending),
+    .cfg_beam_en      (cfg_beam_en),
     .commit_pending   (commit_pending),
     .clu_epoch        (clu_epoch),
     .win_wr_valid     (win_wr_valid),

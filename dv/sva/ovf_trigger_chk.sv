@@ -13,6 +13,7 @@ module ovf_trigger_chk #(
     clu_trg_snr,
     clu_trg_time,
     trig_valid,
+    trig_res,
     trig_snr,
     trig_time
 );
@@ -25,11 +26,19 @@ module ovf_trigger_chk #(
   input logic [SN_W-1:0] clu_trg_snr;
   input logic [TIME_W-1:0] clu_trg_time;
   input logic trig_valid;
+  input logic [RES_W-1:0] trig_res;
   input logic [SN_W-1:0] trig_snr;
   input logic [TIME_W-1:0] trig_time;
 
+  // An asynchronous reset that starts low gives the units no reset edge in
+  // simulation, so their flops clear only at the first clock edge. That edge
+  // is skipped by the reset checks.
+  logic armed = 1'b0;
+
+  always @(posedge clk) armed <= 1'b1;
+
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !trig_valid);
+  assert property (@(posedge clk) armed && !rst_n |-> !trig_valid);
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(trig_valid));
@@ -45,6 +54,24 @@ module ovf_trigger_chk #(
   a_no_spurious :
   assert property (@(posedge clk) disable iff (!rst_n) !clu_trg_valid |=> !trig_valid);
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+  c_trigger_res0 :
+  cover property (@(posedge clk) disable iff (!rst_n) trig_valid && trig_res == 3'd0);
+
+  c_trigger_res1 :
+  cover property (@(posedge clk) disable iff (!rst_n) trig_valid && trig_res == 3'd1);
+
+  c_trigger_res2 :
+  cover property (@(posedge clk) disable iff (!rst_n) trig_valid && trig_res == 3'd2);
+
+  c_trigger_res3 :
+  cover property (@(posedge clk) disable iff (!rst_n) trig_valid && trig_res == 3'd3);
+
+  c_trigger_res4 :
+  cover property (@(posedge clk) disable iff (!rst_n) trig_valid && trig_res == 3'd4);
+
 endmodule
 
 bind ovf_trigger ovf_trigger_chk #(
@@ -59,6 +86,7 @@ bind ovf_trigger ovf_trigger_chk #(
     .clu_trg_snr  (clu_trg_snr),
     .clu_trg_time (clu_trg_time),
     .trig_valid   (trig_valid),
+    .trig_res     (trig_res),
     .trig_snr     (trig_snr),
     .trig_time    (trig_time)
 );
