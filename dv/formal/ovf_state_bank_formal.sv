@@ -10,7 +10,7 @@ module ovf_state_bank_formal #(
     parameter integer STREAM_WORDS = 1,
     parameter integer LANES        = 2,
     parameter integer BANKS        = 2,
-    parameter integer READ_DELAY   = 8,
+    parameter integer READ_DELAY   = 10,
     parameter integer WBUF_DEPTH   = 8
 ) (
     clk,
@@ -43,7 +43,13 @@ module ovf_state_bank_formal #(
   localparam integer ROWS = (N_RES * STREAM_WORDS + BANKS - 1) / BANKS;
   localparam integer AGE_W = $clog2(READ_DELAY + 1);
   localparam integer SLEEP_W = $clog2(READ_DELAY + 1);
-  localparam integer RQ_LIMIT = READ_DELAY - 2;
+  localparam integer LATENCY = 1 + STATE_IN_STAGES + STATE_OUT_STAGES;
+  localparam integer FLIGHT_W = $clog2(LATENCY + 1);
+  localparam integer RQ_LIMIT = READ_DELAY - 1 - LATENCY;
+  localparam integer RAM_AW = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam integer REQ_W = 3 + RAM_AW + STATE_W;
+  localparam integer IN_N = STATE_IN_STAGES;
+  localparam integer OUT_N = STATE_OUT_STAGES;
   localparam integer RQ_AW = $clog2(RQ_LIMIT);
   localparam integer RQ_DEPTH = 1 << RQ_AW;
   localparam integer WB_AW = $clog2(WBUF_DEPTH);
@@ -141,10 +147,10 @@ module ovf_state_bank_formal #(
       .sm_wr_beam_s0   (wr_beam),
       .sm_wr_data_s0   (wr_data),
       .sm_ram_sleep    (ram_sleep),
-      .smb_ret_valid_s2(ret_valid),
-      .smb_ret_lane_s2 (ret_lane),
-      .smb_ret_slot_s2 (ret_slot),
-      .smb_ret_data_s2 (ret_data),
+      .smb_ret_valid_sr(ret_valid),
+      .smb_ret_lane_sr (ret_lane),
+      .smb_ret_slot_sr (ret_slot),
+      .smb_ret_data_sr (ret_data),
       .smb_rd_risk     (rd_risk),
       .smb_wr_risk     (wr_risk)
   );
@@ -199,7 +205,7 @@ module ovf_state_bank_formal #(
   reg [TICK_W-1:0] track_slot;
   reg track_seen;
   reg track_queued;
-  reg track_issued;
+  reg [FLIGHT_W-1:0] track_flight;
   reg [RQ_AW-1:0] track_index;
   reg [WB_AW:0] track_bound;
   wire track_issued_now;
@@ -215,7 +221,7 @@ module ovf_state_bank_formal #(
       track_age    <= {AGE_W{1'b0}};
       track_seen   <= 1'b0;
       track_queued <= 1'b0;
-      track_issued <= 1'b0;
+      track_flight <= {FLIGHT_W{1'b0}};
     end else begin
       for (lane = 0; lane < LANES; lane = lane + 1) begin
         if (wr_acc[lane] && (wr_beam[lane*BEAM_W+:BEAM_W] == track_beam) &&
@@ -236,14 +242,18 @@ module ovf_state_bank_formal #(
         track_slot   <= tick;
         track_seen   <= 1'b0;
         track_queued <= 1'b1;
-        track_issued <= 1'b0;
+        track_flight <= {FLIGHT_W{1'b0}};
         track_index  <= u_bank.rd_index_s0[track_lane];
         track_bound  <= u_bank.wb_tail;
       end else if (track_busy) begin
-        track_age    <= track_age + {{(AGE_W - 1) {1'b0}}, 1'b1};
-        track_issued <= track_issued_now;
+        track_age <= track_age + {{(AGE_W - 1) {1'b0}}, 1'b1};
         if (track_issued_now) begin
           track_queued <= 1'b0;
+          track_flight <= {{(FLIGHT_W - 1) {1'b0}}, 1'b1};
+        end else if (track_flight == LATENCY[FLIGHT_W-1:0]) begin
+          track_flight <= {FLIGHT_W{1'b0}};
+        end else if (track_flight != {FLIGHT_W{1'b0}}) begin
+          track_flight <= track_flight + {{(FLIGHT_W - 1) {1'b0}}, 1'b1};
         end
         if (track_ret) begin
           track_seen <= 1'b1;
@@ -251,7 +261,7 @@ module ovf_state_bank_formal #(
         if (track_age == READ_DELAY[AGE_W-1:0] - 1'b1) begin
           track_busy   <= 1'b0;
           track_queued <= 1'b0;
-          track_issued <= 1'b0;
+          track_flight <= {FLIGHT_W{1'b0}};
         end
       end
     end
@@ -269,19 +279,60 @@ module ovf_state_bank_formal #(
   assign track_issued_now = track_queued && u_bank.rd_issue_s1 &&
       (rq_head[RQ_AW-1:0] == track_index);
 
-  wire [N_BEAM*STATE_W-1:0] peek_word;
-  wire [N_BEAM*STATE_W-1:0] peek_rdata;
+  // RAM wrapper state of each beam: the word, the read register, the
+  // request stages and the read data stages
+  wire [      N_BEAM*STATE_W-1:0] peek_word;
+  wire [      N_BEAM*STATE_W-1:0] peek_rdata;
+  wire [   N_BEAM*IN_N*REQ_W-1:0] peek_req;
+  wire [        N_BEAM*OUT_N-1:0] peek_out_valid;
+  wire [N_BEAM*OUT_N*STATE_W-1:0] peek_out_data;
 
   genvar peek;
+  genvar peek_stage;
   generate
     for (peek = 0; peek < N_BEAM; peek = peek + 1) begin : g_peek
       assign peek_word[peek*STATE_W+:STATE_W]  = u_bank.g_beam[peek].u_ram.g_array.mem[track_row];
       assign peek_rdata[peek*STATE_W+:STATE_W] = u_bank.g_beam[peek].u_ram.g_array.rdata_reg;
+      for (peek_stage = 0; peek_stage < IN_N; peek_stage = peek_stage + 1) begin : g_in
+        assign peek_req[(peek*IN_N+peek_stage)*REQ_W+:REQ_W] =
+            u_bank.g_beam[peek].u_ram.g_array.g_in.stage_request[peek_stage];
+      end
+      for (peek_stage = 0; peek_stage < OUT_N; peek_stage = peek_stage + 1) begin : g_out
+        assign peek_out_valid[peek*OUT_N+peek_stage] =
+            u_bank.g_beam[peek].u_ram.g_array.g_out.stage_valid[peek_stage];
+        assign peek_out_data[(peek*OUT_N+peek_stage)*STATE_W+:STATE_W] =
+            u_bank.g_beam[peek].u_ram.g_array.g_out.stage_data[peek_stage];
+      end
+    end
+    if (IN_N < 1 || OUT_N < 1) begin : g_stage_check
+      $error("the bank proof expects request and read data stages");
     end
   endgenerate
 
-  // Value of the tracked word over every buffered write, and over the writes
-  // older than the tracked read's bound.
+  // Request stages of the tracked beam, youngest first
+  reg     [   IN_N-1:0] stage_write;
+  reg     [   IN_N-1:0] stage_read;
+  reg     [STATE_W-1:0] stage_wdata [IN_N];
+  reg     [  REQ_W-1:0] stage_req;
+  integer               stage;
+
+  always @* begin
+    for (stage = 0; stage < IN_N; stage = stage + 1) begin
+      stage_req = peek_req[(track_beam*IN_N+stage)*REQ_W+:REQ_W];
+      stage_wdata[stage] = stage_req[STATE_W-1:0];
+      stage_write[stage] = stage_req[STATE_W+RAM_AW+1] && !stage_req[STATE_W+RAM_AW+2] &&
+          stage_req[STATE_W+RAM_AW] && (stage_req[STATE_W+:RAM_AW] == track_row);
+      stage_read[stage] = stage_req[STATE_W+RAM_AW+1] && !stage_req[STATE_W+RAM_AW+2] &&
+          !stage_req[STATE_W+RAM_AW] && (stage_req[STATE_W+:RAM_AW] == track_row);
+    end
+  end
+
+  // Value of the tracked word once the request stages have drained, over
+  // every buffered write, and over the writes older than the tracked read's
+  // bound. value_flight is what the tracked read finds at the RAM while it
+  // sits in a request stage, with only the older stages ahead of it.
+  reg     [STATE_W-1:0] value_pipe;
+  reg     [STATE_W-1:0] value_flight;
   reg     [STATE_W-1:0] value_all;
   reg     [STATE_W-1:0] value_old;
   reg     [  WB_AW-1:0] peek_index;
@@ -289,8 +340,18 @@ module ovf_state_bank_formal #(
   integer               offset;
 
   always @* begin
-    value_all = peek_word[track_beam*STATE_W+:STATE_W];
-    value_old = peek_word[track_beam*STATE_W+:STATE_W];
+    value_pipe   = peek_word[track_beam*STATE_W+:STATE_W];
+    value_flight = peek_word[track_beam*STATE_W+:STATE_W];
+    for (stage = IN_N - 1; stage >= 0; stage = stage - 1) begin
+      if (stage_write[stage]) begin
+        value_pipe = stage_wdata[stage];
+        if (stage >= track_flight) begin
+          value_flight = stage_wdata[stage];
+        end
+      end
+    end
+    value_all = value_pipe;
+    value_old = value_pipe;
     for (offset = 0; offset < WBUF_DEPTH; offset = offset + 1) begin
       peek_index = wb_head[WB_AW-1:0] + offset[WB_AW-1:0];
       if ((u_bank.wb_row[peek_index] == track_row) && (u_bank.wb_beam[peek_index] == track_beam)) begin
@@ -306,16 +367,19 @@ module ovf_state_bank_formal #(
 
   // Reads in flight, by age. Queued reads keep acceptance order, so those
   // ahead of the tracked read are older and those behind it younger, and a
-  // read of the tracked lane never shares its age.
-  reg               order_bad;
-  reg  [ RQ_AW-1:0] order_index;
-  reg  [TICK_W-1:0] order_age;
-  reg  [ AGE_W-1:0] order_age_ext;
-  reg               order_ahead;
-  reg               order_same_lane;
-  wire [TICK_W-1:0] del_age = tick - u_bank.smb_ret_slot_s2;
-  wire [ AGE_W-1:0] del_age_ext = {{(AGE_W - TICK_W) {1'b0}}, del_age};
-  wire              del_same_lane = (u_bank.smb_ret_lane_s2 == track_lane);
+  // read of the tracked lane never shares its age. Issued reads travel the
+  // return stages in issue order, older ones further on.
+  reg              order_bad;
+  reg [ RQ_AW-1:0] order_index;
+  reg [TICK_W-1:0] order_age;
+  reg [ AGE_W-1:0] order_age_ext;
+  reg              order_ahead;
+  reg              order_same_lane;
+  reg [TICK_W-1:0] ret_age;
+  reg [ AGE_W-1:0] ret_age_ext;
+  reg              ret_same_lane;
+  reg              ret_older;
+  reg              ret_younger;
 
   always @* begin
     order_bad = 1'b0;
@@ -326,8 +390,7 @@ module ovf_state_bank_formal #(
       order_ahead     = track_queued && (offset[RQ_AW-1:0] < track_offset);
       order_same_lane = (u_bank.rq_lane[order_index] == track_lane);
       if (offset[RQ_AW:0] < rq_count) begin
-        if ((order_age == {TICK_W{1'b0}}) ||
-            (order_age_ext + offset[AGE_W-1:0] > READ_DELAY - 2)) begin
+        if ((order_age == {TICK_W{1'b0}}) || (order_age_ext + offset[AGE_W-1:0] > RQ_LIMIT)) begin
           order_bad = 1'b1;
         end
         if (track_busy && !(track_queued && (order_index == track_index))) begin
@@ -343,18 +406,25 @@ module ovf_state_bank_formal #(
         end
       end
     end
-    if (u_bank.smb_ret_valid_s2) begin
-      if ((del_age_ext < 2) || (del_age_ext > READ_DELAY - 1)) begin
-        order_bad = 1'b1;
-      end
-      if (track_busy && track_queued) begin
-        if ((del_age_ext < track_age) || (del_same_lane && (del_age_ext == track_age))) begin
+    for (stage = 0; stage < LATENCY; stage = stage + 1) begin
+      ret_age       = tick - u_bank.ret_slot[stage];
+      ret_age_ext   = {{(AGE_W - TICK_W) {1'b0}}, ret_age};
+      ret_same_lane = (u_bank.ret_lane[stage] == track_lane);
+      ret_older     = track_queued || ((track_flight != 0) && (track_flight < stage + 1));
+      ret_younger   = track_seen || (track_flight > stage + 1);
+      if (u_bank.ret_valid[stage]) begin
+        if ((ret_age_ext < stage + 2) || (ret_age_ext > READ_DELAY - LATENCY + stage)) begin
           order_bad = 1'b1;
         end
-      end
-      if (track_busy && track_seen) begin
-        if ((del_age_ext > track_age) || (del_same_lane && (del_age_ext == track_age))) begin
-          order_bad = 1'b1;
+        if (track_busy && ret_older) begin
+          if ((ret_age_ext < track_age) || (ret_same_lane && (ret_age_ext == track_age))) begin
+            order_bad = 1'b1;
+          end
+        end
+        if (track_busy && ret_younger) begin
+          if ((ret_age_ext > track_age) || (ret_same_lane && (ret_age_ext == track_age))) begin
+            order_bad = 1'b1;
+          end
         end
       end
     end
@@ -381,6 +451,8 @@ module ovf_state_bank_formal #(
 
   // Helper invariants. They hold in every reachable state and make the
   // properties above inductive.
+  wire [FLIGHT_W-1:0] flight_stage = track_flight - 1'b1;
+
   always @(posedge clk) begin
     if (!init && rst_n) begin
       assert (rq_count <= RQ_LIMIT);
@@ -402,12 +474,16 @@ module ovf_state_bank_formal #(
       if (track_busy) begin
         assert ((track_age != {AGE_W{1'b0}}) && (track_age <= READ_DELAY - 1));
         assert (track_slot + track_age[TICK_W-1:0] == tick);
-        assert (track_queued || track_issued || track_seen);
+        assert (track_queued || (track_flight != 0) || track_seen);
+        assert (track_flight <= LATENCY);
+        assert (track_ret == (track_flight == LATENCY));
+      end else begin
+        assert (track_flight == 0);
       end
       if (track_busy && track_queued) begin
-        assert (!track_issued && !track_seen);
+        assert ((track_flight == 0) && !track_seen);
         assert ({1'b0, track_offset} < rq_count);
-        assert ({{(AGE_W - RQ_AW) {1'b0}}, track_offset} + track_age <= READ_DELAY - 2);
+        assert ({{(AGE_W - RQ_AW) {1'b0}}, track_offset} + track_age <= RQ_LIMIT);
         assert (u_bank.rq_row[track_index] == track_row);
         assert (u_bank.rq_beam[track_index] == track_beam);
         assert (u_bank.rq_lane[track_index] == track_lane);
@@ -418,13 +494,34 @@ module ovf_state_bank_formal #(
           assert (value_old == track_data);
         end
       end
-      if (track_busy && track_issued) begin
+      if (track_busy && (track_flight != 0)) begin
         assert (!track_seen);
-        assert (u_bank.smb_ret_valid_s2);
-        assert (u_bank.smb_ret_lane_s2 == track_lane);
-        assert (u_bank.smb_ret_slot_s2 == track_slot);
-        if (track_def) begin
-          assert (ret_data == track_data);
+        assert (track_age >= track_flight + 1);
+        assert (u_bank.ret_valid[flight_stage]);
+        assert (u_bank.ret_lane[flight_stage] == track_lane);
+        assert (u_bank.ret_slot[flight_stage] == track_slot);
+        assert (u_bank.ret_beam[flight_stage] == track_beam);
+        if (track_def && u_bank.ret_fwd_hit[flight_stage]) begin
+          assert (u_bank.ret_fwd_data[flight_stage] == track_data);
+        end
+        if (!u_bank.ret_fwd_hit[flight_stage]) begin
+          // request stages, then the read register, then the read data stages
+          if (track_flight <= IN_N) begin
+            assert (stage_read[flight_stage]);
+            if (track_def) begin
+              assert (value_flight == track_data);
+            end
+          end else if (track_flight == IN_N + 1) begin
+            if (track_def) begin
+              assert (peek_rdata[track_beam*STATE_W+:STATE_W] == track_data);
+            end
+          end else if (track_def) begin
+            assert (peek_out_data[(track_beam*OUT_N+track_flight-IN_N-2)*STATE_W+:STATE_W] ==
+                    track_data);
+          end
+          if ((track_flight > IN_N) && (track_flight <= IN_N + OUT_N)) begin
+            assert (peek_out_valid[track_beam*OUT_N+track_flight-IN_N-1]);
+          end
         end
       end
     end

@@ -38,7 +38,8 @@ module ovf_state_mem_formal #(
   `include "ovf_params.vh"
 
   localparam integer WORDS = N_RES * STREAM_WORDS;
-  localparam integer STALL_MAX = READ_DELAY - 2 + WBUF_DEPTH + 4;
+  localparam integer RQ_LIMIT = READ_DELAY - 2 - STATE_IN_STAGES - STATE_OUT_STAGES;
+  localparam integer STALL_MAX = RQ_LIMIT + WBUF_DEPTH + 4;
   localparam integer AGE_W = $clog2(READ_DELAY + 1);
   localparam integer RUN_W = $clog2(STALL_MAX + 2);
 

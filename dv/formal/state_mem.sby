@@ -1,15 +1,18 @@
 # ----------------------------------------------------------------------------
 # state_mem.sby: state-memory ordering and fixed-delay proofs
 # ----------------------------------------------------------------------------
-# flow: ovf_state_mem with 2 lanes, 4 banks, read delay 8, write buffers of 8.
-#       Every accepted read returns once at exactly the read delay and the
-#       stall always clears. Unbounded, abc pdr.
-# bank: ovf_state_bank at the same size with the top level's stall and ready.
-#       Every read reaches its lane and slot by the read delay, once, with
-#       the latest older write. Unbounded, k-induction of depth 3 over the
-#       helper invariants in the wrapper.
-# data: ovf_state_mem end to end, data of the tracked read. Bounded, 14
-#       cycles from reset, abc bmc3.
+# flow: ovf_state_mem with 2 lanes, 4 banks, read delay 8, one request and
+#       one read data stage in each RAM, write buffers of 8. Every accepted
+#       read returns once at exactly the read delay and the stall always
+#       clears. Unbounded, abc pdr.
+# bank: ovf_state_bank with 2 lanes, read delay 10 as on the chip, and the
+#       top level's stall and ready. Every read reaches its lane and slot by
+#       the read delay, once, with the latest older write, across the RAM
+#       stages. Unbounded, k-induction of depth 3 over the helper invariants
+#       in the wrapper.
+# data: ovf_state_mem as in flow, data of the tracked read. Bounded, 13
+#       cycles from reset, abc bmc3, which checks reads accepted at the
+#       first three tick values.
 # Paths are relative to the repository root, where sby is started.
 
 [tasks]
@@ -22,7 +25,7 @@ flow: mode prove
 bank: mode prove
 bank: depth 3
 data: mode bmc
-data: depth 14
+data: depth 13
 multiclock off
 
 [engines]

@@ -33,7 +33,7 @@ module ovf_state_mem_chk #(
   localparam integer BANKS = (SM_BANKS > 0) ? SM_BANKS : STATE_BANKS;
   localparam integer READ_DELAY = (SM_READ_DELAY > 0) ? SM_READ_DELAY : STATE_READ_DELAY;
   localparam integer WB_DEPTH = (SM_WBUF_DEPTH > 0) ? SM_WBUF_DEPTH : STATE_WBUF_DEPTH;
-  localparam integer RQ_LIMIT = READ_DELAY - 2;
+  localparam integer RQ_LIMIT = READ_DELAY - 2 - STATE_IN_STAGES - STATE_OUT_STAGES;
   localparam integer WORDS = N_RES * STREAM_WORDS;
   localparam integer STALL_MAX = RQ_LIMIT + WB_DEPTH + 4;
 

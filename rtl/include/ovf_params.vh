@@ -13,7 +13,9 @@ localparam integer N_BOX             = 10;
 localparam integer HIST_DEPTH        = BOX_MAX - 1;
 localparam integer ENGINE_LANES      = 4;
 localparam integer STATE_BANKS       = 16;
-localparam integer STATE_READ_DELAY  = 8;
+localparam integer STATE_IN_STAGES   = 1;
+localparam integer STATE_OUT_STAGES  = 1;
+localparam integer STATE_READ_DELAY  = 10;
 localparam integer STATE_WBUF_DEPTH  = 8;
 localparam integer CLUSTER_SLOTS     = 8;
 localparam integer REORDER_WINDOW    = 4;
@@ -63,6 +65,11 @@ localparam integer RSQ_SHIFT_W = 5;
 localparam integer MF_MEAN_W = STATE_W + 8;
 localparam integer MF_VAR_W  = 32;
 localparam integer MF_FACT_W = 16;
+localparam integer MF_HOLD_W = 6;
+// History and statistics macros: request and read-data register stages in
+// the RAM wrapper. The matched filter's stage numbers assume both are one.
+localparam integer MF_RAM_IN_STAGES  = 1;
+localparam integer MF_RAM_OUT_STAGES = 1;
 
 // ============================================================================
 // Plan and state memory
@@ -110,3 +117,33 @@ localparam integer REC_FLAG_GAP       = 0;
 localparam integer REC_FLAG_EARLY     = 1;
 localparam integer REC_FLAG_TRIGGERED = 2;
 localparam integer REC_FLAG_BLANKED   = 3;
+
+// ============================================================================
+// Cluster slot entry
+// ============================================================================
+localparam integer CLU_DELAY_W      = DM_W + 4;
+localparam integer CLU_MEMBERS_W    = 32;
+// estimate margin, a quarter of the peak S/N
+localparam integer EST_SHIFT        = 2;
+
+localparam integer CE_FIRST         = 0;
+localparam integer CE_LAST          = CE_FIRST + RND_W;
+localparam integer CE_DMIN          = CE_LAST + RND_W;
+localparam integer CE_DMAX          = CE_DMIN + CLU_DELAY_W;
+localparam integer CE_SNR           = CE_DMAX + CLU_DELAY_W;
+localparam integer CE_RES           = CE_SNR + SN_W;
+localparam integer CE_PRND          = CE_RES + RES_W;
+localparam integer CE_EST           = CE_PRND + RND_W;
+localparam integer CE_EST_SNR       = CE_EST;
+localparam integer CE_EST_TRIAL     = CE_EST_SNR + SN_W;
+localparam integer CE_EST_RES       = CE_EST_TRIAL + DM_W;
+localparam integer CE_EST_BOX       = CE_EST_RES + RES_W;
+localparam integer CE_EST_RND       = CE_EST_BOX + BOX_W;
+localparam integer CE_EST_EPOCH     = CE_EST_RND + RND_W;
+localparam integer CE_EST_TIME      = CE_EST_EPOCH + EPOCH_W;
+localparam integer CE_MEMBERS       = CE_EST_TIME + TIME_W;
+localparam integer CE_GAP           = CE_MEMBERS + CLU_MEMBERS_W;
+localparam integer CE_W             = CE_GAP + 1;
+// peak from CE_SNR to CE_PRND, estimate point from CE_EST_SNR to CE_EST_TIME
+localparam integer CE_PEAK_W        = CE_EST - CE_SNR;
+localparam integer CE_EST_W         = CE_MEMBERS - CE_EST;

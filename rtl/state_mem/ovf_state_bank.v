@@ -22,10 +22,10 @@ module ovf_state_bank #(
     sm_wr_beam_s0,
     sm_wr_data_s0,
     sm_ram_sleep,
-    smb_ret_valid_s2,
-    smb_ret_lane_s2,
-    smb_ret_slot_s2,
-    smb_ret_data_s2,
+    smb_ret_valid_sr,
+    smb_ret_lane_sr,
+    smb_ret_slot_sr,
+    smb_ret_data_sr,
     smb_rd_risk,
     smb_wr_risk
 );
@@ -45,10 +45,12 @@ module ovf_state_bank #(
   localparam integer LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
   localparam integer TICK_W = $clog2(READ_DELAY);
   localparam integer BANK_ROWS = (N_RES * STREAM_WORDS + BANKS - 1) / BANKS;
+  localparam integer RAM_LATENCY = 1 + STATE_IN_STAGES + STATE_OUT_STAGES;
 
   // A read enters the queue in its acceptance cycle c and must be issued by
-  // c + READ_DELAY - 2, so it can wait behind at most RQ_LIMIT - 1 reads.
-  localparam integer RQ_LIMIT = READ_DELAY - 2;
+  // c + READ_DELAY - 1 - RAM_LATENCY, so it can wait behind at most
+  // RQ_LIMIT - 1 reads.
+  localparam integer RQ_LIMIT = READ_DELAY - 1 - RAM_LATENCY;
   localparam integer RQ_AW = $clog2(RQ_LIMIT);
   localparam integer RQ_DEPTH = 1 << RQ_AW;
   localparam integer WB_AW = $clog2(WB_DEPTH);
@@ -71,27 +73,27 @@ module ovf_state_bank #(
   input wire [LANES*BEAM_W-1:0] sm_wr_beam_s0;
   input wire [LANES*STATE_W-1:0] sm_wr_data_s0;
   input wire [N_BEAM-1:0] sm_ram_sleep;
-  output reg smb_ret_valid_s2;
-  output reg [LANE_W-1:0] smb_ret_lane_s2;
-  output reg [TICK_W-1:0] smb_ret_slot_s2;
-  output wire [STATE_W-1:0] smb_ret_data_s2;
+  output wire smb_ret_valid_sr;
+  output wire [LANE_W-1:0] smb_ret_lane_sr;
+  output wire [TICK_W-1:0] smb_ret_slot_sr;
+  output wire [STATE_W-1:0] smb_ret_data_sr;
   output wire smb_rd_risk;
   output wire smb_wr_risk;
 
   // ==========================================================================
   // Queues
   // ==========================================================================
-  reg  [         ROW_W-1:0] rq_row         [0:RQ_DEPTH-1];
-  reg  [        BEAM_W-1:0] rq_beam        [0:RQ_DEPTH-1];
-  reg  [        LANE_W-1:0] rq_lane        [0:RQ_DEPTH-1];
-  reg  [        TICK_W-1:0] rq_slot        [0:RQ_DEPTH-1];
-  reg  [           WB_AW:0] rq_bound       [0:RQ_DEPTH-1];
+  reg  [         ROW_W-1:0] rq_row         [   0:RQ_DEPTH-1];
+  reg  [        BEAM_W-1:0] rq_beam        [   0:RQ_DEPTH-1];
+  reg  [        LANE_W-1:0] rq_lane        [   0:RQ_DEPTH-1];
+  reg  [        TICK_W-1:0] rq_slot        [   0:RQ_DEPTH-1];
+  reg  [           WB_AW:0] rq_bound       [   0:RQ_DEPTH-1];
   reg  [           RQ_AW:0] rq_head;
   reg  [           RQ_AW:0] rq_tail;
 
-  reg  [         ROW_W-1:0] wb_row         [0:WB_DEPTH-1];
-  reg  [        BEAM_W-1:0] wb_beam        [0:WB_DEPTH-1];
-  reg  [       STATE_W-1:0] wb_data        [0:WB_DEPTH-1];
+  reg  [         ROW_W-1:0] wb_row         [   0:WB_DEPTH-1];
+  reg  [        BEAM_W-1:0] wb_beam        [   0:WB_DEPTH-1];
+  reg  [       STATE_W-1:0] wb_data        [   0:WB_DEPTH-1];
   reg  [           WB_AW:0] wb_head;
   reg  [           WB_AW:0] wb_tail;
 
@@ -99,8 +101,8 @@ module ovf_state_bank #(
   wire [           WB_AW:0] wb_count;
   reg  [        PRED_W-1:0] rd_new_s0;
   reg  [        PRED_W-1:0] wr_new_s0;
-  reg  [         RQ_AW-1:0] rd_index_s0    [   0:LANES-1];
-  reg  [         WB_AW-1:0] wr_index_s0    [   0:LANES-1];
+  reg  [         RQ_AW-1:0] rd_index_s0    [      0:LANES-1];
+  reg  [         WB_AW-1:0] wr_index_s0    [      0:LANES-1];
 
   wire                      rd_issue_s1;
   wire                      wr_drain_s1;
@@ -114,11 +116,14 @@ module ovf_state_bank #(
   reg                       fwd_hit_s1;
   reg  [       STATE_W-1:0] fwd_data_s1;
   reg  [         WB_AW-1:0] fwd_index;
-  reg                       fwd_hit_s2;
-  reg  [       STATE_W-1:0] fwd_data_s2;
-  reg  [        BEAM_W-1:0] ret_beam_s2;
+  reg  [   RAM_LATENCY-1:0] ret_valid;
+  reg  [        LANE_W-1:0] ret_lane       [0:RAM_LATENCY-1];
+  reg  [        TICK_W-1:0] ret_slot       [0:RAM_LATENCY-1];
+  reg  [        BEAM_W-1:0] ret_beam       [0:RAM_LATENCY-1];
+  reg  [   RAM_LATENCY-1:0] ret_fwd_hit;
+  reg  [       STATE_W-1:0] ret_fwd_data   [0:RAM_LATENCY-1];
   wire [         ROW_W-1:0] ram_addr_s1;
-  wire [N_BEAM*STATE_W-1:0] ram_rdata_s2;
+  wire [N_BEAM*STATE_W-1:0] ram_rdata_sr;
 
   wire [        PRED_W-1:0] rd_now;
   wire [        PRED_W-1:0] rd_next;
@@ -231,8 +236,10 @@ module ovf_state_bank #(
            (wr_drain_s1 && (drain_beam_s1 == BEAM_ID)));
 
       ovf_sram_sp #(
-          .WIDTH(STATE_W),
-          .DEPTH(BANK_ROWS)
+          .WIDTH     (STATE_W),
+          .DEPTH     (BANK_ROWS),
+          .IN_STAGES (STATE_IN_STAGES),
+          .OUT_STAGES(STATE_OUT_STAGES)
       ) u_ram (
           .clk  (clk),
           .sleep(sm_ram_sleep[beam]),
@@ -240,7 +247,7 @@ module ovf_state_bank #(
           .we   (wr_drain_s1),
           .addr (ram_addr_s1),
           .wdata(drain_data_s1),
-          .rdata(ram_rdata_s2[beam*STATE_W+:STATE_W])
+          .rdata(ram_rdata_sr[beam*STATE_W+:STATE_W])
       );
     end
   endgenerate
@@ -248,25 +255,45 @@ module ovf_state_bank #(
   // ==========================================================================
   // Return
   // ==========================================================================
-  always @(posedge clk or negedge rst_n) begin
+  // The tags of an issued read travel beside the RAM pipeline, so that they
+  // meet its data RAM_LATENCY cycles after issue.
+  always @(posedge clk or negedge rst_n) begin : b_ret_valid
+    integer stage;
     if (!rst_n) begin
-      smb_ret_valid_s2 <= 1'b0;
+      ret_valid <= {RAM_LATENCY{1'b0}};
     end else begin
-      smb_ret_valid_s2 <= rd_issue_s1;
+      ret_valid[0] <= rd_issue_s1;
+      for (stage = 1; stage < RAM_LATENCY; stage = stage + 1) begin
+        ret_valid[stage] <= ret_valid[stage-1];
+      end
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : b_ret_tags
+    integer stage;
     if (rd_issue_s1) begin
-      smb_ret_lane_s2 <= rq_lane[rq_head[RQ_AW-1:0]];
-      smb_ret_slot_s2 <= rq_slot[rq_head[RQ_AW-1:0]];
-      ret_beam_s2     <= head_beam_s1;
-      fwd_hit_s2      <= fwd_hit_s1;
-      fwd_data_s2     <= fwd_data_s1;
+      ret_lane[0]     <= rq_lane[rq_head[RQ_AW-1:0]];
+      ret_slot[0]     <= rq_slot[rq_head[RQ_AW-1:0]];
+      ret_beam[0]     <= head_beam_s1;
+      ret_fwd_hit[0]  <= fwd_hit_s1;
+      ret_fwd_data[0] <= fwd_data_s1;
+    end
+    for (stage = 1; stage < RAM_LATENCY; stage = stage + 1) begin
+      if (ret_valid[stage-1]) begin
+        ret_lane[stage]     <= ret_lane[stage-1];
+        ret_slot[stage]     <= ret_slot[stage-1];
+        ret_beam[stage]     <= ret_beam[stage-1];
+        ret_fwd_hit[stage]  <= ret_fwd_hit[stage-1];
+        ret_fwd_data[stage] <= ret_fwd_data[stage-1];
+      end
     end
   end
 
-  assign smb_ret_data_s2 = fwd_hit_s2 ? fwd_data_s2 : ram_rdata_s2[ret_beam_s2*STATE_W+:STATE_W];
+  assign smb_ret_valid_sr = ret_valid[RAM_LATENCY-1];
+  assign smb_ret_lane_sr = ret_lane[RAM_LATENCY-1];
+  assign smb_ret_slot_sr = ret_slot[RAM_LATENCY-1];
+  assign smb_ret_data_sr  = ret_fwd_hit[RAM_LATENCY-1] ? ret_fwd_data[RAM_LATENCY-1] :
+      ram_rdata_sr[ret_beam[RAM_LATENCY-1]*STATE_W+:STATE_W];
 
   // ==========================================================================
   // Occupancy in the next cycle
@@ -274,15 +301,15 @@ module ovf_state_bank #(
   // rd_next and wr_next count the entries of the next cycle. The risk flags
   // ask whether a full set of LANES requests in that cycle could still be
   // absorbed, so that the stall and ready flops can be registered.
-  assign rd_now          = {{(PRED_W - RQ_AW - 1) {1'b0}}, rq_count};
-  assign rd_next         = rd_now - {{(PRED_W - 1) {1'b0}}, rd_issue_s1} + rd_new_s0;
+  assign rd_now = {{(PRED_W - RQ_AW - 1) {1'b0}}, rq_count};
+  assign rd_next = rd_now - {{(PRED_W - 1) {1'b0}}, rd_issue_s1} + rd_new_s0;
 
-  assign wr_now          = {{(PRED_W - WB_AW - 1) {1'b0}}, wb_count};
-  assign wr_next         = wr_now - {{(PRED_W - 1) {1'b0}}, wr_drain_s1} + wr_new_s0;
-  assign drain_next      = (rd_next == {PRED_W{1'b0}}) && (wr_next != {PRED_W{1'b0}});
-  assign wr_kept         = wr_next - {{(PRED_W - 1) {1'b0}}, drain_next};
+  assign wr_now = {{(PRED_W - WB_AW - 1) {1'b0}}, wb_count};
+  assign wr_next = wr_now - {{(PRED_W - 1) {1'b0}}, wr_drain_s1} + wr_new_s0;
+  assign drain_next = (rd_next == {PRED_W{1'b0}}) && (wr_next != {PRED_W{1'b0}});
+  assign wr_kept = wr_next - {{(PRED_W - 1) {1'b0}}, drain_next};
 
-  assign smb_rd_risk     = (rd_next > RD_RISK_LEVEL[PRED_W-1:0]);
-  assign smb_wr_risk     = (wr_kept > WR_RISK_LEVEL[PRED_W-1:0]);
+  assign smb_rd_risk = (rd_next > RD_RISK_LEVEL[PRED_W-1:0]);
+  assign smb_wr_risk = (wr_kept > WR_RISK_LEVEL[PRED_W-1:0]);
 
 endmodule

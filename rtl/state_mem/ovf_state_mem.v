@@ -72,31 +72,29 @@ module ovf_state_mem #(
   // ==========================================================================
   // Signals
   // ==========================================================================
-  wire [              LANES-1:0] sm_rd_acc_s0;
-  wire [              LANES-1:0] sm_wr_acc_s0;
-  wire [       LANES*HASH_W-1:0] sm_rd_bank_s0;
-  wire [        LANES*ROW_W-1:0] sm_rd_row_s0;
-  wire [       LANES*HASH_W-1:0] sm_wr_bank_s0;
-  wire [        LANES*ROW_W-1:0] sm_wr_row_s0;
+  wire [         LANES-1:0] sm_rd_acc_s0;
+  wire [         LANES-1:0] sm_wr_acc_s0;
+  wire [  LANES*HASH_W-1:0] sm_rd_bank_s0;
+  wire [   LANES*ROW_W-1:0] sm_rd_row_s0;
+  wire [  LANES*HASH_W-1:0] sm_wr_bank_s0;
+  wire [   LANES*ROW_W-1:0] sm_wr_row_s0;
 
-  reg                            sm_wr_ready_q;
-  reg  [     N_BEAM*SLEEP_W-1:0] sm_sleep_age;
-  reg  [             N_BEAM-1:0] sm_ram_sleep;
-  reg  [             TICK_W-1:0] sm_tick;
+  reg                       sm_wr_ready_q;
+  reg  [N_BEAM*SLEEP_W-1:0] sm_sleep_age;
+  reg  [        N_BEAM-1:0] sm_ram_sleep;
+  reg  [        TICK_W-1:0] sm_tick;
 
-  wire [              BANKS-1:0] smb_ret_valid_s2;
-  wire [       BANKS*LANE_W-1:0] smb_ret_lane_s2;
-  wire [       BANKS*TICK_W-1:0] smb_ret_slot_s2;
-  wire [      BANKS*STATE_W-1:0] smb_ret_data_s2;
-  wire [              BANKS-1:0] smb_rd_risk;
-  wire [              BANKS-1:0] smb_wr_risk;
+  wire [         BANKS-1:0] smb_ret_valid_sr;
+  wire [  BANKS*LANE_W-1:0] smb_ret_lane_sr;
+  wire [  BANKS*TICK_W-1:0] smb_ret_slot_sr;
+  wire [ BANKS*STATE_W-1:0] smb_ret_data_sr;
+  wire [         BANKS-1:0] smb_rd_risk;
+  wire [         BANKS-1:0] smb_wr_risk;
 
-  reg  [        LANES*TICKS-1:0] sm_ret_we_s2;
-  reg  [LANES*TICKS*STATE_W-1:0] sm_ret_wdata_s2;
-  reg  [            STATE_W-1:0] sm_ret_ram       [0:LANES*TICKS-1];
-  reg  [         LANES*PEND-1:0] sm_rd_pend;
-  reg  [      LANES*STATE_W-1:0] sm_ret_pick;
-  wire [             TICK_W-1:0] sm_ret_slot;
+  reg  [       STATE_W-1:0] sm_ret_ram       [0:LANES*TICKS-1];
+  reg  [    LANES*PEND-1:0] sm_rd_pend;
+  reg  [ LANES*STATE_W-1:0] sm_ret_pick;
+  wire [        TICK_W-1:0] sm_ret_slot;
 
   // ==========================================================================
   // Acceptance and address hash
@@ -212,10 +210,10 @@ module ovf_state_mem #(
           .sm_wr_beam_s0   (eng_sm_wr_beam),
           .sm_wr_data_s0   (eng_sm_wr_data),
           .sm_ram_sleep    (sm_ram_sleep),
-          .smb_ret_valid_s2(smb_ret_valid_s2[bank_index]),
-          .smb_ret_lane_s2 (smb_ret_lane_s2[bank_index*LANE_W+:LANE_W]),
-          .smb_ret_slot_s2 (smb_ret_slot_s2[bank_index*TICK_W+:TICK_W]),
-          .smb_ret_data_s2 (smb_ret_data_s2[bank_index*STATE_W+:STATE_W]),
+          .smb_ret_valid_sr(smb_ret_valid_sr[bank_index]),
+          .smb_ret_lane_sr (smb_ret_lane_sr[bank_index*LANE_W+:LANE_W]),
+          .smb_ret_slot_sr (smb_ret_slot_sr[bank_index*TICK_W+:TICK_W]),
+          .smb_ret_data_sr (smb_ret_data_sr[bank_index*STATE_W+:STATE_W]),
           .smb_rd_risk     (smb_rd_risk[bank_index]),
           .smb_wr_risk     (smb_wr_risk[bank_index])
       );
@@ -240,38 +238,17 @@ module ovf_state_mem #(
   // ==========================================================================
   // Return slots
   // ==========================================================================
-  // Each lane has one slot per tick. A bank writes the slot when its data
-  // arrives, and the slot is read out on the cycle before the data is due.
-  always @* begin : b_ret_write
-    integer bank;
-    integer lane;
-    integer slot;
-    sm_ret_we_s2    = {(LANES * TICKS) {1'b0}};
-    sm_ret_wdata_s2 = {(LANES * TICKS * STATE_W) {1'b0}};
-    for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      for (lane = 0; lane < LANES; lane = lane + 1) begin
-        for (slot = 0; slot < TICKS; slot = slot + 1) begin
-          if (smb_ret_valid_s2[bank] &&
-              (smb_ret_lane_s2[bank*LANE_W+:LANE_W] == lane[LANE_W-1:0]) &&
-              (smb_ret_slot_s2[bank*TICK_W+:TICK_W] == slot[TICK_W-1:0])) begin
-            sm_ret_we_s2[lane*TICKS+slot] = 1'b1;
-            sm_ret_wdata_s2[(lane*TICKS+slot)*STATE_W+:STATE_W] =
-                sm_ret_wdata_s2[(lane*TICKS+slot)*STATE_W+:STATE_W] |
-                smb_ret_data_s2[bank*STATE_W+:STATE_W];
-          end
-        end
-      end
-    end
-  end
-
+  // Each lane has one slot per tick. A bank writes the slot of its read when
+  // the data arrives, and the slot is read out on the cycle before the data
+  // is due. A lane and slot pair names one read in flight, so no two banks
+  // write the same slot in one cycle.
   always @(posedge clk) begin : b_ret_ram
-    integer lane;
-    integer slot;
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      for (slot = 0; slot < TICKS; slot = slot + 1) begin
-        if (sm_ret_we_s2[lane*TICKS+slot]) begin
-          sm_ret_ram[lane*TICKS+slot] <= sm_ret_wdata_s2[(lane*TICKS+slot)*STATE_W+:STATE_W];
-        end
+    integer bank;
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      if (smb_ret_valid_sr[bank]) begin
+        sm_ret_ram[{
+          smb_ret_lane_sr[bank*LANE_W+:LANE_W], smb_ret_slot_sr[bank*TICK_W+:TICK_W]
+        }] <= smb_ret_data_sr[bank*STATE_W+:STATE_W];
       end
     end
   end
@@ -296,13 +273,15 @@ module ovf_state_mem #(
   // slot write is bypassed.
   always @* begin : b_ret_pick
     integer lane;
-    integer slot;
+    integer bank;
     sm_ret_pick = {(LANES * STATE_W) {1'b0}};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      for (slot = 0; slot < TICKS; slot = slot + 1) begin
-        if (sm_ret_slot == slot[TICK_W-1:0]) begin
-          sm_ret_pick[lane*STATE_W+:STATE_W] = sm_ret_we_s2[lane*TICKS+slot] ?
-              sm_ret_wdata_s2[(lane*TICKS+slot)*STATE_W+:STATE_W] : sm_ret_ram[lane*TICKS+slot];
+      sm_ret_pick[lane*STATE_W+:STATE_W] = sm_ret_ram[{lane[LANE_W-1:0], sm_ret_slot}];
+      for (bank = 0; bank < BANKS; bank = bank + 1) begin
+        if (smb_ret_valid_sr[bank] &&
+            (smb_ret_lane_sr[bank*LANE_W+:LANE_W] == lane[LANE_W-1:0]) &&
+            (smb_ret_slot_sr[bank*TICK_W+:TICK_W] == sm_ret_slot)) begin
+          sm_ret_pick[lane*STATE_W+:STATE_W] = smb_ret_data_sr[bank*STATE_W+:STATE_W];
         end
       end
     end

@@ -29,18 +29,52 @@ async def start(dut):
     await FallingEdge(dut.clk)
 
 
+def latency(dut):
+    return 1 + int(dut.IN_STAGES.value) + int(dut.OUT_STAGES.value)
+
+
+class ReadCheck:
+    """rdata shows the word of the latest read presented at least the read
+    latency ago, and holds it until the next read's word arrives."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.delay = latency(dut)
+        self.cycle = 0
+        self.due = []
+        self.held = None
+
+    def step(self, read_value=None):
+        """Check rdata at this falling edge, then note a read presented now."""
+        while self.due and self.due[0][0] <= self.cycle:
+            self.held = self.due.pop(0)[1]
+        if self.held is not None:
+            value = int(self.dut.rdata.value)
+            assert value == self.held, f"cycle {self.cycle}: rdata {value:#x}, expected {self.held:#x}"
+        if read_value is not None:
+            self.due.append((self.cycle + self.delay, read_value))
+        self.cycle += 1
+
+    async def flush(self):
+        self.dut.ce.value = 0
+        for _ in range(self.delay + 1):
+            await FallingEdge(self.dut.clk)
+            self.step()
+
+
 async def random_access(dut, rng, memory, cycles, write_rate=0.5, idle_rate=0.2):
-    """Random reads and writes; rdata must hold the last read's word every cycle."""
+    """Random reads and writes over at most 1,024 words, so that most reads
+    find a written word, checked against the read latency and hold."""
     width = int(dut.WIDTH.value)
     depth = int(dut.DEPTH.value)
-    held = None
+    pool = rng.sample(range(depth), min(depth, 1024))
+    check = ReadCheck(dut)
     reads = 0
-    for number in range(cycles):
+    for _ in range(cycles):
         await FallingEdge(dut.clk)
-        if held is not None:
-            assert int(dut.rdata.value) == held, f"cycle {number}: rdata {int(dut.rdata.value):#x}, expected {held:#x}"
-        address = rng.randrange(depth)
+        address = rng.choice(pool)
         if rng.random() < idle_rate:
+            check.step()
             dut.ce.value = 0
             dut.we.value = rng.getrandbits(1)
             dut.addr.value = address
@@ -49,18 +83,18 @@ async def random_access(dut, rng, memory, cycles, write_rate=0.5, idle_rate=0.2)
         dut.addr.value = address
         if rng.random() < write_rate or address not in memory:
             data = rng.getrandbits(width)
+            check.step()
             dut.we.value = 1
             dut.wdata.value = data
             memory[address] = data
         else:
+            check.step(memory[address])
             dut.we.value = 0
             dut.wdata.value = rng.getrandbits(width)
-            held = memory[address]
             reads += 1
     await FallingEdge(dut.clk)
-    if held is not None:
-        assert int(dut.rdata.value) == held
-    dut.ce.value = 0
+    check.step()
+    await check.flush()
     return reads
 
 
@@ -91,11 +125,13 @@ async def every_word(dut):
         dut.wdata.value = data
         await FallingEdge(dut.clk)
     dut.we.value = 0
+    check = ReadCheck(dut)
     for address in range(depth):
         dut.addr.value = address
+        check.step(words[address])
         await FallingEdge(dut.clk)
-        assert int(dut.rdata.value) == words[address], f"word {address}"
-    dut.ce.value = 0
+    check.step()
+    await check.flush()
 
 
 @cocotb.test()
@@ -115,11 +151,17 @@ async def sleep_loses_contents(dut):
     await FallingEdge(dut.clk)
     changed = 0
     dut.we.value = 0
-    for address in sorted(memory):
-        dut.ce.value = 1
-        dut.addr.value = address
+    delay = latency(dut)
+    addresses = sorted(memory)
+    for number in range(len(addresses) + delay - 1):
+        if number < len(addresses):
+            dut.ce.value = 1
+            dut.addr.value = addresses[number]
+        else:
+            dut.ce.value = 0
         await FallingEdge(dut.clk)
-        changed += int(dut.rdata.value) != memory[address]
+        if number + 1 >= delay:
+            changed += int(dut.rdata.value) != memory[addresses[number + 1 - delay]]
     dut.ce.value = 0
     dut._log.info("%d of %d words changed by sleep", changed, len(memory))
     if width >= 8 and not int(dut.USE_MACROS.value):
@@ -135,17 +177,24 @@ async def sleep_loses_contents(dut):
 # pytest entry points
 # ============================================================================
 CASES = [
-    # width, depth, tiled with macro models
-    (10, 1920, False),
-    (8, 16, False),
-    (10, 1920, True),
-    (14, 300, True),
-    (70, 130, True),
+    # width, depth, tiled with macro models, request stages, read data stages
+    (10, 1920, False, 0, 0),
+    (8, 16, False, 0, 0),
+    (10, 1920, True, 0, 0),
+    (14, 300, True, 0, 0),
+    (70, 130, True, 0, 0),
+    (10, 1920, False, 1, 1),
+    (8, 16, False, 2, 2),
+    (14, 300, True, 1, 2),
+    (70, 130, True, 1, 1),
+    (40, 1500, True, 1, 1),
+    (14, 6480, True, 2, 2),
+    (14, 6480, True, 1, 0),
 ]
 
 
-@pytest.mark.parametrize("width,depth,macros", CASES)
-def test_sram_sp(width, depth, macros):
+@pytest.mark.parametrize("width,depth,macros,in_stages,out_stages", CASES)
+def test_sram_sp(width, depth, macros, in_stages, out_stages):
     from ovf_build import REPO, run_cocotb
     extra = [REPO / "dv/sva/ovf_sram_sp_chk.sv"]
     defines = {}
@@ -156,8 +205,8 @@ def test_sram_sp(width, depth, macros):
         toplevel="ovf_sram_sp",
         filelists=["rtl/common/common.f"],
         test_module="test_sram_sp",
-        build_name=f"common/sram_{width}x{depth}{'_macro' if macros else ''}",
-        parameters={"WIDTH": width, "DEPTH": depth},
+        build_name=f"common/sram_{width}x{depth}{'_macro' if macros else ''}_{in_stages}{out_stages}",
+        parameters={"WIDTH": width, "DEPTH": depth, "IN_STAGES": in_stages, "OUT_STAGES": out_stages},
         extra_sources=extra,
         defines=defines,
         test_dir=HERE,
