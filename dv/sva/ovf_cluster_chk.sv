@@ -28,6 +28,7 @@ module ovf_cluster_chk #(
     f_rnd,
     clu_newest,
     wb_write,
+    mg_entry,
     clu_sel_beam,
     clu_valid,
     clu_beam_en_act,
@@ -71,15 +72,39 @@ module ovf_cluster_chk #(
   input logic [RND_W-1:0] f_rnd;
   input logic [RND_W-1:0] clu_newest;
   input logic wb_write;
+  input logic [CE_W-1:0] mg_entry;
   input logic [BEAM_W-1:0] clu_sel_beam;
   input logic [N_BEAM*SLOTS-1:0] clu_valid;
   input logic [N_BEAM-1:0] clu_beam_en_act;
   input logic [31:0] cfg_beam_en;
 
+  // Checks start at the first reset, because random initial state can hold
+  // any value before it.
+  logic reset_seen = 1'b0;
+  logic armed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign armed = rst_n && reset_seen;
+
   logic              scanning;
   int                scan_cycles;
   logic [ RND_W-1:0] round_step;
+  logic              marker_seen;
   logic [N_BEAM-1:0] pending_en;
+  logic [  SN_W-1:0] peak_snr;
+  logic [  SN_W-1:0] est_snr;
+  logic [ RES_W-1:0] peak_res;
+  logic [ RES_W-1:0] est_res;
+
+  assign peak_snr = mg_entry[CE_SNR+:SN_W];
+  assign est_snr = mg_entry[CE_EST_SNR+:SN_W];
+  assign peak_res = mg_entry[CE_RES+:RES_W];
+  assign est_res = mg_entry[CE_EST_RES+:RES_W];
 
   assign pending_en = cfg_beam_en[N_BEAM-1:0];
 
@@ -91,55 +116,71 @@ module ovf_cluster_chk #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scan_cycles <= 0;
+      marker_seen <= 1'b0;
     end else begin
       scan_cycles <= (scanning && !clu_pop) ? scan_cycles + 1 : 0;
+      marker_seen <= marker_seen | (clu_pop & f_mark);
     end
   end
 
   // ==========================================================================
   // Handshakes and known outputs
   // ==========================================================================
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       pk_valid && !pk_ready |=> pk_valid &&
       $stable(
       {pk_mark, pk_beam, pk_trial, pk_snr, pk_rnd, pk_epoch}
   ));
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(
       {pk_ready, clu_trg_valid, clu_rec_valid, clu_tag_retire}
   ));
-  assert property (@(posedge clk) disable iff (!rst_n) !(clu_trg_valid && clu_rec_valid));
+  assert property (@(posedge clk) disable iff (!armed) !(clu_trg_valid && clu_rec_valid));
 
   // ==========================================================================
   // Sequencing
   // ==========================================================================
   // a point takes exactly four cycles
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       clu_state == ST_COMPARE |=> clu_state == ST_SELECT ##1 clu_state == ST_MERGE
       ##1 clu_state == ST_WRITE);
 
   // an end marker's scan finishes within its bound
-  assert property (@(posedge clk) disable iff (!rst_n) scan_cycles <= SCAN_MAX);
+  assert property (@(posedge clk) disable iff (!armed) scan_cycles <= SCAN_MAX);
 
   // one retire per marker, at the end of its scan
-  assert property (@(posedge clk) disable iff (!rst_n) clu_tag_retire |-> $past(
+  assert property (@(posedge clk) disable iff (!armed) clu_tag_retire |-> $past(
       clu_state == ST_RETIRE
   ));
 
   // rounds of end markers never step back by half the counter range
-  assert property (@(posedge clk) disable iff (!rst_n) clu_pop && f_mark |-> !round_step[RND_W-1]);
+  // after the first marker, which may carry any round
+  assert property (@(posedge clk) disable iff (!armed)
+      clu_pop && f_mark && marker_seen |-> !round_step[RND_W-1]);
 
   // a slot write lands on a beam whose clock runs
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       wb_write |-> clu_beam_en_act[clu_sel_beam] || pending_en[clu_sel_beam] ||
       (|clu_valid[clu_sel_beam*SLOTS+:SLOTS]));
 
   // ==========================================================================
+  // Estimate point
+  // ==========================================================================
+  // The merge takes the peak's own fields from the estimate of the cluster
+  // that held the peak, which is exact only while every estimate is its peak
+  // or lies at a coarser resolution.
+  assert property (@(posedge clk) disable iff (!armed)
+      wb_write |-> (est_res > peak_res) || (est_res == peak_res && est_snr == peak_snr &&
+      mg_entry[CE_EST_RND+:RND_W] == mg_entry[CE_PRND+:RND_W]));
+  assert property (@(posedge clk) disable iff (!armed)
+      wb_write |-> est_snr <= peak_snr && est_snr >= peak_snr - (peak_snr >> EST_SHIFT));
+
+  // ==========================================================================
   // Outputs
   // ==========================================================================
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       clu_trg_valid |-> clu_trg_width inside {1, 2, 3, 4, 6, 8, 12, 16, 24, 32});
   // BLANKED flag and reserved bytes stay zero
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       clu_rec_valid |-> !clu_rec_data[64+56+3] && clu_rec_data[192+40+:8] == 8'd0);
 
 endmodule
@@ -171,6 +212,7 @@ bind ovf_cluster ovf_cluster_chk #(
     .f_rnd          (f_rnd),
     .clu_newest     (clu_newest),
     .wb_write       (wb_write),
+    .mg_entry       (mg_entry),
     .clu_sel_beam   (clu_sel_beam),
     .clu_valid      (clu_valid),
     .clu_beam_en_act(clu_beam_en_act),

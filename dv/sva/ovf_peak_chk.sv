@@ -52,31 +52,44 @@ module ovf_peak_chk #(
   input logic [EPOCH_W-1:0] pk_epoch_act;
   input logic pk_hold_valid;
 
+  // Checks start at the first reset, because random initial state can hold
+  // any value before it.
+  logic reset_seen = 1'b0;
+  logic armed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign armed = rst_n && reset_seen;
+
   // ==========================================================================
   // Handshakes
   // ==========================================================================
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       mf_valid && !mf_ready |=> mf_valid && $stable(
       {mf_mark, mf_beam, mf_trial, mf_snr, mf_epoch}
   ));
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       pk_valid && !pk_ready |=> pk_valid &&
       $stable(
       {pk_mark, pk_beam, pk_trial, pk_snr, pk_box, pk_epoch}
   ));
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({pk_valid, mf_ready}));
-  assert property (@(posedge clk) disable iff (!rst_n) pk_valid |-> !$isunknown(pk_mark));
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown({pk_valid, mf_ready}));
+  assert property (@(posedge clk) disable iff (!armed) pk_valid |-> !$isunknown(pk_mark));
 
   // ==========================================================================
   // Points
   // ==========================================================================
   // a point clears the threshold of its own epoch
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       pk_valid && !pk_mark && pk_epoch == pk_epoch_act |-> pk_snr >= pk_cand_act);
-  assert property (@(posedge clk) disable iff (!rst_n) pk_valid && !pk_mark |-> pk_box < N_BOX);
+  assert property (@(posedge clk) disable iff (!armed) pk_valid && !pk_mark |-> pk_box < N_BOX);
 
   // a marker leaves only after the held trial of its job was decided
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       mf_valid && mf_ready && mf_mark |-> !pk_hold_valid);
 
 endmodule

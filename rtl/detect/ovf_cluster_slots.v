@@ -55,13 +55,10 @@ module ovf_cluster_slots #(
   // Slot contents
   // ==========================================================================
   reg [ENTRY_W-1:0] sl_data[0:CLUSTER_SLOTS-1];
-  integer slot;
 
   always @(posedge sl_clk) begin
-    for (slot = 0; slot < CLUSTER_SLOTS; slot = slot + 1) begin
-      if (sl_write && (sl_write_slot == slot[SLOT_IDX_W-1:0])) begin
-        sl_data[slot] <= sl_write_data;
-      end
+    if (sl_write) begin
+      sl_data[sl_write_slot] <= sl_write_data;
     end
   end
 

@@ -24,6 +24,7 @@ N_DM = TEST_SIZE.n_dm
 SLOTS = 8
 FLAG_GAP, FLAG_EARLY, FLAG_TRIGGERED = 1, 2, 4
 MASK64 = (1 << 64) - 1
+RND_MOD = 1 << 24
 
 
 def time_of(tag):
@@ -182,7 +183,8 @@ class Bench:
                 dut.cfg_thresh.value = job.config.regs["THRESH"]
                 dut.cfg_cluster_ctrl.value = job.config.regs["CLUSTER_CTRL"]
                 dut.cfg_beam_en.value = job.config.regs["BEAM_EN"]
-            common = dict(pk_res=job.res, pk_rnd=job.rnd, pk_tag=job.tag, pk_epoch=job.epoch)
+            common = dict(pk_res=job.res, pk_rnd=job.rnd % RND_MOD, pk_tag=job.tag,
+                          pk_epoch=job.epoch)
             for beam, trial, box, snr, gap in job.points:
                 await self.offer(dict(common, pk_mark=0, pk_beam=beam, pk_trial=trial, pk_box=box,
                                       pk_snr=snr, pk_gap=gap), bubble)
@@ -444,6 +446,100 @@ async def cluster_reset_mid_traffic(dut):
     expected, _, _ = await bench.run(jobs)
     compare(dut, bench.events, expected)
     assert len(records(expected)) > 20
+
+
+@cocotb.test()
+async def cluster_round_wrap(dut):
+    """Round indices wrap at 2^24 while clusters are open: a cluster that
+    spans the wrap, a merge whose equal peaks sit on either side of it, a
+    hold counted across it, a normal close and an early close after it."""
+    bench = Bench(dut, 38)
+    await bench.start()
+    config = make_config(link_t=4, link_d=2, hold=6, trig=0x0900)
+    wrap = RND_MOD
+    jobs = [
+        # beam 0: one cluster from before the wrap to after it
+        Job(1, config, 0, wrap - 5, 0, [(0, 40, 2, 0x0800, 0)]),
+        Job(1, config, 0, wrap - 3, 1, [(0, 41, 2, 0x0A00, 0)]),
+        # beam 2: equal peaks on either side of the wrap, bridged later
+        Job(1, config, 0, wrap - 1, 2, [(0, 42, 2, 0x0700, 0), (2, 10, 1, 0x0C00, 0)]),
+        Job(1, config, 0, wrap + 1, 3, [(0, 43, 3, 0x0700, 0), (2, 14, 1, 0x0C00, 0)]),
+        Job(1, config, 0, wrap + 2, 4, [(2, 12, 1, 0x0600, 0)]),
+    ]
+    # beam 1: eight clusters up to the wrap, then a ninth after it closes the
+    # one opened first early
+    for index in range(SLOTS):
+        jobs.append(Job(1, config, 0, wrap + 3, 5 + index,
+                        [(1, 10 * index + 3, 0, 0x0A00 if index == 0 else 0x0700, 0)]))
+    jobs[-SLOTS].rnd = wrap - 8
+    for index in range(1, SLOTS):
+        jobs[-SLOTS + index].rnd = wrap - 8 + index
+    jobs.append(Job(1, config, 0, wrap + 4, 13, [(1, 100, 0, 0x0700, 0)]))
+    jobs += flush_jobs(1, config, wrap + 5, 40, 14)
+    jobs.sort(key=lambda job: job.rnd)
+    for index, job in enumerate(jobs):
+        job.tag = index % 32
+    expected, points, _ = await bench.run(jobs)
+    compare(dut, bench.events, expected)
+    recs = records(bench.events)
+    assert bench.points_counted == points and len(recs) == 2 + SLOTS + 1
+    spanning = [r for r in recs if r.beam == 0][0]
+    assert spanning.members == 4 and spanning.t_before == 2 and spanning.t_after == 4
+    bridged = [r for r in recs if r.beam == 2][0]
+    assert bridged.members == 3 and bridged.trial == 10, "the peak before the wrap is the earlier"
+    early = [r for r in recs if r.flags & FLAG_EARLY]
+    assert len(early) == 1 and early[0].beam == 1 and early[0].trial == 3
+    assert early[0].flags & FLAG_TRIGGERED
+    assert len(triggers(bench.events)) == 3
+
+
+@cocotb.test()
+async def cluster_estimate(dut):
+    """The reported position is the coarsest-resolution member within a
+    quarter of the peak S/N, with the peak's S/N: a coarser member taken, one
+    below the floor and a finer one passed over, an estimate dropped when the
+    peak rises, a tie between the estimates of two merged clusters, and a
+    point that ties with the estimate."""
+    bench = Bench(dut, 39)
+    await bench.start()
+    config = make_config(link_t=8, link_d=20, hold=16, trig=0x0800)
+    points = [
+        # beam 0
+        (100, 0, (0, 40, 3, 0x1000, 0)),
+        (102, 2, (0, 10, 2, 0x0D00, 0)),     # coarser and within the margin
+        (104, 3, (0, 5, 1, 0x0B00, 0)),      # below the floor
+        (106, 1, (0, 20, 4, 0x0C00, 0)),     # within the margin but finer
+        # beam 1
+        (200, 0, (1, 30, 0, 0x0A00, 0)),
+        (201, 1, (1, 15, 0, 0x0900, 0)),     # taken
+        (203, 0, (1, 31, 5, 0x1400, 0)),     # the peak rises and drops it
+        # beam 2: equal estimates of two clusters that a point merges
+        (300, 2, (2, 5, 6, 0x0900, 0)),
+        (300, 2, (2, 15, 7, 0x0900, 0)),
+        (302, 0, (2, 40, 1, 0x0A00, 0)),
+        # beam 3: a coarse point exactly at the floor, then its twin
+        (400, 0, (3, 64, 2, 0x1000, 0)),
+        (402, 4, (3, 4, 8, 0x0C00, 0)),
+        (404, 4, (3, 4, 9, 0x0C00, 0)),
+    ]
+    jobs = []
+    for rnd, res, point in points:
+        if jobs and jobs[-1].rnd == rnd and jobs[-1].res == res:
+            jobs[-1].points.append(point)
+        else:
+            jobs.append(Job(1, config, res, rnd, len(jobs) % 32, [point]))
+    jobs += flush_jobs(1, config, 420, 40, len(jobs))
+    expected, _, _ = await bench.run(jobs)
+    compare(dut, bench.events, expected)
+    recs = {r.beam: r for r in records(bench.events)}
+    assert len(recs) == 4
+    assert (recs[0].res, recs[0].trial, recs[0].snr, recs[0].width) == (2, 10, 0x1000, 3)
+    assert recs[0].time == time_of(1) and recs[0].t_before == 2 and recs[0].t_after == 4
+    assert (recs[1].res, recs[1].trial, recs[1].snr) == (0, 31, 0x1400)
+    assert (recs[2].res, recs[2].trial, recs[2].snr) == (2, 5, 0x0A00)
+    assert (recs[3].res, recs[3].trial, recs[3].width) == (4, 4, 24)
+    trgs = {t[0]: t for t in triggers(bench.events)}
+    assert trgs[0][1:5] == (2, 10, 3, 0x1000) and trgs[0][5] == time_of(1)
 
 
 # ============================================================================

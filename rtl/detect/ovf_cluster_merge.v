@@ -1,0 +1,435 @@
+// ----------------------------------------------------------------------------
+// ovf_cluster_merge.v: linking test, merge and slot write-back
+// ----------------------------------------------------------------------------
+module ovf_cluster_merge #(
+    parameter integer N_BEAM       = 4,
+    parameter integer N_CHAN       = 1024,
+    parameter integer N_DM         = 1024,
+    parameter integer STREAM_WORDS = 331776
+) (
+    clk,
+    mg_compare,
+    mg_select,
+    mg_merge,
+    it_res,
+    it_trial,
+    it_box,
+    it_snr,
+    it_rnd,
+    it_epoch,
+    it_gap,
+    dec_time,
+    clu_link_t_act,
+    clu_link_d_act,
+    clu_trig_act,
+    v_slots,
+    v_valid,
+    v_trig,
+    v_older,
+    mg_hit,
+    mg_any_hit,
+    mg_target,
+    mg_target_slot,
+    mg_victim_slot,
+    mg_early,
+    mg_victim_trig,
+    mg_entry,
+    mg_entry_trig
+);
+
+  `include "ovf_params.vh"
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+  localparam integer SLOTS = CLUSTER_SLOTS;
+  localparam integer SLOT_IDX_W = $clog2(SLOTS);
+  localparam integer DELAY_W = CLU_DELAY_W;
+  localparam integer MEMBERS_W = CLU_MEMBERS_W;
+  localparam integer PAIR_W = MEMBERS_W + 1;
+  localparam integer QUAD_W = MEMBERS_W + 2;
+  localparam integer TOTAL_W = MEMBERS_W + 3;
+
+  localparam [MEMBERS_W-1:0] MEMBERS_MAX = {MEMBERS_W{1'b1}};
+
+  input clk;
+  input mg_compare;
+  input mg_select;
+  input mg_merge;
+  input [RES_W-1:0] it_res;
+  input [DM_W-1:0] it_trial;
+  input [BOX_W-1:0] it_box;
+  input [SN_W-1:0] it_snr;
+  input [RND_W-1:0] it_rnd;
+  input [EPOCH_W-1:0] it_epoch;
+  input it_gap;
+  input [TIME_W-1:0] dec_time;
+  input [7:0] clu_link_t_act;
+  input [7:0] clu_link_d_act;
+  input [SN_W-1:0] clu_trig_act;
+  input [SLOTS*CE_W-1:0] v_slots;
+  input [SLOTS-1:0] v_valid;
+  input [SLOTS-1:0] v_trig;
+  input [SLOTS*SLOTS-1:0] v_older;
+  output [SLOTS-1:0] mg_hit;
+  output mg_any_hit;
+  output [SLOTS-1:0] mg_target;
+  output [SLOT_IDX_W-1:0] mg_target_slot;
+  output [SLOT_IDX_W-1:0] mg_victim_slot;
+  output mg_early;
+  output mg_victim_trig;
+  output [CE_W-1:0] mg_entry;
+  output mg_entry_trig;
+
+  // index of a one-hot vector
+  function [SLOT_IDX_W-1:0] index_of;
+    input [SLOTS-1:0] onehot;
+    integer i;
+    begin
+      index_of = {SLOT_IDX_W{1'b0}};
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        if (onehot[i]) begin
+          index_of = index_of | i[SLOT_IDX_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Slot fields
+  // ==========================================================================
+  wire [    RND_W-1:0] v_first  [0:SLOTS-1];
+  wire [    RND_W-1:0] v_last   [0:SLOTS-1];
+  wire [  DELAY_W-1:0] v_dmin   [0:SLOTS-1];
+  wire [  DELAY_W-1:0] v_dmax   [0:SLOTS-1];
+  wire [     SN_W-1:0] v_snr    [0:SLOTS-1];
+  wire [    RES_W-1:0] v_res    [0:SLOTS-1];
+  wire [    RND_W-1:0] v_prnd   [0:SLOTS-1];
+  wire [MEMBERS_W-1:0] v_members[0:SLOTS-1];
+  wire [    SLOTS-1:0] v_gap;
+  wire [     SN_W-1:0] v_est_snr[0:SLOTS-1];
+  wire [    RES_W-1:0] v_est_res[0:SLOTS-1];
+  wire [CE_PEAK_W-1:0] v_peak   [0:SLOTS-1];
+  wire [ CE_EST_W-1:0] v_est    [0:SLOTS-1];
+  wire [  DELAY_W-1:0] it_delay;
+
+  assign it_delay = {{(DELAY_W - DM_W) {1'b0}}, it_trial} << it_res;
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_view
+      assign v_first[slot]   = v_slots[slot*CE_W+CE_FIRST+:RND_W];
+      assign v_last[slot]    = v_slots[slot*CE_W+CE_LAST+:RND_W];
+      assign v_dmin[slot]    = v_slots[slot*CE_W+CE_DMIN+:DELAY_W];
+      assign v_dmax[slot]    = v_slots[slot*CE_W+CE_DMAX+:DELAY_W];
+      assign v_snr[slot]     = v_slots[slot*CE_W+CE_SNR+:SN_W];
+      assign v_res[slot]     = v_slots[slot*CE_W+CE_RES+:RES_W];
+      assign v_prnd[slot]    = v_slots[slot*CE_W+CE_PRND+:RND_W];
+      assign v_members[slot] = v_slots[slot*CE_W+CE_MEMBERS+:MEMBERS_W];
+      assign v_gap[slot]     = v_slots[slot*CE_W+CE_GAP];
+      assign v_est_snr[slot] = v_slots[slot*CE_W+CE_EST_SNR+:SN_W];
+      assign v_est_res[slot] = v_slots[slot*CE_W+CE_EST_RES+:RES_W];
+      assign v_peak[slot]    = v_slots[slot*CE_W+CE_SNR+:CE_PEAK_W];
+      assign v_est[slot]     = v_slots[slot*CE_W+CE_EST+:CE_EST_W];
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Compare: linking test and orders between slots
+  // ==========================================================================
+  // Point rounds never decrease. A point therefore lies after the last round
+  // of every open cluster, and only the far side of the time window needs a
+  // test.
+  reg  [      SLOTS-1:0] cm_hit;
+  reg  [SLOTS*SLOTS-1:0] cm_beats;
+  reg  [SLOTS*SLOTS-1:0] cm_est_rank;
+  reg  [      SLOTS-1:0] cm_est_over_point;
+  reg  [     TIME_W-1:0] cm_time;
+  wire [      SLOTS-1:0] cm_hit_now;
+  wire [SLOTS*SLOTS-1:0] cm_beats_now;
+  wire [SLOTS*SLOTS-1:0] cm_est_rank_now;
+  wire [      SLOTS-1:0] cm_est_over_point_now;
+  wire [      DELAY_W:0] cm_delay_hi;
+
+  assign cm_delay_hi = {1'b0, it_delay} + {{(DELAY_W - 7) {1'b0}}, clu_link_d_act};
+
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_link
+      wire [RND_W-1:0] cm_since_last;
+      wire [DELAY_W:0] cm_max_hi;
+
+      assign cm_since_last = it_rnd - v_last[slot];
+      assign cm_max_hi = {1'b0, v_dmax[slot]} + {{(DELAY_W - 7) {1'b0}}, clu_link_d_act};
+      assign cm_hit_now[slot] = v_valid[slot] &
+          (cm_since_last <= {{(RND_W - 8) {1'b0}}, clu_link_t_act}) &
+          (cm_delay_hi >= {1'b0, v_dmin[slot]}) & ({1'b0, it_delay} <= cm_max_hi);
+    end
+  endgenerate
+
+  // Slot i beats slot j on higher S/N, then on the earlier (round,
+  // resolution), then on creation order. Estimate i ranks before estimate j
+  // on the coarser resolution, then on higher S/N, then on creation order.
+  // Against the point, an estimate ranks first unless the point is strictly
+  // better.
+  genvar other;
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_row
+      assign cm_est_over_point_now[slot] = (v_est_res[slot] > it_res) |
+          ((v_est_res[slot] == it_res) & (v_est_snr[slot] >= it_snr));
+
+      for (other = 0; other < SLOTS; other = other + 1) begin : g_col
+        if (slot < other) begin : g_pair
+          wire [RND_W-1:0] cm_round_gap;
+          wire             cm_same_round;
+          wire             cm_first_earlier;
+          wire             cm_second_earlier;
+          wire             cm_pair_beats;
+          wire             cm_pair_rank;
+
+          assign cm_round_gap = v_prnd[other] - v_prnd[slot];
+          assign cm_same_round = (cm_round_gap == {RND_W{1'b0}});
+          assign cm_first_earlier = cm_same_round ? (v_res[slot] < v_res[other]) :
+              ~cm_round_gap[RND_W-1];
+          assign cm_second_earlier = cm_same_round ? (v_res[other] < v_res[slot]) :
+              cm_round_gap[RND_W-1];
+          assign cm_pair_beats = (v_snr[slot] > v_snr[other]) |
+              ((v_snr[slot] == v_snr[other]) & (cm_first_earlier |
+              (~cm_second_earlier & v_older[slot*SLOTS+other])));
+          assign cm_pair_rank = (v_est_res[slot] > v_est_res[other]) |
+              ((v_est_res[slot] == v_est_res[other]) & ((v_est_snr[slot] > v_est_snr[other]) |
+              ((v_est_snr[slot] == v_est_snr[other]) & v_older[slot*SLOTS+other])));
+          assign cm_beats_now[slot*SLOTS+other] = cm_pair_beats;
+          assign cm_beats_now[other*SLOTS+slot] = ~cm_pair_beats;
+          assign cm_est_rank_now[slot*SLOTS+other] = cm_pair_rank;
+          assign cm_est_rank_now[other*SLOTS+slot] = ~cm_pair_rank;
+        end else if (slot == other) begin : g_self
+          assign cm_beats_now[slot*SLOTS+other] = 1'b1;
+          assign cm_est_rank_now[slot*SLOTS+other] = 1'b1;
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (mg_compare) begin
+      cm_hit            <= cm_hit_now;
+      cm_beats          <= cm_beats_now;
+      cm_est_rank       <= cm_est_rank_now;
+      cm_est_over_point <= cm_est_over_point_now;
+      cm_time           <= dec_time;
+    end
+  end
+
+  // ==========================================================================
+  // Select: kept slot or victim, best peak, free slot, partial reductions
+  // ==========================================================================
+  // The kept slot is the oldest joined cluster. With no join the same search
+  // over the whole table gives the victim of an early close.
+  reg     [     SLOTS-1:0] se_pick;
+  reg     [SLOT_IDX_W-1:0] se_pick_slot;
+  reg     [     SLOTS-1:0] se_win;
+  reg     [SLOT_IDX_W-1:0] se_win_slot;
+  reg     [     SLOTS-1:0] se_free;
+  reg                      se_any_hit;
+  reg                      se_full;
+  reg                      se_point_wins;
+  reg     [      SN_W-1:0] se_floor;
+  reg     [     RES_W-1:0] se_peak_res;
+  reg     [    PAIR_W-1:0] se_pair           [0:SLOTS/2-1];
+  reg     [   DELAY_W-1:0] se_dmin           [        0:1];
+  reg     [   DELAY_W-1:0] se_dmax           [        0:1];
+  reg     [   DELAY_W-1:0] se_lo             [  0:SLOTS-1];
+  reg     [   DELAY_W-1:0] se_hi             [  0:SLOTS-1];
+  reg     [   DELAY_W-1:0] se_lo4            [        0:3];
+  reg     [   DELAY_W-1:0] se_hi4            [        0:3];
+  wire    [     SLOTS-1:0] se_pick_mask;
+  wire    [     SLOTS-1:0] se_pick_now;
+  wire    [SLOT_IDX_W-1:0] se_pick_index;
+  wire    [     SLOTS-1:0] se_win_now;
+  wire    [     SLOTS-1:0] se_free_now;
+  wire    [SLOT_IDX_W-1:0] se_win_index;
+  wire                     se_point_wins_now;
+  wire    [      SN_W-1:0] se_peak_snr_now;
+  integer                  i;
+  integer                  pair;
+
+  assign se_pick_mask = (|cm_hit) ? cm_hit : v_valid;
+  assign se_free_now  = ~v_valid & (v_valid + 1'b1);
+
+  ovf_oldest #(
+      .N(SLOTS)
+  ) u_pick (
+      .ol_mask  (se_pick_mask),
+      .ol_older (v_older),
+      .ol_oldest(se_pick_now),
+      .ol_index (se_pick_index)
+  );
+
+  // the joined peak that beats every other, with the beats order as the age
+  ovf_oldest #(
+      .N(SLOTS)
+  ) u_win (
+      .ol_mask  (cm_hit),
+      .ol_older (cm_beats),
+      .ol_oldest(se_win_now),
+      .ol_index (se_win_index)
+  );
+
+  // A later point takes the peak only with strictly higher S/N. The estimate
+  // floor is the merged peak's S/N less a quarter, rounded so that it never
+  // exceeds that S/N.
+  assign se_point_wins_now = ~(|cm_hit) | (it_snr > v_snr[se_win_index]);
+  assign se_peak_snr_now   = se_point_wins_now ? it_snr : v_snr[se_win_index];
+
+  always @(*) begin
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      se_lo[i] = cm_hit[i] ? v_dmin[i] : {DELAY_W{1'b1}};
+      se_hi[i] = cm_hit[i] ? v_dmax[i] : {DELAY_W{1'b0}};
+    end
+    for (i = 0; i < 4; i = i + 1) begin
+      se_lo4[i] = (se_lo[2*i+1] < se_lo[2*i]) ? se_lo[2*i+1] : se_lo[2*i];
+      se_hi4[i] = (se_hi[2*i+1] > se_hi[2*i]) ? se_hi[2*i+1] : se_hi[2*i];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mg_select) begin
+      se_pick       <= se_pick_now;
+      se_pick_slot  <= se_pick_index;
+      se_win        <= se_win_now;
+      se_win_slot   <= se_win_index;
+      se_free       <= se_free_now;
+      se_any_hit    <= |cm_hit;
+      se_full       <= &v_valid;
+      se_point_wins <= se_point_wins_now;
+      se_floor      <= se_peak_snr_now - (se_peak_snr_now >> EST_SHIFT);
+      se_peak_res   <= se_point_wins_now ? it_res : v_res[se_win_index];
+      for (pair = 0; pair < SLOTS / 2; pair = pair + 1) begin
+        se_pair[pair] <= (cm_hit[2*pair] ? {1'b0, v_members[2*pair]} : {PAIR_W{1'b0}}) +
+            (cm_hit[2*pair+1] ? {1'b0, v_members[2*pair+1]} : {PAIR_W{1'b0}});
+      end
+      se_dmin[0] <= (se_lo4[1] < se_lo4[0]) ? se_lo4[1] : se_lo4[0];
+      se_dmin[1] <= (se_lo4[3] < se_lo4[2]) ? se_lo4[3] : se_lo4[2];
+      se_dmax[0] <= (se_hi4[1] > se_hi4[0]) ? se_hi4[1] : se_hi4[0];
+      se_dmax[1] <= (se_hi4[3] > se_hi4[2]) ? se_hi4[3] : se_hi4[2];
+    end
+  end
+
+  // ==========================================================================
+  // Estimate point
+  // ==========================================================================
+  // The estimate is the best-ranked of the joined estimates and the point,
+  // among those at or above the floor, when it lies at a coarser resolution
+  // than the merged peak. Otherwise it is the peak, which is then the point
+  // or the estimate of the cluster that held the peak, because an estimate
+  // differs from its own peak only at a coarser resolution.
+  wire [     SLOTS-1:0] es_qualified;
+  // only the index of the winner is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [     SLOTS-1:0] es_best;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SLOT_IDX_W-1:0] es_best_index;
+  wire                  es_any;
+  wire                  es_point_qualified;
+  wire                  es_point_best;
+  wire [     RES_W-1:0] es_best_res;
+  wire                  es_coarser;
+  wire                  es_take_point;
+  wire [SLOT_IDX_W-1:0] es_slot;
+
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_qualify
+      assign es_qualified[slot] = cm_hit[slot] & (v_est_snr[slot] >= se_floor);
+    end
+  endgenerate
+
+  ovf_oldest #(
+      .N(SLOTS)
+  ) u_est (
+      .ol_mask  (es_qualified),
+      .ol_older (cm_est_rank),
+      .ol_oldest(es_best),
+      .ol_index (es_best_index)
+  );
+
+  assign es_any = |es_qualified;
+  assign es_point_qualified = (it_snr >= se_floor);
+  assign es_point_best = es_point_qualified & (~es_any | ~cm_est_over_point[es_best_index]);
+  assign es_best_res = es_point_best ? it_res : v_est_res[es_best_index];
+  assign es_coarser = (es_any | es_point_qualified) & (es_best_res > se_peak_res);
+  assign es_take_point = es_coarser ? es_point_best : se_point_wins;
+  assign es_slot = es_coarser ? es_best_index : se_win_slot;
+
+  // ==========================================================================
+  // Merge: peak, estimate, extents, flags and member quads
+  // ==========================================================================
+  reg  [ CE_PEAK_W-1:0] mg_peak;
+  reg  [  CE_EST_W-1:0] mg_est;
+  reg  [     RND_W-1:0] mg_first;
+  reg  [   DELAY_W-1:0] mg_dmin;
+  reg  [   DELAY_W-1:0] mg_dmax;
+  reg                   mg_gap;
+  reg                   mg_trig;
+  reg  [    QUAD_W-1:0] mg_quad       [0:1];
+  reg  [ CE_PEAK_W-1:0] mg_win_peak;
+  reg  [     RND_W-1:0] mg_keep_first;
+  reg  [   DELAY_W-1:0] mg_lo;
+  reg  [   DELAY_W-1:0] mg_hi;
+  wire [ CE_PEAK_W-1:0] mg_point_peak;
+  wire [  CE_EST_W-1:0] mg_point_est;
+  wire [SLOT_IDX_W-1:0] mg_win_index;
+  wire [SLOT_IDX_W-1:0] mg_pick_index;
+
+  assign mg_point_peak = {it_rnd, it_res, it_snr};
+  assign mg_point_est  = {cm_time, it_epoch, it_rnd, it_box, it_res, it_trial, it_snr};
+  assign mg_win_index  = se_win_slot;
+  assign mg_pick_index = se_pick_slot;
+
+  always @(*) begin
+    mg_win_peak = (|se_win) ? v_peak[mg_win_index] : {CE_PEAK_W{1'b0}};
+    mg_keep_first = (|se_pick) ? v_first[mg_pick_index] : {RND_W{1'b0}};
+    mg_lo = (se_dmin[1] < se_dmin[0]) ? se_dmin[1] : se_dmin[0];
+    mg_hi = (se_dmax[1] > se_dmax[0]) ? se_dmax[1] : se_dmax[0];
+    if (it_delay < mg_lo) begin
+      mg_lo = it_delay;
+    end
+    if (it_delay > mg_hi) begin
+      mg_hi = it_delay;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mg_merge) begin
+      mg_peak    <= se_point_wins ? mg_point_peak : mg_win_peak;
+      mg_est     <= es_take_point ? mg_point_est : v_est[es_slot];
+      mg_first   <= se_any_hit ? mg_keep_first : it_rnd;
+      mg_dmin    <= mg_lo;
+      mg_dmax    <= mg_hi;
+      mg_gap     <= it_gap | (|(cm_hit & v_gap));
+      mg_trig    <= |(cm_hit & v_trig);
+      mg_quad[0] <= {1'b0, se_pair[0]} + {1'b0, se_pair[1]};
+      mg_quad[1] <= {1'b0, se_pair[2]} + {1'b0, se_pair[3]};
+    end
+  end
+
+  // ==========================================================================
+  // Write-back
+  // ==========================================================================
+  wire [  TOTAL_W-1:0] wb_total;
+  wire [MEMBERS_W-1:0] wb_members;
+
+  assign wb_total = {1'b0, mg_quad[0]} + {1'b0, mg_quad[1]} + 1'b1;
+  assign wb_members = (|wb_total[TOTAL_W-1:MEMBERS_W]) ? MEMBERS_MAX : wb_total[MEMBERS_W-1:0];
+
+  assign mg_hit = cm_hit;
+  assign mg_any_hit = se_any_hit;
+  assign mg_victim_slot = se_pick_slot;
+  assign mg_target_slot = (se_any_hit | se_full) ? se_pick_slot : index_of(se_free);
+  assign mg_early = ~se_any_hit & se_full;
+  assign mg_target = (se_any_hit | se_full) ? se_pick : se_free;
+  assign mg_entry = {mg_gap, wb_members, mg_est, mg_peak, mg_dmax, mg_dmin, it_rnd, mg_first};
+  assign mg_entry_trig = se_any_hit & mg_trig;
+  assign mg_victim_trig = ~v_trig[mg_pick_index] & (|se_pick) &
+      (v_snr[mg_pick_index] >= clu_trig_act);
+
+endmodule
