@@ -36,21 +36,20 @@ module ovf_mf_chk #(
     mf_push,
     mf_fifo_in_ready,
     mf_awake,
-    mf_use_s0,
-    mf_use_s1,
-    mf_beam_s0,
-    mf_beam_s1,
-    mf_trial_s0,
-    mf_trial_s1,
-    mf_wr_s21,
-    mf_wr_beam_s21,
-    mf_wr_odd_s21
+    mf_rd_valid,
+    mf_use_s4,
+    mf_beam_s4,
+    mf_trial_s4,
+    mf_wr_s22,
+    mf_wr_beam_s22,
+    mf_wr_odd_s22,
+    mf_hold_new_s22
 );
 
   `include "ovf_params.vh"
 
-  localparam integer S_OUT = 16;
-  localparam integer S_WRITE = 21;
+  localparam integer S_OUT = 18;
+  localparam integer S_STATS = 22;
   localparam integer PEND_W = $clog2(S_OUT + 2);
 
   input logic clk;
@@ -77,20 +76,19 @@ module ovf_mf_chk #(
   input logic mf_bank_act;
   input logic mf_switch;
   input logic mf_take;
-  input logic [S_WRITE:0] mf_vld_pipe;
+  input logic [S_STATS:0] mf_vld_pipe;
   input logic [PEND_W-1:0] mf_pending;
   input logic mf_push;
   input logic mf_fifo_in_ready;
   input logic [N_BEAM-1:0] mf_awake;
-  input logic mf_use_s0;
-  input logic mf_use_s1;
-  input logic [BEAM_W-1:0] mf_beam_s0;
-  input logic [BEAM_W-1:0] mf_beam_s1;
-  input logic [DM_W-1:0] mf_trial_s0;
-  input logic [DM_W-1:0] mf_trial_s1;
-  input logic mf_wr_s21;
-  input logic [BEAM_W-1:0] mf_wr_beam_s21;
-  input logic mf_wr_odd_s21;
+  input logic mf_rd_valid;
+  input logic mf_use_s4;
+  input logic [BEAM_W-1:0] mf_beam_s4;
+  input logic [DM_W-1:0] mf_trial_s4;
+  input logic mf_wr_s22;
+  input logic [BEAM_W-1:0] mf_wr_beam_s22;
+  input logic mf_wr_odd_s22;
+  input logic [MF_HOLD_W-1:0] mf_hold_new_s22;
 
   // ==========================================================================
   // Handshakes
@@ -129,21 +127,27 @@ module ovf_mf_chk #(
   // ==========================================================================
   // Macros
   // ==========================================================================
-  // a read never meets a write on one bank, and no access reaches a sleeping beam
+  // a read never meets a write in one bank's registers, and no access
+  // reaches a sleeping beam
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(mf_use_s0 && mf_use_s1 && mf_beam_s0 == mf_beam_s1 && mf_trial_s0[0] == mf_trial_s1[0]));
+      !(mf_rd_valid && mf_use_s4 && eng_tr_beam == mf_beam_s4 && eng_tr_trial[0] == mf_trial_s4[0]));
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(mf_use_s0 && mf_wr_s21 && mf_beam_s0 == mf_wr_beam_s21 && mf_trial_s0[0] == mf_wr_odd_s21));
-  assert property (@(posedge clk) disable iff (!rst_n) mf_use_s0 |-> mf_awake[mf_beam_s0]);
-  assert property (@(posedge clk) disable iff (!rst_n) mf_wr_s21 |-> mf_awake[mf_wr_beam_s21]);
+      !(mf_rd_valid && mf_wr_s22 && eng_tr_beam == mf_wr_beam_s22 && eng_tr_trial[0] == mf_wr_odd_s22));
+  assert property (@(posedge clk) disable iff (!rst_n) mf_rd_valid |-> mf_awake[eng_tr_beam]);
+  assert property (@(posedge clk) disable iff (!rst_n) mf_use_s4 |-> mf_awake[mf_beam_s4]);
+  assert property (@(posedge clk) disable iff (!rst_n) mf_wr_s22 |-> mf_awake[mf_wr_beam_s22]);
+
+  // the hold-off count never exceeds the widest box
+  assert property (@(posedge clk) disable iff (!rst_n) mf_wr_s22 |-> mf_hold_new_s22 <= BOX_MAX);
 
   // window writes land in the copy that is not read
   assert property (@(posedge clk) disable iff (!rst_n)
       win_wr_valid && (win_wr_sel == 3'd2 || win_wr_sel == 3'd3) && mf_vld_pipe != '0 |->
       win_wr_bank != mf_bank_act);
 
-  // the next step of a stream comes after its statistics are written back
-  initial assert (N_DM > S_WRITE);
+  // the next step of a trial, at least N_DM beats later, reads its row after
+  // the statistics write has reached the macro
+  initial assert (N_DM > S_STATS + 1 + MF_RAM_IN_STAGES);
 
 endmodule
 
@@ -182,13 +186,12 @@ bind ovf_mf ovf_mf_chk #(
     .mf_push         (mf_push),
     .mf_fifo_in_ready(mf_fifo_in_ready),
     .mf_awake        (mf_awake),
-    .mf_use_s0       (mf_use_s0),
-    .mf_use_s1       (mf_use_s1),
-    .mf_beam_s0      (mf_beam_s0),
-    .mf_beam_s1      (mf_beam_s1),
-    .mf_trial_s0     (mf_trial_s0),
-    .mf_trial_s1     (mf_trial_s1),
-    .mf_wr_s21       (mf_wr_s21),
-    .mf_wr_beam_s21  (mf_wr_beam_s21),
-    .mf_wr_odd_s21   (mf_wr_odd_s21)
+    .mf_rd_valid     (mf_rd_valid),
+    .mf_use_s4       (mf_use_s4),
+    .mf_beam_s4      (mf_beam_s4),
+    .mf_trial_s4     (mf_trial_s4),
+    .mf_wr_s22       (mf_wr_s22),
+    .mf_wr_beam_s22  (mf_wr_beam_s22),
+    .mf_wr_odd_s22   (mf_wr_odd_s22),
+    .mf_hold_new_s22 (mf_hold_new_s22)
 );

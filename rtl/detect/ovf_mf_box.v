@@ -38,100 +38,100 @@ module ovf_mf_box #(
   // ==========================================================================
   // Taps, newest first
   // ==========================================================================
-  wire signed [SUM_W-1:0] box_tap_s2[0:TAPS-1];
+  wire signed [SUM_W-1:0] box_tap_s4[0:TAPS-1];
 
   genvar tap_index;
   generate
-    assign box_tap_s2[0] = tap(box_value);
+    assign box_tap_s4[0] = tap(box_value);
     for (tap_index = 1; tap_index < TAPS; tap_index = tap_index + 1) begin : g_tap
-      assign box_tap_s2[tap_index] = tap(box_hist[(tap_index-1)*STATE_W+:STATE_W]);
+      assign box_tap_s4[tap_index] = tap(box_hist[(tap_index-1)*STATE_W+:STATE_W]);
     end
   endgenerate
 
   // ==========================================================================
   // Stage 1: pairs and quads
   // ==========================================================================
-  wire signed [SUM_W-1:0] box_pair_s2  [0:TAPS/2-1];
-  reg signed  [SUM_W-1:0] box_quad_s3  [0:TAPS/4-1];
-  reg signed  [SUM_W-1:0] box_pair0_s3;
-  reg signed  [SUM_W-1:0] box_pair2_s3;
-  reg signed  [SUM_W-1:0] box_tap0_s3;
-  reg signed  [SUM_W-1:0] box_tap2_s3;
+  wire signed [SUM_W-1:0] box_pair_s4  [0:TAPS/2-1];
+  reg signed  [SUM_W-1:0] box_quad_s5  [0:TAPS/4-1];
+  reg signed  [SUM_W-1:0] box_pair0_s5;
+  reg signed  [SUM_W-1:0] box_pair2_s5;
+  reg signed  [SUM_W-1:0] box_tap0_s5;
+  reg signed  [SUM_W-1:0] box_tap2_s5;
   integer                 quad;
 
   generate
     for (tap_index = 0; tap_index < TAPS / 2; tap_index = tap_index + 1) begin : g_pair
-      assign box_pair_s2[tap_index] = box_tap_s2[2*tap_index] + box_tap_s2[2*tap_index+1];
+      assign box_pair_s4[tap_index] = box_tap_s4[2*tap_index] + box_tap_s4[2*tap_index+1];
     end
   endgenerate
 
   always @(posedge clk) begin
     for (quad = 0; quad < TAPS / 4; quad = quad + 1) begin
-      box_quad_s3[quad] <= box_pair_s2[2*quad] + box_pair_s2[2*quad+1];
+      box_quad_s5[quad] <= box_pair_s4[2*quad] + box_pair_s4[2*quad+1];
     end
-    box_pair0_s3 <= box_pair_s2[0];
-    box_pair2_s3 <= box_pair_s2[2];
-    box_tap0_s3  <= box_tap_s2[0];
-    box_tap2_s3  <= box_tap_s2[2];
+    box_pair0_s5 <= box_pair_s4[0];
+    box_pair2_s5 <= box_pair_s4[2];
+    box_tap0_s5  <= box_tap_s4[0];
+    box_tap2_s5  <= box_tap_s4[2];
   end
 
   // ==========================================================================
   // Stage 2: octets, halves and the narrow boxes
   // ==========================================================================
-  wire signed [SUM_W-1:0] box_oct0_s3;
-  wire signed [SUM_W-1:0] box_oct1_s3;
-  wire signed [SUM_W-1:0] box_oct2_s3;
-  wire signed [SUM_W-1:0] box_oct3_s3;
-  reg signed  [SUM_W-1:0] box_half0_s4;
-  reg signed  [SUM_W-1:0] box_half1_s4;
-  reg signed  [SUM_W-1:0] box_oct2_s4;
-  reg signed  [SUM_W-1:0] box_w1_s4;
-  reg signed  [SUM_W-1:0] box_w2_s4;
-  reg signed  [SUM_W-1:0] box_w3_s4;
-  reg signed  [SUM_W-1:0] box_w4_s4;
-  reg signed  [SUM_W-1:0] box_w6_s4;
-  reg signed  [SUM_W-1:0] box_w8_s4;
-  reg signed  [SUM_W-1:0] box_w12_s4;
+  wire signed [SUM_W-1:0] box_oct0_s5;
+  wire signed [SUM_W-1:0] box_oct1_s5;
+  wire signed [SUM_W-1:0] box_oct2_s5;
+  wire signed [SUM_W-1:0] box_oct3_s5;
+  reg signed  [SUM_W-1:0] box_half0_s6;
+  reg signed  [SUM_W-1:0] box_half1_s6;
+  reg signed  [SUM_W-1:0] box_oct2_s6;
+  reg signed  [SUM_W-1:0] box_w1_s6;
+  reg signed  [SUM_W-1:0] box_w2_s6;
+  reg signed  [SUM_W-1:0] box_w3_s6;
+  reg signed  [SUM_W-1:0] box_w4_s6;
+  reg signed  [SUM_W-1:0] box_w6_s6;
+  reg signed  [SUM_W-1:0] box_w8_s6;
+  reg signed  [SUM_W-1:0] box_w12_s6;
 
-  assign box_oct0_s3 = box_quad_s3[0] + box_quad_s3[1];
-  assign box_oct1_s3 = box_quad_s3[2] + box_quad_s3[3];
-  assign box_oct2_s3 = box_quad_s3[4] + box_quad_s3[5];
-  assign box_oct3_s3 = box_quad_s3[6] + box_quad_s3[7];
+  assign box_oct0_s5 = box_quad_s5[0] + box_quad_s5[1];
+  assign box_oct1_s5 = box_quad_s5[2] + box_quad_s5[3];
+  assign box_oct2_s5 = box_quad_s5[4] + box_quad_s5[5];
+  assign box_oct3_s5 = box_quad_s5[6] + box_quad_s5[7];
 
   always @(posedge clk) begin
-    box_half0_s4 <= box_oct0_s3 + box_oct1_s3;
-    box_half1_s4 <= box_oct2_s3 + box_oct3_s3;
-    box_oct2_s4  <= box_oct2_s3;
-    box_w1_s4    <= box_tap0_s3;
-    box_w2_s4    <= box_pair0_s3;
-    box_w3_s4    <= box_pair0_s3 + box_tap2_s3;
-    box_w4_s4    <= box_quad_s3[0];
-    box_w6_s4    <= box_quad_s3[0] + box_pair2_s3;
-    box_w8_s4    <= box_oct0_s3;
-    box_w12_s4   <= box_oct0_s3 + box_quad_s3[2];
+    box_half0_s6 <= box_oct0_s5 + box_oct1_s5;
+    box_half1_s6 <= box_oct2_s5 + box_oct3_s5;
+    box_oct2_s6  <= box_oct2_s5;
+    box_w1_s6    <= box_tap0_s5;
+    box_w2_s6    <= box_pair0_s5;
+    box_w3_s6    <= box_pair0_s5 + box_tap2_s5;
+    box_w4_s6    <= box_quad_s5[0];
+    box_w6_s6    <= box_quad_s5[0] + box_pair2_s5;
+    box_w8_s6    <= box_oct0_s5;
+    box_w12_s6   <= box_oct0_s5 + box_quad_s5[2];
   end
 
   // ==========================================================================
   // Stage 3: wide boxes
   // ==========================================================================
-  reg signed [SUM_W-1:0] box_sum_s5[0:N_BOX-1];
+  reg signed [SUM_W-1:0] box_sum_s7[0:N_BOX-1];
 
   always @(posedge clk) begin
-    box_sum_s5[0] <= box_w1_s4;
-    box_sum_s5[1] <= box_w2_s4;
-    box_sum_s5[2] <= box_w3_s4;
-    box_sum_s5[3] <= box_w4_s4;
-    box_sum_s5[4] <= box_w6_s4;
-    box_sum_s5[5] <= box_w8_s4;
-    box_sum_s5[6] <= box_w12_s4;
-    box_sum_s5[7] <= box_half0_s4;
-    box_sum_s5[8] <= box_half0_s4 + box_oct2_s4;
-    box_sum_s5[9] <= box_half0_s4 + box_half1_s4;
+    box_sum_s7[0] <= box_w1_s6;
+    box_sum_s7[1] <= box_w2_s6;
+    box_sum_s7[2] <= box_w3_s6;
+    box_sum_s7[3] <= box_w4_s6;
+    box_sum_s7[4] <= box_w6_s6;
+    box_sum_s7[5] <= box_w8_s6;
+    box_sum_s7[6] <= box_w12_s6;
+    box_sum_s7[7] <= box_half0_s6;
+    box_sum_s7[8] <= box_half0_s6 + box_oct2_s6;
+    box_sum_s7[9] <= box_half0_s6 + box_half1_s6;
   end
 
   generate
     for (tap_index = 0; tap_index < N_BOX; tap_index = tap_index + 1) begin : g_out
-      assign box_sums[tap_index*SUM_W+:SUM_W] = box_sum_s5[tap_index];
+      assign box_sums[tap_index*SUM_W+:SUM_W] = box_sum_s7[tap_index];
     end
   endgenerate
 

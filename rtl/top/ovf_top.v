@@ -754,6 +754,7 @@ module ovf_top #(
       .cfg_beam_en     (cfg_beam_en),
       .cfg_mf_ctrl     (cfg_mf_ctrl),
       .cfg_mf_var_min  (cfg_mf_var_min),
+      .cfg_thresh      (cfg_thresh),
       .win_wr_valid    (win_wr_valid),
       .win_wr_sel      (win_wr_sel),
       .win_wr_addr     (win_wr_addr),

@@ -20,6 +20,7 @@ FLAG_GAP = 1 << P["REC_FLAG_GAP"]
 FLAG_EARLY = 1 << P["REC_FLAG_EARLY"]
 FLAG_TRIGGERED = 1 << P["REC_FLAG_TRIGGERED"]
 RES_LAG = (1 << (N_RES - 1)) - 1
+EST_SHIFT = P["EST_SHIFT"]
 
 
 # ============================================================================
@@ -44,6 +45,7 @@ class MatchedFilter:
         self.hist = rng.integers(-half, half, size=shape + (HIST_DEPTH,))
         self.mean = np.zeros(shape, dtype=np.int64)
         self.var = np.zeros(shape, dtype=np.int64)
+        self.hold = np.zeros(shape, dtype=np.int64)
         self.since_seed = np.full(shape[:2], -1, dtype=np.int64)
 
     def sleep_beam(self, beam, rng=None):
@@ -62,6 +64,7 @@ class MatchedFilter:
             self.since_seed[beam, res] = 0
             self.mean[beam, res] = 0
             self.var[beam, res] = np.asarray(seeds, dtype=np.int64)
+            self.hold[beam, res] = 0
         else:
             self.since_seed[beam, res] += 1
         since = int(self.since_seed[beam, res])
@@ -83,18 +86,24 @@ class MatchedFilter:
         best = np.argmax(snr_all, axis=1)
         snr = snr_all[np.arange(len(best)), best]
 
-        # statistics from the departing value
+        # statistics from the departing value, held off around crossings
         if since >= HIST_DEPTH:
             shift = config.reg_field("MF_CTRL", R["MF_SHIFT_LSB"], 4)
             clip = config.reg_field("MF_CTRL", R["MF_CLIP_LSB"], 8)
             vmin = config.regs["MF_VAR_MIN"]
+            cand = config.reg_field("THRESH", R["THR_CAND_LSB"], 16)
+            hold = self.hold[beam, res]
+            hot = snr >= cand
+            take = (hold == 0) & ~hot
             leaving = hist[:, HIST_DEPTH - 1]
             sigma = (var * y) >> (11 + k)
             limit = (clip * sigma) >> 4
             diff = sat((leaving << 8) - mean, -limit, limit)
-            self.mean[beam, res] = mean + round_away(diff, shift)
-            self.var[beam, res] = np.clip(var + ((((diff * diff) >> 8) - var) >> shift),
-                                          vmin, (1 << 32) - 1)
+            new_mean = mean + round_away(diff, shift)
+            new_var = np.clip(var + ((((diff * diff) >> 8) - var) >> shift), vmin, (1 << 32) - 1)
+            self.mean[beam, res] = np.where(take, new_mean, mean)
+            self.var[beam, res] = np.where(take, new_var, var)
+            self.hold[beam, res] = np.where(hot, BOX_MAX, np.maximum(hold - 1, 0))
 
         self.hist[beam, res] = np.concatenate([values[:, None], hist[:, :-1]], axis=1)
         settle = config.reg_field("MF_CTRL", R["MF_SETTLE_LSB"], 12)
@@ -156,6 +165,7 @@ class Cluster:
     delay_min: int
     delay_max: int
     peak: Point
+    est: Point
     members: int = 1
     gap: bool = False
     triggered: bool = False
@@ -239,7 +249,7 @@ class Clusterer:
                 self.counts["EARLY_CLOSE"] += 1
                 self._close(oldest, config)
             table.append(Cluster(order=self.order, first=rnd, last=rnd, delay_min=delay,
-                                 delay_max=delay, peak=point, gap=point.gap))
+                                 delay_max=delay, peak=point, est=point, gap=point.gap))
             self.order += 1
             return
         keep = min(joined, key=lambda c: c.order)
@@ -265,6 +275,7 @@ class Clusterer:
         keep.gap |= point.gap
         if point.snr > keep.peak.snr:
             keep.peak = point
+        keep.est = _estimate(keep.peak, [c.est for c in joined] + [point])
 
     def end_of_job(self, rnd, config):
         """Job end marker: advance the newest round, trigger held peaks, close old clusters."""
@@ -286,23 +297,23 @@ class Clusterer:
         if cluster.triggered or cluster.peak.snr < thresh:
             return
         cluster.triggered = True
-        peak = cluster.peak
+        est = cluster.est
         self.counts["TRIGGERS"] += 1
-        self.triggers.append(Trigger(beam=peak.beam, res=peak.res, trial=peak.trial,
-                                     width=peak.width, snr=peak.snr, time=peak.time,
-                                     rnd=peak.rnd))
+        self.triggers.append(Trigger(beam=est.beam, res=est.res, trial=est.trial,
+                                     width=est.width, snr=cluster.peak.snr, time=est.time,
+                                     rnd=est.rnd))
 
     def _close(self, cluster, config):
         self._trigger(cluster, config)
         self.slots[cluster.peak.beam].remove(cluster)
-        peak = cluster.peak
+        est = cluster.est
         flags = ((FLAG_GAP if cluster.gap else 0) | (FLAG_EARLY if cluster.early else 0)
                  | (FLAG_TRIGGERED if cluster.triggered else 0))
         self.records.append(Record(
-            time=peak.time, snr=peak.snr, trial=peak.trial, res=peak.res, width=peak.width,
-            beam=peak.beam, flags=flags, delay_min=cluster.delay_min,
-            delay_max=cluster.delay_max, t_before=peak.rnd - cluster.first,
-            t_after=cluster.last - peak.rnd, members=cluster.members, epoch=peak.epoch,
+            time=est.time, snr=cluster.peak.snr, trial=est.trial, res=est.res, width=est.width,
+            beam=est.beam, flags=flags, delay_min=cluster.delay_min,
+            delay_max=cluster.delay_max, t_before=est.rnd - cluster.first,
+            t_after=cluster.last - est.rnd, members=cluster.members, epoch=est.epoch,
             seq=self.record_seq))
         self.record_seq = (self.record_seq + 1) & 0xFFFF
         self.counts["CLUSTERS"] += 1
@@ -310,6 +321,20 @@ class Clusterer:
 
 def _earlier(first, second):
     return (first.rnd, first.res) < (second.rnd, second.res)
+
+
+def _estimate(peak, candidates):
+    """The coarsest-resolution candidate within the margin of the peak's S/N.
+
+    The peak is taken first and every later candidate only when strictly
+    better on (resolution, S/N), so ties keep the earlier one.
+    """
+    floor = peak.snr - (peak.snr >> EST_SHIFT)
+    best = peak
+    for candidate in candidates:
+        if candidate.snr >= floor and (candidate.res, candidate.snr) > (best.res, best.snr):
+            best = candidate
+    return best
 
 
 # ============================================================================

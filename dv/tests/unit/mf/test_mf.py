@@ -17,15 +17,16 @@ HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1] / "common"))
 sys.path.insert(0, str(HERE.parents[3] / "dv" / "model"))
 
-from ovfmodel.consts import BOX_WIDTHS, CHIP_SIZE, R, TEST_SIZE  # noqa: E402
+from ovfmodel.consts import BOX_MAX, BOX_WIDTHS, CHIP_SIZE, R, TEST_SIZE  # noqa: E402
 from ovfmodel.detect import MatchedFilter  # noqa: E402
 from ovfmodel.fdmt import TrialBlock  # noqa: E402
 from ovfmodel.frontend import Config  # noqa: E402
 from ovfmodel.plan import compile_plan  # noqa: E402
 
-# Simulated-time watchdog per test, several times the longest passing run,
-# so a hang fails the test instead of running into the wall-clock limit.
-WATCHDOG_MS = 3
+# Simulated-time watchdog per test, about twice the longest passing run
+# (mf_exact, 0.44 ms), so a hang or a pipeline that has lost its throughput
+# fails the test instead of running into the wall-clock limit.
+WATCHDOG_MS = 1
 CHIP_WATCHDOG_MS = 30
 
 
@@ -46,11 +47,14 @@ def mf_ctrl(shift, clip, settle):
     return (shift << R["MF_SHIFT_LSB"]) | (clip << R["MF_CLIP_LSB"]) | (settle << R["MF_SETTLE_LSB"])
 
 
-def make_config(shift=3, clip=0x30, settle=2, var_min=16, beams=0xF):
+def make_config(shift=3, clip=0x30, settle=2, var_min=16, beams=0xF, cand=None):
     config = Config()
     config.regs["MF_CTRL"] = mf_ctrl(shift, clip, settle)
     config.regs["MF_VAR_MIN"] = var_min
     config.regs["BEAM_EN"] = beams
+    if cand is not None:
+        mask = 0xFFFF << R["THR_CAND_LSB"]
+        config.regs["THRESH"] = (config.regs["THRESH"] & ~mask) | (cand << R["THR_CAND_LSB"])
     return config
 
 
@@ -94,8 +98,9 @@ def job_beats(job):
     return beats
 
 
-def expected_outputs(jobs):
-    """Model outputs, one per beat, in beat order."""
+def expected_outputs(jobs, observe=None):
+    """Model outputs, one per beat, in beat order. observe(job, beam, model)
+    sees the model's state after every block."""
     model = MatchedFilter(SIZES)
     expected = []
     awake = [True] * N_BEAM
@@ -110,6 +115,8 @@ def expected_outputs(jobs):
                                trials=np.arange(N_DM), values=np.asarray(values, dtype=np.int64),
                                warm=bool(warm), since_gap=since_gap, step=0)
             out = model.process(block, job.epoch.config, job.epoch.seeds, job.epoch.factors)
+            if observe is not None:
+                observe(job, beam, model)
             for trial in range(N_DM):
                 expected.append(dict(
                     mark=0, beam=beam, trial=trial, res=job.res, rnd=job.rnd, tag=job.tag,
@@ -152,6 +159,7 @@ class Bench:
         dut.cfg_beam_en.value = 0
         dut.cfg_mf_ctrl.value = R["RST_MF_CTRL"]
         dut.cfg_mf_var_min.value = R["RST_MF_VAR_MIN"]
+        dut.cfg_thresh.value = R["RST_THRESH"]
         dut.win_wr_valid.value = 0
         dut.win_wr_sel.value = 0
         dut.win_wr_addr.value = 0
@@ -202,6 +210,7 @@ class Bench:
                 current = job.epoch
                 dut.cfg_mf_ctrl.value = current.config.regs["MF_CTRL"]
                 dut.cfg_mf_var_min.value = current.config.regs["MF_VAR_MIN"]
+                dut.cfg_thresh.value = current.config.regs["THRESH"]
                 dut.cfg_beam_en.value = current.config.regs["BEAM_EN"]
                 dut.cfg_plan_bank.value = current.bank
             for beat in job_beats(job):
@@ -235,8 +244,8 @@ class Bench:
                     live=int(dut.mf_live.value), snr=int(dut.mf_snr.value),
                     box=int(dut.mf_box.value)))
 
-    async def run(self, jobs, ready_prob=1.0, bubble=0.0):
-        expected = expected_outputs(jobs)
+    async def run(self, jobs, ready_prob=1.0, bubble=0.0, observe=None):
+        expected = expected_outputs(jobs, observe)
         monitor = cocotb.start_soon(self.monitor(len(expected), ready_prob))
         await self.drive(jobs, bubble)
         await monitor
@@ -273,6 +282,27 @@ def noise(rng, seeds, scale=1.0):
 # Tests
 # ============================================================================
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def mf_throughput(dut):
+    """One trial per cycle sustained with four beams and no backpressure."""
+    bench = Bench(dut, 12)
+    rng = np.random.default_rng(12)
+    await bench.start()
+    seeds, factors = white_tables()
+    await bench.load_tables(0, seeds, factors)
+    epoch = Epoch(1, make_config(settle=0), 0, seeds, factors)
+    jobs = []
+    for step in range(12):
+        blocks = [(beam, noise(rng, seeds), True, 255) for beam in range(N_BEAM)]
+        jobs.append(JobStim(epoch, 0, step, step, blocks))
+    expected = await bench.run(jobs)
+    compare(dut, bench.outputs, expected)
+    beats = len(expected)
+    dut._log.info(f"{beats} beats in {bench.cycles} cycles, {bench.stalls} stalls")
+    # only the epoch switch of the first beat may wait
+    assert bench.stalls <= 1, f"{bench.stalls} stall cycles"
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def mf_exact(dut):
     """Bit-exact S/N and statistics over seeding, box fill, live, a reseed,
     a plan-bank swap, bubbles and backpressure."""
@@ -305,27 +335,6 @@ async def mf_exact(dut):
     live = compare(dut, bench.outputs, expected)
     dut._log.info(f"{len(expected)} beats, {live} live trials checked bit for bit")
     assert live > 10000
-
-
-@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
-async def mf_throughput(dut):
-    """One trial per cycle sustained with four beams and no backpressure."""
-    bench = Bench(dut, 12)
-    rng = np.random.default_rng(12)
-    await bench.start()
-    seeds, factors = white_tables()
-    await bench.load_tables(0, seeds, factors)
-    epoch = Epoch(1, make_config(settle=0), 0, seeds, factors)
-    jobs = []
-    for step in range(12):
-        blocks = [(beam, noise(rng, seeds), True, 255) for beam in range(N_BEAM)]
-        jobs.append(JobStim(epoch, 0, step, step, blocks))
-    expected = await bench.run(jobs)
-    compare(dut, bench.outputs, expected)
-    beats = len(expected)
-    dut._log.info(f"{beats} beats in {bench.cycles} cycles, {bench.stalls} stalls")
-    # only the epoch switch of the first beat may wait
-    assert bench.stalls <= 1, f"{bench.stalls} stall cycles"
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
@@ -365,6 +374,48 @@ async def mf_bright_pulse(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def mf_repeat_pulse(dut):
+    """A second pulse at the same trial, 64 steps after the first ends and on
+    the same noise, reports within 5% of the first, because the crossing
+    holds the statistics while the first leaves the history."""
+    bench = Bench(dut, 18)
+    rng = np.random.default_rng(18)
+    await bench.start()
+    trial_var = 64.0
+    seeds, factors = white_tables(trial_var)
+    await bench.load_tables(0, seeds, factors)
+    epoch = Epoch(1, make_config(shift=8, clip=0x40, settle=0, beams=0b0010, cand=0x0600), 0,
+                  seeds, factors)
+    sigma = math.sqrt(trial_var)
+    pulses = {20: (32, 30.0), 60: (32, 30.0), 100: (8, 20.0), 120: (16, 12.0)}
+    start = 45
+    spacing = 64
+    steps = start + 2 * BOX_MAX + spacing + 4
+    values = np.stack([noise(rng, seeds) for _ in range(steps)])
+    ends = {}
+    for trial, (width, snr) in pulses.items():
+        first_end = start + width - 1
+        second = first_end + spacing
+        ends[trial] = (first_end, second + width - 1)
+        values[second:second + width, trial] = values[start:start + width, trial]
+        for begin in (start, second):
+            values[begin:begin + width, trial] += int(round(snr * sigma / math.sqrt(width)))
+    jobs = [JobStim(epoch, 1, step, step % 32, [(1, values[step], True, 255)])
+            for step in range(steps)]
+    expected = await bench.run(jobs, ready_prob=0.9)
+    compare(dut, bench.outputs, expected)
+    per_job = N_DM + 1
+    for trial, (width, snr) in pulses.items():
+        first, second = (bench.outputs[end * per_job + trial] for end in ends[trial])
+        assert first["live"] == 1 and second["live"] == 1
+        ratio = second["snr"] / first["snr"]
+        dut._log.info(f"trial {trial} width {width}: first {first['snr'] / 256.0:.2f}, "
+                      f"second {second['snr'] / 256.0:.2f}, ratio {ratio:.3f}")
+        assert first["snr"] / 256.0 >= 0.75 * snr, f"trial {trial}: first pulse low"
+        assert abs(ratio - 1.0) <= 0.05, f"trial {trial}: second pulse at {ratio:.3f} of the first"
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def mf_sleep_wake(dut):
     """A beam disabled, slept and enabled again reseeds and matches the model."""
     bench = Bench(dut, 14)
@@ -396,10 +447,10 @@ async def mf_sleep_wake(dut):
             await RisingEdge(dut.clk)
             await ReadOnly()
             if int(dut.mf_epoch_act.value) == 2 and not (int(dut.cfg_beam_en.value) >> 1) & 1:
-                asleep.append((int(dut.g_beam_ram[1].g_bank[0].u_hist.sleep.value),
-                               int(dut.g_beam_ram[1].g_bank[1].u_stats.sleep.value),
+                asleep.append((int(dut.u_ram.g_beam[1].g_bank[0].u_hist.sleep.value),
+                               int(dut.u_ram.g_beam[1].g_bank[1].u_stats.sleep.value),
                                int(dut.g_stream[1].u_gate.gclk.value),
-                               int(dut.g_beam_ram[0].g_bank[0].u_hist.sleep.value)))
+                               int(dut.u_ram.g_beam[0].g_bank[0].u_hist.sleep.value)))
 
     watcher = cocotb.start_soon(watch())
     expected = await bench.run(jobs, ready_prob=0.9, bubble=0.02)
@@ -481,11 +532,49 @@ async def mf_chip_smoke(dut):
     assert live >= 2 * N_DM
 
 
+@cocotb.test(timeout_time=CHIP_WATCHDOG_MS, timeout_unit="ms")
+async def mf_var_saturation(dut):
+    """At the chip size: full-scale trial values drive the variance update
+    past 2^32 - 1, where it saturates, and noise then brings it down again,
+    bit-exact against the model. Run by the chip-size entry point only."""
+    assert SIZES is CHIP_SIZE, "chip-size build expected"
+    bench = Bench(dut, 19)
+    rng = np.random.default_rng(19)
+    await bench.start()
+    var_max = (1 << 32) - 1
+    seeds = [0xF000_0000] * N_DM
+    _, factors = white_tables()
+    await bench.load_tables(0, seeds, factors)
+    # the largest clip keeps D' = D, and the threshold keeps the hold-off out
+    epoch = Epoch(1, make_config(shift=1, clip=0xFF, settle=0, beams=0b0001, cand=0xFFFF), 0,
+                  seeds, factors)
+    jobs = []
+    for step in range(44):
+        if step < 8:
+            values = np.full(N_DM, VALUE_LIMIT if step % 2 else -VALUE_LIMIT - 1)
+        else:
+            values = noise(rng, [256] * N_DM)
+        jobs.append(JobStim(epoch, 0, step, step % 32, [(0, values, True, 255)]))
+    saturated = []
+
+    def observe(job, beam, model):
+        saturated.append(int(np.count_nonzero(model.var[beam, job.res] == var_max)))
+
+    expected = await bench.run(jobs, ready_prob=0.9, observe=observe)
+    live = compare(dut, bench.outputs, expected)
+    dut._log.info(f"trials at 2^32 - 1 per step: {saturated}")
+    # steps 0 to 7 leave the history at steps 31 to 38 and saturate the
+    # variance, and the noise after them brings it down
+    assert live >= 8 * N_DM
+    assert max(saturated) == N_DM, "the variance never saturated"
+    assert saturated[-1] < N_DM, "the variance never left saturation"
+
+
 # ============================================================================
 # pytest entry points
 # ============================================================================
-TEST_SIZE_TESTS = ["mf_exact", "mf_throughput", "mf_bright_pulse", "mf_sleep_wake",
-                   "mf_reset_mid_traffic"]
+TEST_SIZE_TESTS = ["mf_throughput", "mf_exact", "mf_bright_pulse", "mf_repeat_pulse",
+                   "mf_sleep_wake", "mf_reset_mid_traffic"]
 
 
 def test_mf():
@@ -511,7 +600,7 @@ def test_mf_chip_size():
         build_name="detect/mf_chip",
         parameters={"N_BEAM": 4, "N_CHAN": 1024, "N_DM": 1024, "STREAM_WORDS": 331776},
         extra_sources=[REPO / "dv/sva/ovf_mf_chk.sv"],
-        testcase=["mf_chip_smoke"],
+        testcase=["mf_chip_smoke", "mf_var_saturation"],
         test_dir=HERE,
         extra_env={"OVF_MF_SIZE": "chip"},
     )
