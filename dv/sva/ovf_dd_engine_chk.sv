@@ -194,6 +194,174 @@ module ovf_dd_engine_chk #(
                    (win_wr_bank == sq_act_bank) |-> en_idle);
 
   // ==========================================================================
+  // Level FIFO order
+  // ==========================================================================
+  // Accepted pushes, taken in lane order, must reach the head window in the
+  // same order, and a push is dropped only at capacity.
+  localparam integer LF_FILL_BOUND = 6;
+
+  logic [STATE_W-1:0] lf_model                                              [$];
+  logic [        2:0] lf_push_n;
+  logic [        2:0] lf_push_acc;
+  logic [        3:0] lf_starve;
+  wire  [  LANES-1:0] lf_push_valid = ovf_dd_engine.u_level_fifo.push_valid;
+  wire  [        2:0] lf_push_drop = ovf_dd_engine.u_level_fifo.push_drop;
+  wire  [        2:0] lf_pop_count = ovf_dd_engine.u_level_fifo.pop_count;
+  wire  [        4:0] lf_avail = ovf_dd_engine.u_level_fifo.avail;
+  wire                lf_flush = ovf_dd_engine.u_level_fifo.flush;
+  int                 lf_total;
+
+  assign lf_total = int'(ovf_dd_engine.u_level_fifo.total);
+
+  always_comb begin
+    lf_push_n = 3'd0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      lf_push_n = lf_push_n + 3'(lf_push_valid[lane]);
+    end
+    lf_push_acc = lf_push_n - lf_push_drop;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lf_model.delete();
+      lf_starve <= 4'd0;
+    end else if (lf_flush) begin
+      lf_model.delete();
+      lf_starve <= 4'd0;
+    end else begin
+      for (int pop = 0; pop < int'(lf_pop_count); pop++) begin
+        if (lf_model.size() != 0) void'(lf_model.pop_front());
+      end
+      for (int lane = 0, taken = 0; lane < LANES; lane++) begin
+        if (lf_push_valid[lane] && taken < int'(lf_push_acc)) begin
+          lf_model.push_back(ovf_dd_engine.u_level_fifo.push_data[lane*STATE_W+:STATE_W]);
+          taken++;
+        end
+      end
+      lf_starve <= (lf_total != 0 && lf_avail == 0) ? lf_starve + 4'd1 : 4'd0;
+    end
+  end
+
+  a_level_count :
+  assert property (lf_total == lf_model.size());
+
+  a_level_pop_held :
+  assert property (int'(lf_pop_count) <= int'(lf_avail));
+
+  a_level_drop_full :
+  assert property (lf_push_drop != 0 |-> lf_total + int'(lf_push_acc) >= LF_DEPTH);
+
+  a_level_fill :
+  assert property (lf_starve < LF_FILL_BOUND);
+
+  generate
+    for (genvar head_g = 0; head_g < LANES; head_g = head_g + 1) begin : g_level_head
+      a_level_head :
+      assert property (head_g < int'(lf_avail) && head_g < lf_model.size() |->
+                       ovf_dd_engine.u_level_fifo.head_data[head_g*STATE_W+:STATE_W] ==
+                       lf_model[head_g]);
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Level hazard scoreboard
+  // ==========================================================================
+  // Queued operations are mirrored with their first flag and beam, and seen
+  // at stage 1 in the cycle after issue. A level's first operation must find
+  // every earlier write of its beam accepted.
+  logic                                sb_first_q                                   [     $];
+  logic [                  BEAM_W-1:0] sb_beam_q                                    [     $];
+  int                                  sb_open                                      [N_BEAM];
+  logic                                sb_prev_adv;
+  logic [                   LANES-1:0] sb_seen;
+  logic [                   LANES-1:0] sb_writer;
+  logic [                   LANES-1:0] sb_hazard;
+  logic [                   LANES-1:0] sb_order_bad;
+  int                                  sb_seen_n;
+  wire  [                   LANES-1:0] sb_s1_valid = ovf_dd_engine.u_issue.s1_valid;
+  wire  [                   LANES-1:0] sb_s1_mark = ovf_dd_engine.u_issue.s1_mark;
+  wire  [                LANES*62-1:0] sb_s1_plan = ovf_dd_engine.u_issue.s1_plan;
+  wire  [            LANES*BEAM_W-1:0] sb_s1_beam = ovf_dd_engine.u_issue.s1_beam;
+  wire  [N_BEAM*$clog2(2*LANES+1)-1:0] sb_dec = ovf_dd_engine.u_issue.sb_dec;
+
+  localparam integer SB_DEC_W = $clog2(2 * LANES + 1);
+
+  always_comb begin
+    sb_seen_n    = 0;
+    sb_hazard    = '0;
+    sb_order_bad = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [1:0] dst;
+      dst = sb_s1_plan[lane*62+PE_DST_LSB+:2];
+      sb_seen[lane] = sb_prev_adv && sb_s1_valid[lane];
+      sb_writer[lane] = sb_seen[lane] && !sb_s1_mark[lane] &&
+          (dst == PE_DST_FIFO || dst == PE_DST_RING);
+      if (sb_seen[lane]) sb_seen_n++;
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (sb_seen[lane]) begin
+        if (lane >= sb_first_q.size() ||
+            sb_beam_q[lane] != sb_s1_beam[lane*BEAM_W+:BEAM_W] ||
+            (lane != 0 && !sb_seen[lane-1])) begin
+          sb_order_bad[lane] = 1'b1;
+        end else if (sb_first_q[lane]) begin
+          if (sb_open[sb_s1_beam[lane*BEAM_W+:BEAM_W]] != 0) sb_hazard[lane] = 1'b1;
+          for (int earlier = 0; earlier < lane; earlier++) begin
+            if (sb_writer[earlier] &&
+                sb_s1_beam[earlier*BEAM_W+:BEAM_W] == sb_s1_beam[lane*BEAM_W+:BEAM_W]) begin
+              sb_hazard[lane] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sb_first_q.delete();
+      sb_beam_q.delete();
+      sb_prev_adv <= 1'b0;
+      for (int beam = 0; beam < N_BEAM; beam++) sb_open[beam] <= 0;
+    end else begin
+      sb_prev_adv <= !sm_rd_stall;
+      for (int pop = 0; pop < sb_seen_n; pop++) begin
+        if (sb_first_q.size() != 0) begin
+          void'(sb_first_q.pop_front());
+          void'(sb_beam_q.pop_front());
+        end
+      end
+      if (ovf_dd_engine.u_issue.grp_valid) begin
+        for (int slot = 0; slot < int'(ovf_dd_engine.u_issue.grp_cnt); slot++) begin
+          sb_first_q.push_back(ovf_dd_engine.u_issue.grp_first && slot == 0);
+          sb_beam_q.push_back(ovf_dd_engine.u_issue.grp_beam);
+        end
+      end
+      for (int beam = 0; beam < N_BEAM; beam++) begin
+        int opened;
+        opened = 0;
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (sb_writer[lane] && int'(sb_s1_beam[lane*BEAM_W+:BEAM_W]) == beam) opened++;
+        end
+        sb_open[beam] <= sb_open[beam] + opened - int'(sb_dec[beam*SB_DEC_W+:SB_DEC_W]);
+      end
+    end
+  end
+
+  a_level_hazard :
+  assert property (sb_hazard == '0);
+
+  a_issue_order :
+  assert property (sb_order_bad == '0);
+
+  generate
+    for (genvar beam_g = 0; beam_g < N_BEAM; beam_g = beam_g + 1) begin : g_sb_release
+      a_release_issued :
+      assert property (int'(sb_dec[beam_g*SB_DEC_W+:SB_DEC_W]) <= sb_open[beam_g]);
+    end
+  endgenerate
+
+  // ==========================================================================
   // Cover points
   // ==========================================================================
   c_full_issue :

@@ -9,6 +9,8 @@ the ring. The model says which slot each burst must use, what DMA_WR_IDX
 must read and which records count as dropped. Records that the RTL's FIFO
 drops for lack of room cannot be predicted without its timing, so the model
 takes the order of issued bursts from the records it is told were issued.
+``dropped`` counts the records of bursts whose response publishes nothing,
+and ``drop`` adds a record that never got a burst.
 """
 from collections import deque
 from dataclasses import dataclass, field
@@ -58,7 +60,9 @@ class DmaModel:
         """One write response, in order; return the slot it completes or None."""
         slot, words, stale = self.outstanding.popleft()
         if stale:
+            # a burst outstanding at the clear was issued after the error
             self.drain -= 1
+            self.dropped += 1
             if self.drain == 0:
                 self.issue = self.wr_idx
             return None

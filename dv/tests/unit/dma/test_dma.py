@@ -299,6 +299,13 @@ class Bench:
         assert len(self.published) + self.count["drop"] == arrived, \
             "a record was neither published nor dropped"
 
+        # Records that never got a burst are dropped at the FIFO, and the
+        # model names every burst whose response publishes nothing.
+        expected = (arrived - self.count["aw"]) + self.model.dropped
+        assert self.count["drop"] == expected, \
+            f"{self.count['drop']} drop events, model {expected} ({self.model.dropped} after a burst)"
+        assert self.count["axi_err"] == self.model.axi_errors, "CNT_AXI_ERR events differ from the model"
+
 
 # ============================================================================
 # Tests
@@ -443,6 +450,10 @@ async def clear_with_outstanding(dut):
             assert bench.count["aw"] == bursts, "a burst was issued during the drain"
     assert saw_drain, "DRAIN was never seen"
     assert bench.count["aw"] == bursts, "a record that met the drain was written"
+    expected = (len(bench.arrivals) - bursts) + bench.model.dropped
+    assert bench.count["drop"] == expected, \
+        f"{bench.count['drop']} drops after the drain, model {expected}"
+    assert bench.model.dropped >= outstanding, "the drained bursts were not counted as dropped"
     for _ in range(2):
         await bench.step(send=True)
     await bench.run(80)
