@@ -1,13 +1,14 @@
 #!/usr/bin/env python3
 # ----------------------------------------------------------------------------
-# check_pnr.py: sign-off checks on one routed unit
+# check_pnr.py: sign-off checks on routed units
 # ----------------------------------------------------------------------------
-"""Check a finished OpenROAD flow run for routing, DRC and slack.
+"""Check finished OpenROAD flow runs for routing, DRC, slack and port clocks.
 
-Usage: check_pnr.py WORK_HOME NICKNAME
+Usage: check_pnr.py WORK_HOME UNIT
+       check_pnr.py --summary WORK_HOME UNIT...
 
-The reports are read from PLATFORM/NICKNAME/base under WORK_HOME. A missing
-report, value or section is a failure.
+Reports are read from reports/asap7/UNIT_test/base under WORK_HOME. A missing
+report or value, and a line that is not understood, fail the unit.
 """
 import json
 import re
@@ -17,6 +18,10 @@ from pathlib import Path
 PLATFORM = "asap7"
 CORNERS = ("WC", "BC")
 NUMBER = r"-?\d+(?:\.\d+)?(?:[Ee][+-]?\d+)?"
+SIGNOFF_KEYS = (["design", "cells", "macros", "cell_area_um2", "core_area_um2",
+                 "unrouted_nets", "design_is_routed"]
+                + [f"{kind}_{what}_{corner}" for corner in CORNERS
+                   for kind in ("setup", "hold") for what in ("slack", "tns")])
 
 
 class CheckError(Exception):
@@ -25,66 +30,78 @@ class CheckError(Exception):
 
 def read(path):
     if not path.is_file():
-        raise CheckError(f"{path} missing")
+        raise CheckError(f"{path.name} missing")
     return path.read_text()
 
 
-def value(text, name, source):
-    match = re.search(rf"^{re.escape(name)}\s+({NUMBER}|\S+)\s*$", text, re.MULTILINE)
-    if not match:
-        raise CheckError(f"{name} not found in {source}")
-    return match.group(1)
-
-
-def number(text, name, source):
-    raw = value(text, name, source)
+def as_number(raw, name):
     if not re.fullmatch(NUMBER, raw):
-        raise CheckError(f"{name} in {source} is '{raw}', not a number")
+        raise CheckError(f"{name} is '{raw}', not a number")
     return float(raw)
 
 
-def check(work_home, nickname):
-    reports = work_home / "reports" / PLATFORM / nickname / "base"
-    logs = work_home / "logs" / PLATFORM / nickname / "base"
+# ============================================================================
+# Reports
+# ============================================================================
+def read_signoff(path):
+    values = {}
+    for line in read(path).splitlines():
+        match = re.fullmatch(r"(\w+)\s+(\S+)", line.strip())
+        if not match or match.group(1) not in SIGNOFF_KEYS:
+            raise CheckError(f"{path.name}: unparsed line '{line}'")
+        values[match.group(1)] = match.group(2)
+    missing = [key for key in SIGNOFF_KEYS if key not in values]
+    if missing:
+        raise CheckError(f"{path.name}: missing {', '.join(missing)}")
+    return {key: raw if key == "design" else as_number(raw, key) for key, raw in values.items()}
+
+
+def read_port_clock(path):
+    """Insertion delay of clk and the port clock's latency on each corner's input hold path."""
+    text = read(path)
+    tree = re.search(rf"^Clock clk\s*\nrise -> rise\s*\n(?:.*\n)*?\s*({NUMBER})\s+({NUMBER})\s+latency\s*$",
+                     text, re.MULTILINE)
+    if not tree:
+        raise CheckError(f"{path.name}: no clock latency line for clk")
+    paths = re.findall(rf"^\s*({NUMBER})\s+({NUMBER})\s+clock clk_io \(rise edge\)\s*\n"
+                       rf"\s*({NUMBER})\s+({NUMBER})\s+clock (?:network delay|source latency)",
+                       text, re.MULTILINE)
+    corners = re.findall(r"^Corner: (\w+)", text, re.MULTILINE)
+    if len(paths) < len(corners) or sorted(set(corners)) != sorted(CORNERS):
+        raise CheckError(f"{path.name}: {len(paths)} input paths launched by clk_io "
+                         f"in {len(corners)} path reports, corners {sorted(set(corners))}")
+    return float(tree.group(1)), float(tree.group(2)), sorted({float(p[2]) for p in paths})
+
+
+def check(work_home, unit):
+    reports = work_home / "reports" / PLATFORM / f"{unit}_test" / "base"
+    logs = work_home / "logs" / PLATFORM / f"{unit}_test" / "base"
+    result = {"unit": unit}
     failures = []
-    rows = []
 
-    # Sizes, routing and slack from the project's report
-    signoff_file = reports / "6_ovf_signoff.rpt"
-    signoff = read(signoff_file)
-    cells = int(number(signoff, "cells", signoff_file.name))
-    area = number(signoff, "core_area_um2", signoff_file.name)
-    unrouted = int(number(signoff, "unrouted_nets", signoff_file.name))
-    routed = int(number(signoff, "design_is_routed", signoff_file.name))
-    rows.append(("cells", f"{cells}"))
-    rows.append(("core area", f"{area:.1f} um^2"))
-    rows.append(("unrouted nets", f"{unrouted}"))
-    if unrouted != 0 or routed != 1:
-        failures.append(f"{unrouted} unrouted nets (design_is_routed {routed})")
-
+    signoff = read_signoff(reports / "6_ovf_signoff.rpt")
+    if signoff["design"] != unit:
+        raise CheckError(f"signoff report is for {signoff['design']}")
+    result.update(signoff)
+    if signoff["unrouted_nets"] != 0 or signoff["design_is_routed"] != 1:
+        failures.append(f"{int(signoff['unrouted_nets'])} unrouted nets")
     for corner in CORNERS:
         for kind in ("setup", "hold"):
-            slack = number(signoff, f"{kind}_slack_{corner}", signoff_file.name)
-            tns = number(signoff, f"{kind}_tns_{corner}", signoff_file.name)
-            rows.append((f"{kind} slack {corner}", f"{slack:.2f} ps (tns {tns:.2f})"))
-            if slack < 0 or tns < 0:
-                failures.append(f"negative {kind} slack at {corner}: {slack:.2f} ps")
+            if signoff[f"{kind}_slack_{corner}"] < 0 or signoff[f"{kind}_tns_{corner}"] < 0:
+                failures.append(f"negative {kind} slack at {corner}")
 
-    power = re.search(rf"^Total\s+({NUMBER})\s+({NUMBER})\s+({NUMBER})\s+({NUMBER})\s", signoff,
-                      re.MULTILINE)
-    if not power:
-        raise CheckError(f"power total not found in {signoff_file.name}")
-    rows.append(("power WC", f"{float(power.group(4)) * 1e3:.3f} mW, default activity"))
+    tree_min, tree_max, port_latency = read_port_clock(reports / "6_ovf_port_clock.rpt")
+    result["tree_latency"] = f"{tree_min:.0f}-{tree_max:.0f}"
+    result["port_latency"] = "/".join(f"{value:.0f}" for value in port_latency)
+    if min(port_latency) <= 0:
+        failures.append("clk_io lost its source latency after clock tree synthesis")
 
-    # Timing setup problems
-    check_file = reports / "6_ovf_check_setup.rpt"
-    lines = [line for line in read(check_file).splitlines() if line.strip()]
-    if not lines or not lines[0].startswith("check_setup "):
-        raise CheckError(f"{check_file.name} has no title line")
+    lines = [line for line in read(reports / "6_ovf_check_setup.rpt").splitlines() if line.strip()]
+    if not lines or lines[0] != f"check_setup {unit}":
+        raise CheckError("6_ovf_check_setup.rpt has no title line")
     if len(lines) > 1:
-        failures.append(f"check_setup reported {len(lines) - 1} lines, see {check_file}")
+        failures.append(f"check_setup reported {len(lines) - 1} lines")
 
-    # Detailed router DRC
     route_file = logs / "5_2_route.json"
     try:
         metrics = json.loads(read(route_file))
@@ -92,29 +109,57 @@ def check(work_home, nickname):
         raise CheckError(f"{route_file.name} is not valid JSON: {error}") from error
     if "detailedroute__route__drc_errors" not in metrics:
         raise CheckError(f"DRC count not found in {route_file.name}")
-    drc = int(metrics["detailedroute__route__drc_errors"])
-    rows.append(("router DRC", f"{drc}"))
-    if drc != 0:
-        failures.append(f"{drc} router DRC violations")
+    result["drc"] = int(metrics["detailedroute__route__drc_errors"])
+    if result["drc"] != 0:
+        failures.append(f"{result['drc']} router DRC violations")
+    return result, failures
 
-    return rows, failures
+
+# ============================================================================
+# Output
+# ============================================================================
+def show(result, failures):
+    print(f"check_pnr: {result['unit']}")
+    for key in SIGNOFF_KEYS[1:] + ["tree_latency", "port_latency", "drc"]:
+        text = f"{result[key]:g}" if isinstance(result[key], float) else result[key]
+        print(f"  {key:<18} {text}")
+    for failure in failures:
+        print(f"  FAIL {failure}")
+    print(f"check_pnr: {result['unit']}: {'FAIL' if failures else 'pass'}")
+
+
+def summary(work_home, units):
+    print(f"{'unit':<18} {'cells':>7} {'area um2':>9} {'setup WC':>9} {'hold WC':>8} "
+          f"{'setup BC':>9} {'hold BC':>8} {'DRC':>4}  state")
+    failed = 0
+    for unit in units:
+        try:
+            result, failures = check(work_home, unit)
+        except CheckError as error:
+            print(f"{unit:<18} FAIL, {error}")
+            failed += 1
+            continue
+        state = "pass" if not failures else "FAIL, " + "; ".join(failures)
+        failed += bool(failures)
+        print(f"{unit:<18} {int(result['cells']):>7} {result['cell_area_um2']:>9.0f} "
+              f"{result['setup_slack_WC']:>9.1f} {result['hold_slack_WC']:>8.1f} "
+              f"{result['setup_slack_BC']:>9.1f} {result['hold_slack_BC']:>8.1f} "
+              f"{result['drc']:>4}  {state}")
+    return 1 if failed else 0
 
 
 def main():
-    if len(sys.argv) != 3:
+    args = sys.argv[1:]
+    if len(args) >= 3 and args[0] == "--summary":
+        return summary(Path(args[1]), args[2:])
+    if len(args) != 2:
         raise SystemExit(__doc__.strip().splitlines()[2])
-    work_home, nickname = Path(sys.argv[1]), sys.argv[2]
     try:
-        rows, failures = check(work_home, nickname)
+        result, failures = check(Path(args[0]), args[1])
     except CheckError as error:
-        print(f"check_pnr: {nickname}: FAIL, {error}")
+        print(f"check_pnr: {args[1]}: FAIL, {error}")
         return 1
-    print(f"check_pnr: {nickname}")
-    for name, text in rows:
-        print(f"  {name:<16} {text}")
-    for failure in failures:
-        print(f"  FAIL {failure}")
-    print(f"check_pnr: {nickname}: {'FAIL' if failures else 'pass'}")
+    show(result, failures)
     return 1 if failures else 0
 
 

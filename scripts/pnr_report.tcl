@@ -1,8 +1,9 @@
 # ----------------------------------------------------------------------------
-# pnr_report.tcl: per-corner slack, routing and power after layout
+# pnr_report.tcl: per-corner slack, routing and port clocks after layout
 # ----------------------------------------------------------------------------
 # Runs inside the flow's final report, with the routed design and its
-# parasitics loaded. check_pnr.py reads the file written here.
+# parasitics loaded. check_pnr.py reads the files written here and fails on
+# any line it does not know.
 
 set report_file $::env(REPORTS_DIR)/6_ovf_signoff.rpt
 set report [open $report_file w]
@@ -21,13 +22,24 @@ set dbu [expr {double([$block getDbUnitsPerMicron])}]
 set core_area [expr {([$core xMax] - [$core xMin]) * ([$core yMax] - [$core yMin]) / $dbu / $dbu}]
 
 set logic_cells 0
+set macros 0
+set cell_area 0.0
 foreach inst [$block getInsts] {
-  if {![[$inst getMaster] isFiller] && [[$inst getMaster] getType] ne "CORE_WELLTAP"} {
+  set master [$inst getMaster]
+  if {[$master isFiller] || [$master getType] eq "CORE_WELLTAP"} {
+    continue
+  }
+  if {[$master isBlock]} {
+    incr macros
+  } else {
     incr logic_cells
   }
+  set cell_area [expr {$cell_area + [$master getWidth] * [$master getHeight] / $dbu / $dbu}]
 }
 report_value $report design $::env(DESIGN_NAME)
 report_value $report cells $logic_cells
+report_value $report macros $macros
+report_value $report cell_area_um2 [format "%.1f" $cell_area]
 report_value $report core_area_um2 [format "%.1f" $core_area]
 
 # ============================================================================
@@ -62,7 +74,20 @@ foreach corner $::env(CORNERS) {
 close $report
 
 # ============================================================================
-# Timing checks and power
+# Port clock after clock tree synthesis
+# ============================================================================
+# The port delays only mean what the SDC says if clk_io still carries its
+# source latency here, so the hold path from the inputs and the tree's own
+# latency are kept for check_pnr.py to compare.
+set port_file $::env(REPORTS_DIR)/6_ovf_port_clock.rpt
+report_clock_latency -clocks [get_clocks clk] > $port_file
+foreach corner $::env(CORNERS) {
+  report_checks -path_delay min -from [all_inputs -no_clocks] -format full_clock_expanded \
+    -scenes $corner >> $port_file
+}
+
+# ============================================================================
+# Timing checks
 # ============================================================================
 # check_setup prints nothing when clean, so a title line tells a clean run
 # from one that never happened.
@@ -72,4 +97,3 @@ puts $check "check_setup $::env(DESIGN_NAME)"
 close $check
 check_setup -verbose -unconstrained_endpoints -multiple_clock -no_clock -loops \
   -generated_clocks >> $check_file
-report_power -corner $::env(CORNER) >> $report_file

@@ -64,5 +64,5 @@ export MACRO_PLACE_HALO     = 2 2
 # ============================================================================
 # Sign-off report
 # ============================================================================
-# make pnr reads per-corner slack, routing and power from this extra report.
+# make pnr reads per-corner slack, routing and port clocks from this report.
 export POST_FINAL_REPORT_TCL = $(OVF_ROOT)/scripts/pnr_report.tcl

@@ -11,6 +11,7 @@ set setup_margin     50
 set hold_margin      10
 set io_max_delay     [expr {$clk_period * 0.30}]
 set io_min_delay     40
+set io_latency       [expr {[info exists ::env(OVF_IO_LATENCY)] ? $::env(OVF_IO_LATENCY) : 60}]
 
 # The margins cover jitter and the skew left after clock tree synthesis.
 create_clock -name clk -period $clk_period [get_ports clk]
@@ -18,15 +19,28 @@ set_clock_uncertainty -setup $setup_margin [get_clocks clk]
 set_clock_uncertainty -hold $hold_margin [get_clocks clk]
 
 # ============================================================================
+# Port clock
+# ============================================================================
+# The neighbouring block's flops sit behind a clock tree like this one's, so
+# the ports are timed against a virtual clock that carries the same insertion
+# delay. It is given as source latency because network latency on a virtual
+# clock is dropped once the clocks are propagated after clock tree synthesis.
+# OVF_IO_LATENCY moves it to the tree that a unit actually gets.
+create_clock -name clk_io -period $clk_period
+set_clock_latency -source $io_latency [get_clocks clk_io]
+set_clock_uncertainty -setup $setup_margin [get_clocks clk_io]
+set_clock_uncertainty -hold $hold_margin [get_clocks clk_io]
+
+# ============================================================================
 # Port delays
 # ============================================================================
 # Every data port sits between flops of the neighbouring block, which takes
 # 30 % of the cycle on the far side at the slow corner and at least 40 ps at
 # the fast corner.
-set_input_delay  -max $io_max_delay -clock clk [all_inputs -no_clocks]
-set_input_delay  -min $io_min_delay -clock clk [all_inputs -no_clocks]
-set_output_delay -max $io_max_delay -clock clk [all_outputs]
-set_output_delay -min $io_min_delay -clock clk [all_outputs]
+set_input_delay  -max $io_max_delay -clock clk_io [all_inputs -no_clocks]
+set_input_delay  -min $io_min_delay -clock clk_io [all_inputs -no_clocks]
+set_output_delay -max $io_max_delay -clock clk_io [all_outputs]
+set_output_delay -min $io_min_delay -clock clk_io [all_outputs]
 
 # ============================================================================
 # Exceptions

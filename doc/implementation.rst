@@ -1,0 +1,74 @@
+==================================
+Ovalle-FRB implementation
+==================================
+
+.. sectnum::
+
+The block is laid out unit by unit at the test size (N_CHAN = 64, N_DM = 128, STREAM_WORDS = 6,144) with the stock OpenROAD flow on ASAP7, because the whole block is past the flow's practical size. Every unit is run from the same configuration (``syn/config.mk``) and the same SDC (``syn/constraint.sdc``) with its own file list. The chip size is synthesized and timed, but not laid out.
+
+Constraints
+===========
+
+One clock of 1,667 ps reaches every flop. The table below gives the values that every unit is timed with.
+
+========================================  ============  ====================================================
+Constraint                                Value         Reason
+========================================  ============  ====================================================
+clock period                              1,667 ps      600 MHz
+setup uncertainty                         50 ps         jitter and skew left after clock tree synthesis
+hold uncertainty                          10 ps         as above
+maximum input and output delay            500 ps        30% of the cycle used by the neighbouring unit
+minimum input and output delay            40 ps         shortest path in the neighbouring unit, fast corner
+port clock ``clk_io`` source latency      60 ps         insertion delay of the neighbouring unit's tree
+========================================  ============  ====================================================
+
+The ports of a unit face flops of a neighbouring unit, and those flops sit behind a clock tree like this unit's own. The port delays are therefore given against a virtual clock ``clk_io`` of the same period, whose source latency stands for that tree. Source latency is used because network latency on a virtual clock is dropped once the flow propagates the clocks after clock tree synthesis. The trees of the units reach their flops between about 40 and 130 ps at the slow corner, and 60 ps lies between the fast-corner and slow-corner insertion delay of a small unit. ``OVF_IO_LATENCY`` in the environment moves the value for a unit whose tree differs much from it.
+
+Three timing exceptions are stated, each with its reason in the SDC:
+
+- ``rst_n`` of ``ovf_top`` is a false path, because it only reaches the reset synchronizer. A unit laid out alone gets ``rst_n`` from that synchronizer's last flop, so there it keeps its port delays, and recovery and removal are timed.
+- ``test_en`` is a false path, because it forces the clock gates open only while the scan clock is slow.
+- Before placement, resets are not buffered, so ``make synth`` times data pins only.
+
+Flow settings
+=============
+
+The flow runs with the settings below. Everything not listed keeps the platform's default.
+
+========================  =============================================================
+Setting                   Value
+========================  =============================================================
+synthesis front end       slang, ``SYNTH_ARGS = -noabc``, flattened
+corners                   WC (slow) for the flow, WC and BC for sign-off
+macros                    fakeram7 macros in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``
+core utilization          40%
+placement density         0.55
+macro halo                2 um by 2 um
+========================  =============================================================
+
+Sign-off checks
+===============
+
+``make pnr`` lays out every unit, even after one fails, and then prints one table of all of them. A unit passes only when all of the following hold:
+
+- every net is routed and the design reports itself routed;
+- the detailed router leaves no DRC violation;
+- worst setup and hold slack and their total negative slack are not below zero at WC and at BC;
+- ``check_setup`` reports no unconstrained endpoint, missing clock, loop or multiple clock;
+- the input paths at both corners are launched by ``clk_io`` carrying its source latency after clock tree synthesis.
+
+The summary reads a report that the flow writes at the end of each run, together with the router's metrics. A missing report or value, or a line that it does not know, fails the unit. A unit whose flow stops is also failed by name, because its older reports could otherwise be read.
+
+Power
+=====
+
+``make power`` measures power from the switching activity of the top-level test. The full-rate pulse scenario (test_pulses_full_rate: four beams, five resolutions, random DMA backpressure) runs in Verilator with a SAIF dump from time zero to the end of its first 1,620,000 cycles (2.70 ms, about 700 rounds), so that the first pulses reach the trigger and the DMA. The simulation ends with the dump, so the test itself is cut off and its verdict is not used.
+
+Each laid-out unit reads its own instance of the dump (for example ``ovf_top/u_dd_engine``) with its routed parasitics, and ``report_power`` runs at the slow corner. Nets that the dump names directly, which are the unit's ports and the flops kept under their RTL names, take their activity from it. The flow propagates activity to the rest. The top-level glue outside the units (reset synchronizer, round-time queue and clock gates) is not counted.
+
+Gate-level test
+===============
+
+``make gls`` synthesizes ``ovf_top`` at the test size and runs a cocotb test of its own (``dv/gls/test_gls.py``) on the netlist in Icarus Verilog, with the platform's cell models and the macro models in ``dv/gls/fakeram7_models.v``. The top-level testbench cannot run on the netlist, because it watches internal observation points that synthesis removes.
+
+Every flop and macro starts from X. The test holds reset for eight cycles and checks, four cycles after its release, that every control output is known: ``trig_valid``, ``irq``, ``pready``, ``pslverr``, ``s_axis_tready``, ``m_axi_awvalid``, ``m_axi_wvalid`` and ``m_axi_bready``. It then checks them on every further cycle, while it reads the identification and reset values, takes PSLVERR on a read-only and an unmapped address, loads a plan, commits a configuration and sends four rounds of spectra on all beams, after which CNT_SPECTRA must count every spectrum and CNT_DISABLED none. The test drives the stream from the falling edge, because the top-level bench's source, which drives just after the rising edge, loses beats of back-to-back packets in Icarus.
