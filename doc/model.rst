@@ -22,7 +22,7 @@ detect.py      matched filter, peak finder, clusterer, records, sensitivity    b
 dma.py         host-ring protocol checker                                      bit-exact
 top.py         whole block from packets to triggers and records                bit-exact
 stimulus.py    Gaussian noise spectra with dispersed pulses                    float64
-search.py      ideal search of the same data, expected false events            float64
+search.py      float64 pulse optimum, expected false events                    float64
 =============  ==============================================================  ==========
 
 Plan compiler
@@ -31,42 +31,41 @@ Plan compiler
 Recursion
 ---------
 
-Channel c is represented by its centre frequency, channel 0 lowest, and the default band is 0.75 to 1.5 GHz. A node of the FDMT tree covers channels c0 to c1, and its value index d is the delay in samples between the centres of c0 and c1, with time referred to c0. A node with lower child c0 to cm and upper child cm + 1 to c1 computes
+Channel c is represented by its centre frequency, channel 0 lowest, and the default band is 0.75 to 1.5 GHz. Its share of the full-band delay is s(c) = K(0, c) / K(0, N-1) with K(i, j) = f_i^-2 - f_j^-2. A node of the FDMT tree covers channels c0 to c1, and each of its values is one sum of those channels along a set of integer path delays, referred to c0. A value with lower child value a and upper child value b computes
 
-  X[d](t) = L[a](t) + U[b](t - lag)
+  X(t) = L[a](t) + U[b](t - lag).
 
-where x = d K(0, N-1) / K(c0, c1) is the full-band delay that d stands for, K(i, j) = f_i^-2 - f_j^-2, and
-
-  a = round(x K(c0, cm) / K(0, N-1)),  lag = round(x K(c0, cm+1) / K(0, N-1)),  b = d - lag.
-
-Rounding is half up. The lag reaches the first channel of the upper child, one channel beyond the lower child's own span, so the lag and the lower index differ, and the delays along a path telescope to exactly round(x) at the top channel. The root is evaluated with x = d D / (N_DM - 1), where D is the plan's largest delay (N_DM - 1 by default, smaller for a short-DM plan). Indices are computed from the root down, so every node produces only the values its parent reads.
+Values are built bottom-up. Each aims at a target full-band delay x, for which channel c should lie x (s(c) - s(c0)) samples behind c0. For each target the compiler takes, among the children's values whose targets lie near x, the lower value with the smallest worst-case error over its channels, and the upper value and integer lag with the smallest worst-case error once the lag is added. Every merge therefore corrects the rounding that its children left, instead of adding its own. Node targets step by one sample of the node's own delay span, and by half a sample for lower children, whose values pass through the level FIFO and need no ring. Targets that give the same operation share one value. The root takes x = d D / (N_DM - 1) for trial d as its targets, where D is the plan's largest delay (N_DM - 1 by default, smaller for a short-DM plan), and the values that no trial reaches are then dropped from the root down.
 
 Layout
 ------
 
-Level 0 moves the even channels into the level FIFO and the odd channels into rings. Every node of the next level then pops its lower child's values from the FIFO in ascending index order, with POP set whenever the lower index changes, and reads its upper child from a ring. Each upper-child value index has its own ring, 2^k or 3 x 2^k words long, the smallest that holds its largest lag plus one, and the rings are placed in plan order from word 0 of the stream region. The last level writes trial d with DST = trial in ascending order.
+Level 0 moves the even channels into the level FIFO and the odd channels into rings. Every node of the next level then pops its lower child's values from the FIFO in the order they were pushed, with POP set whenever the lower value changes, and reads its upper child from a ring. The compiler keeps the lower value non-decreasing along each node's operations and rejects a plan where it is not. Each upper-child value index has its own ring, 2^k or 3 x 2^k words long, the smallest that holds its largest lag plus one, and the rings are placed in plan order from word 0 of the stream region. The last level writes trial d with DST = trial in ascending order.
 
 The header holds WARMUP, which is the largest path delay plus one, and LEVEL_END of each level. The fit check rejects a plan with more entries than PLAN_DEPTH, rings beyond STREAM_WORDS, a lag beyond the LAG field, or a level FIFO that would overflow. The FIFO check requires N_BEAM times the FIFO pushes of any two consecutive levels to fit the depth 2 x N_BEAM x N_DM, because the engine may start a level for one beam while later beams still run the level before it.
 
-The table below gives the figures of the default plans.
+The table below gives the figures of the default plans. The path delay error is the difference, in samples, between a channel's path delay and its exact delay at the trial, over every trial and channel. The engine load counts every entry once per stream step, for four beams and the 1.9375 stream steps per round of the five resolutions, at ENGINE_LANES = 4 operations per cycle.
 
-==============================  =========  ==========  ==========
-Figure                          Test size  Test, D=31  Chip size
-==============================  =========  ==========  ==========
-entries                         786        378         11,276
-ring words per stream           5,070      466         319,197
-WARMUP                          128        32          1,024
-largest path delay error        1.35       1.35        2.13
-==============================  =========  ==========  ==========
+=====================================  ==========  ==========  ==========
+Figure                                 Test size   Test, D=31  Chip size
+=====================================  ==========  ==========  ==========
+entries                                907         417         13,443
+ring words per stream                  5,144       507         320,208
+WARMUP                                 128         32          1,024
+largest path delay error               0.99        1.04        1.49
+mean path delay error                  0.28        0.29        0.35
+engine cycles per round                1,757                   26,046
+cycles per round at full rate          2,289                   36,621
+=====================================  ==========  ==========  ==========
 
-The path delay error is the largest difference, in samples, between a channel's delay along its path and the inverse-square law at the trial's delay.
+With one target per sample for every node (lower_steps = 1) the plans keep the entry counts of a plain FDMT (786 and 11,253) and reach largest errors of 1.13 and 1.76 samples. The float64 reference of the sensitivity target rounds the exact delays to the nearest sample, which gives at most 0.5.
 
 Matched-filter tables
 ---------------------
 
-SEED and FACTOR assume that a requantized sample is q = a - mean(a) + e over the n channels of its spectrum, with a and e independent, e the rounding noise of variance 1/12 and Var(q) the given noise variance (2.25 by default, the reset gain of 1.5 on unit z). Channels of one spectrum are then correlated with covariance -Var(a)/n, and spectra are independent. For each trial the variance of a box of width w follows from the number of channel-samples that meet at each time offset. SEED[d] is the trial variance in Q24.8 and FACTOR[d][w] is round(4096 sqrt(Var(trial) / Var(box))), which equals 1/sqrt(w c) in Q4.12. Trial 0 keeps only the rounding noise, n/12.
+SEED and FACTOR assume that a requantized sample is q = a - mean(a) + m + e over the n channels of its spectrum, with a, m and e independent. e is the rounding of q, of variance 1/12. m is the rounding of the Q7.4 zero-DM mean, which every channel of the spectrum shares, of variance (G/16)^2/12 for the gain G, that is Var(q)/3072 on unit z. Var(q) is the given noise variance (2.25 by default, the reset gain of 1.5 on unit z). Channels of one spectrum are then correlated with covariance Var(m) - Var(a)/n, and spectra are independent. For each trial the variance of a box of width w follows from the number of channel-samples that meet at each time offset. SEED[d] is the trial variance in Q24.8 and FACTOR[d][w] is round(4096 sqrt(Var(trial) / Var(box))), which equals 1/sqrt(w c) in Q4.12. Trial 0 keeps only the two roundings, n/12 + n^2 Var(m), which is 8.33 at the test size and matches the variance measured on the model's trials within 3%.
 
-The model does not include the slow drift of the normalizer's running mean. That drift adds noise that is correlated over about 2^SHIFT spectra, and it is largest while the normalizer seeds, so wide boxes at low delay see more noise than FACTOR assumes until the normalizer has settled.
+The tables leave out the error of the normalizer's running mean. It is independent between channels and changes over about 2^SHIFT spectra, so in a trial sum the zero-DM subtraction almost cancels it. For NORM_CTRL.SHIFT = 8 it adds less than 1% to the variance of a width-32 box.
 
 Engine model
 ============
@@ -83,24 +82,25 @@ Every stage follows the Processing section of the specification in integer arith
 Sensitivity model
 =================
 
-A pulse is a top-hat of the given width in base samples, ending at a given fractional time at the centre of channel 0 and arriving earlier at higher channels by the inverse-square law. Its sampled signal is the overlap of the pulse with each sample. The float64 optimum S/N is the matched-filter S/N of that sampled signal in unit white noise after zero-DM subtraction, that is the norm of the signal with each spectrum's channel mean removed. The reported S/N is compared with this optimum.
+A pulse is a top-hat of the given width in base samples, ending at a given fractional time at the centre of channel 0 and arriving earlier at higher channels by the inverse-square law. Its sampled signal is the overlap of the pulse with each sample, and its amplitude is set so that a matched filter with the exact template of every channel, after zero-DM subtraction, gives the requested S/N. That template S/N is kept for information only.
 
-The expected number of false events comes from ``search.py``. It normalizes the raw samples of each channel, removes each spectrum's mean, sums 2^r spectra for resolution r, dedisperses along the plan's path delays and divides every box by the standard deviation of its own series over the run. Local maxima over DM at or above a threshold are clustered with the block's rules. The threshold at which this search finds a given number of clusters is found by bisection.
+The reference of the sensitivity target is ``search.pulse_optimum``, which runs the float64 search of the interface specification (section Sensitivity reference) on the same raw input. It normalizes with the generator's mean and sigma, removes each spectrum's channel mean, averages 2^r spectra for each enabled resolution, shifts every channel by its exact delay at each trial of the plan rounded to the nearest sample, forms the ten boxes and divides each by its exact sigma. A box that takes count_k channel-samples from spectrum k has the variance sum_k (count_k - count_k^2 / n) in units of the channel variance, because zero-DM subtraction leaves the channels of a spectrum with the covariance -1/n. The optimum is the largest S/N over box ends from 48 base samples before the pulse's last round to 48 plus its width after, with the resolution, trial, width and end at which it occurs.
+
+The expected number of false events also comes from ``search.py``. It normalizes the raw samples of each channel, removes each spectrum's mean, sums 2^r spectra for resolution r, dedisperses along the plan's path delays and divides every box by the standard deviation of its own series over the run. Local maxima over DM at or above a threshold are clustered with the block's rules. The threshold at which this search finds a given number of clusters is found by bisection.
 
 Known limits of the design
 --------------------------
 
-The runs of the model show three effects that the specification's arithmetic produces and that the tests measure. The table below gives them.
+The table below gives the effects that the model runs show and that the tests measure.
 
 =================================================  ===============================================================================
 Effect                                             Size in the model
 =================================================  ===============================================================================
-matched-filter mean update uses a floor shift      mu settles 0.5 trial units low at MF_CTRL.SHIFT = 8, so a width-w box gains
-                                                   0.5 w / sigma_box (about +0.9 S/N at trial 0, +0.23 at trial 60, width 32)
-a bright pulse leaves the box history              the trial variance near its DM rises by about min(S^2, 16 w) / 2^SHIFT of itself
-                                                   (+140% for width 32 at S/N 20) and decays over 2^SHIFT steps
-trial 0 seed                                       the seed assumes rounding noise only, the measured trial-0 variance is 1.6 times
-                                                   the seed
+FDMT path delays                                   a noise-free pulse of width 1 or 2 keeps 0.97 of the S/N that nearest-sample
+                                                   delays give on average over 60 random pulses, and 0.88 at worst
+ridge in DM and time                               a box wider than the pulse gives S/N within a few percent along a diagonal of
+                                                   trials and rounds at one resolution, so the clusterer's estimate point reports
+                                                   the coarsest resolution within the margin
 =================================================  ===============================================================================
 
 

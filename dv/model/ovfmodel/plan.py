@@ -3,32 +3,32 @@
 # ----------------------------------------------------------------------------
 """FDMT plan compiler.
 
-Channel c is represented by its centre frequency f_c, channel 0 lowest. A
-node of the tree covers channels c0 to c1 and its value index d is the
-dispersion delay, in samples, between f_c0 and f_c1. Time is referred to
-f_c0. A node with lower child c0..cm and upper child cm+1..c1 computes
+Channel c is represented by its centre frequency f_c, channel 0 lowest, and
+s(c) = K(0, c) / K(0, N-1) with K(i, j) = f_i^-2 - f_j^-2 is its share of the
+full-band delay. A node of the tree covers channels c0 to c1, and each of its
+values is one sum of those channels along a set of integer path delays,
+referred to f_c0. A value with lower child value a and upper child value b
+computes
 
-    X[d](t) = L[a](t) + U[b](t - lag)
+    X(t) = L[a](t) + U[b](t - lag)
 
-with x = d * K(0, N-1) / K(c0, c1) the full-band delay that d stands for,
-K(i, j) = f_i^-2 - f_j^-2, and
+Values are built bottom-up. Each value aims at a target full-band delay x,
+for which channel c should sit x * (s(c) - s(c0)) samples behind c0. For each
+target the compiler picks, among the children's values near x, the lower
+value with the smallest worst-case error and the upper value and integer lag
+with the smallest worst-case error once the lag is added, so every merge
+corrects the rounding its children left behind. Targets step by one sample
+of the node's own delay span, and by half a sample for lower children, whose
+values pass through the level FIFO and need no ring. Targets that give the
+same operation share one value. The root takes the trials' delays
+x = d * max_delay / (N_DM - 1) as its targets, and the values that no trial
+reaches are then dropped top-down.
 
-    a   = round(x * K(c0, cm)   / K(0, N-1))
-    lag = round(x * K(c0, cm+1) / K(0, N-1))
-    b   = d - lag
-
-rounding half up. Because the lower child covers c0..cm and the upper child
-starts one channel above it, the lag is not the lower child's index, and
-both come from the same x so the delays telescope: the total delay of the
-top channel of trial d is exactly round(x). The root is evaluated with
-x = d * max_delay / (N_DM - 1), so a short-DM plan spaces its trials below
-one sample. Indices are computed top-down, so each node produces only the
-values its parent reads.
-
-Lower-child values pass through the level FIFO in ascending index order.
-Every upper-child value index gets its own ring of 2^k or 3 * 2^k words,
-the smallest that holds its largest lag plus one. Rings are placed in plan
-order from word 0 of the stream region.
+Lower-child values pass through the level FIFO in production order, which the
+compiler keeps non-decreasing along the parent's operations. Every
+upper-child value gets its own ring of 2^k or 3 * 2^k words, the smallest
+that holds its largest lag plus one. Rings are placed in plan order from word
+0 of the stream region.
 """
 import math
 from dataclasses import dataclass, field
@@ -159,12 +159,16 @@ def channel_freqs(n_chan, f_lo, f_hi):
 
 
 def compile_plan(sizes=TEST_SIZE, f_lo=0.75, f_hi=1.5, max_delay=None,
-                 noise_var=None, zero_dm=True):
+                 noise_var=None, zero_dm=True, lower_steps=2, zero_dm_var=None):
     """Compile the plan, its header, ring layout and matched-filter tables.
 
     max_delay is the full-band delay of the last trial in samples (default
     N_DM - 1). noise_var is the variance of one requantized sample, used
     for SEED and FACTOR (default 2.25, the default gain of 1.5 on unit z).
+    lower_steps is the number of lower-child targets per sample of span.
+    zero_dm_var is the variance, in requantized units, of the rounding of
+    the zero-DM mean (default that of a Q7.4 mean on unit z at the gain that
+    gives noise_var).
     """
     n_chan, n_dm = sizes.n_chan, sizes.n_dm
     if n_chan < 2 or n_chan & (n_chan - 1):
@@ -176,40 +180,11 @@ def compile_plan(sizes=TEST_SIZE, f_lo=0.75, f_hi=1.5, max_delay=None,
     k_full = inv_sq[0] - inv_sq[-1]
     levels = sizes.chan_w
 
-    def k_span(c_low, c_high):
-        return inv_sq[c_low] - inv_sq[c_high]
-
-    # needed indices, top-down
-    root = (levels, 0)
     trial_delay = np.arange(n_dm) * (max_delay / (n_dm - 1) if n_dm > 1 else 0.0)
-    ops = {}                  # node -> list of (d, a, lag, b) in production order
-    needed = {root: None}
-    for level in range(levels, 0, -1):
-        span = 1 << level
-        for index in range(n_chan >> level):
-            node = (level, index)
-            c0 = index * span
-            c1 = c0 + span - 1
-            cm = c0 + span // 2 - 1
-            if node == root:
-                items = [(d, trial_delay[d]) for d in range(n_dm)]
-            else:
-                items = [(d, d * k_full / k_span(c0, c1)) for d in sorted(needed[node])]
-            node_ops = []
-            for d, x in items:
-                lag = round_half_up(x * k_span(c0, cm + 1) / k_full)
-                top = round_half_up(x) if node == root else d
-                a = round_half_up(x * k_span(c0, cm) / k_full) if cm > c0 else 0
-                b = max(0, top - lag)
-                node_ops.append((d, a, lag, b))
-            ops[node] = node_ops
-            lower = (level - 1, 2 * index)
-            upper = (level - 1, 2 * index + 1)
-            needed[lower] = {a for _, a, _, _ in node_ops}
-            needed[upper] = {b for _, _, _, b in node_ops}
-    for channel in range(n_chan):
-        if needed[(0, channel)] != {0}:
-            raise PlanError("a channel is read at a nonzero index")
+    share = (inv_sq[0] - inv_sq) / k_full
+    values = _node_values(n_chan, levels, share, trial_delay, max_delay, lower_steps)
+    ops = _used_operations(values, n_chan, levels)
+    root = (levels, 0)
 
     # rings for upper-child values
     max_lag = {}
@@ -267,21 +242,7 @@ def compile_plan(sizes=TEST_SIZE, f_lo=0.75, f_hi=1.5, max_delay=None,
         fifo_pushes.append(pushes)
 
     # path delays per trial and channel
-    delays = np.zeros((n_dm, n_chan), dtype=np.int64)
-    lookup = {node: {d: (a, lag, b) for d, a, lag, b in node_ops}
-              for node, node_ops in ops.items()}
-
-    def walk(node, d, offset, out):
-        level, index = node
-        if level == 0:
-            out[index] = offset
-            return
-        a, lag, b = lookup[node][d]
-        walk((level - 1, 2 * index), a, offset, out)
-        walk((level - 1, 2 * index + 1), b, offset + lag, out)
-
-    for trial in range(n_dm):
-        walk(root, trial, 0, delays[trial])
+    delays = np.array(values[root].paths, dtype=np.int64)
 
     plan = Plan(sizes=sizes, entries=entries, warmup=int(delays.max()) + 1,
                 level_end=level_end, rings=sorted(rings.values(), key=lambda r: r.base),
@@ -290,8 +251,113 @@ def compile_plan(sizes=TEST_SIZE, f_lo=0.75, f_hi=1.5, max_delay=None,
     check_fit(plan)
     if noise_var is None:
         noise_var = 2.25
-    plan.seed, plan.factor = mf_tables(delays, noise_var, zero_dm)
+    if zero_dm_var is None:
+        zero_dm_var = noise_var / ZERO_DM_STEPS
+    plan.seed, plan.factor = mf_tables(delays, noise_var, zero_dm, zero_dm_var)
     return plan
+
+
+# ============================================================================
+# Node values
+# ============================================================================
+SEARCH_WINDOW = 4
+
+
+@dataclass
+class _Values:
+    target: np.ndarray          # full-band delay each value aims at, ascending
+    paths: np.ndarray           # [value, channel] path delay from c0
+    ops: list                   # (a, lag, b) of each value
+
+
+def _worst(errors):
+    """Worst-case error per row, with the mean square as a tie break."""
+    return np.abs(errors).max(axis=1) + 1e-3 * (errors * errors).mean(axis=1)
+
+
+def _node_values(n_chan, levels, share, trial_delay, max_delay, lower_steps):
+    values = {(0, c): _Values(np.zeros(1), np.zeros((1, 1), dtype=np.int64), [None])
+              for c in range(n_chan)}
+    for level in range(1, levels + 1):
+        span = 1 << level
+        half = span // 2
+        for index in range(n_chan >> level):
+            c0 = index * span
+            rel = share[c0:c0 + span] - share[c0]
+            lower = values[(level - 1, 2 * index)]
+            upper = values[(level - 1, 2 * index + 1)]
+            is_root = level == levels
+            if is_root:
+                targets = trial_delay
+            else:
+                steps = lower_steps if index % 2 == 0 else 1
+                count = int(math.ceil(max_delay * rel[-1] * steps)) + 1
+                targets = np.arange(count) / (steps * rel[-1])
+            window_low = SEARCH_WINDOW * lower_steps
+            window_up = SEARCH_WINDOW
+            seen = {}
+            out_target, out_paths, out_ops = [], [], []
+            last_a = 0
+            for x in targets:
+                ideal = x * rel
+                # lower child, never behind the last one taken
+                centre = int(np.searchsorted(lower.target, x))
+                first = max(last_a, centre - window_low)
+                stop = min(len(lower.target), max(centre + window_low + 1, first + 1))
+                choices = np.arange(first, stop)
+                score = _worst(lower.paths[choices] - ideal[None, :half])
+                a = int(choices[np.argmin(score)])
+
+                # upper child and its lag
+                centre = int(np.searchsorted(upper.target, x))
+                choices = np.arange(max(0, centre - window_up),
+                                    min(len(upper.target), centre + window_up + 1))
+                rest = ideal[None, half:] - upper.paths[choices]
+                lags = np.floor((rest.min(axis=1) + rest.max(axis=1)) / 2 + 0.5)
+                lags = np.maximum(lags, 0).astype(np.int64)
+                score = _worst(upper.paths[choices] + lags[:, None] - ideal[None, half:])
+                pick = int(np.argmin(score))
+                b, lag = int(choices[pick]), int(lags[pick])
+
+                key = (a, lag, b)
+                if is_root or key not in seen:
+                    seen[key] = len(out_ops)
+                    last_a = a
+                    out_target.append(x)
+                    out_ops.append(key)
+                    out_paths.append(np.concatenate([lower.paths[a], upper.paths[b] + lag]))
+            values[(level, index)] = _Values(np.array(out_target), np.array(out_paths), out_ops)
+    return values
+
+
+def _used_operations(values, n_chan, levels):
+    """Operations of the values some trial reaches, renumbered in production order."""
+    root = (levels, 0)
+    keep = {root: list(range(len(values[root].ops)))}
+    ops = {}
+    for level in range(levels, 0, -1):
+        for index in range(n_chan >> level):
+            node = (level, index)
+            node_ops = values[node].ops
+            used = keep.get(node, [])
+            lower_used = sorted({node_ops[v][0] for v in used})
+            upper_used = sorted({node_ops[v][2] for v in used})
+            lower_of = {v: i for i, v in enumerate(lower_used)}
+            upper_of = {v: i for i, v in enumerate(upper_used)}
+            renumbered = []
+            for position, v in enumerate(used):
+                a, lag, b = node_ops[v]
+                renumbered.append((position, lower_of[a], lag, upper_of[b]))
+            order = [a for _, a, _, _ in renumbered]
+            if order != sorted(order):
+                raise PlanError("lower-child values out of FIFO order")
+            ops[node] = renumbered
+            keep[(level - 1, 2 * index)] = lower_used
+            keep[(level - 1, 2 * index + 1)] = upper_used
+            values[node] = _Values(values[node].target[used], values[node].paths[used],
+                                   [node_ops[v] for v in used])
+    return ops
+
 
 
 def check_fit(plan):
@@ -319,20 +385,27 @@ def check_fit(plan):
 # ============================================================================
 QUANT_VAR = 1.0 / 12.0
 
+# The zero-DM mean m0 is rounded to Q7.4, a step of 1/16 of unit z, and the
+# gain G scales it with the samples, so its rounding has the variance
+# (G / 16)^2 / 12, which is noise_var / 3072 for unit z.
+ZERO_DM_STEPS = 16 * 16 * 12
 
-def box_variances(delays_row, noise_var, zero_dm=True, widths=BOX_WIDTHS):
+
+def box_variances(delays_row, noise_var, zero_dm=True, widths=BOX_WIDTHS, common_var=0.0):
     """Variance of the box sums of one trial, in squared requantized units.
 
-    Each requantized sample is q = a - mean(a) + e over the n channels of
-    its spectrum, with a and e independent, Var(e) = 1/12 for the rounding
-    and Var(q) = noise_var. Channels of one spectrum are then correlated
-    with covariance -Var(a)/n, and samples of different spectra are not.
+    Each requantized sample is q = a - mean(a) + m + e over the n channels of
+    its spectrum, with a, m and e independent. e is the rounding of q, with
+    Var(e) = 1/12. m is the rounding of the zero-DM mean, common to every
+    channel of the spectrum, with Var(m) = common_var. Var(q) = noise_var.
+    Channels of one spectrum are then correlated with covariance
+    common_var - Var(a)/n, and samples of different spectra are not.
     """
     n = len(delays_row)
     if zero_dm:
-        var_a = max(noise_var - QUANT_VAR, 0.0) / (1.0 - 1.0 / n)
-        same = var_a * (1.0 - 1.0 / n) + QUANT_VAR
-        cross = -var_a / n
+        var_a = max(noise_var - QUANT_VAR - common_var, 0.0) / (1.0 - 1.0 / n)
+        same = var_a * (1.0 - 1.0 / n) + QUANT_VAR + common_var
+        cross = common_var - var_a / n
     else:
         same, cross = noise_var, 0.0
     result = []
@@ -343,11 +416,11 @@ def box_variances(delays_row, noise_var, zero_dm=True, widths=BOX_WIDTHS):
     return result
 
 
-def mf_tables(delays, noise_var, zero_dm=True):
+def mf_tables(delays, noise_var, zero_dm=True, common_var=0.0):
     """SEED[d] (Q24.8) and FACTOR[d][w] (Q4.12) for every trial."""
     seeds, factors = [], []
     for row in delays:
-        var = box_variances(row, noise_var, zero_dm)
+        var = box_variances(row, noise_var, zero_dm, common_var=common_var)
         trial_var = var[0]
         seeds.append(min(0xFFFFFFFF, round_half_up(trial_var * 256.0)))
         factor_row = []

@@ -5,9 +5,9 @@ import numpy as np
 import pytest
 
 from ovfmodel.consts import CHIP_SIZE, R, TEST_SIZE, Sizes
-from ovfmodel.plan import (DST_FIFO, DST_RING, DST_TRIAL, KIND_ADD, KIND_MOVE, PlanError,
-                           box_variances, compile_plan, decode_entry, encode_add,
-                           encode_move, ideal_delays, length_of_code, ring_length)
+from ovfmodel.plan import (DST_FIFO, DST_RING, DST_TRIAL, KIND_ADD, KIND_MOVE,
+                           ZERO_DM_STEPS, PlanError, box_variances, compile_plan, decode_entry,
+                           encode_add, encode_move, ideal_delays, length_of_code, ring_length)
 
 
 @pytest.fixture(scope="module")
@@ -72,15 +72,33 @@ def test_delays_follow_dispersion(plan):
     assert (np.diff(delays, axis=1) >= 0).all()
     assert (delays[:, -1] == np.arange(TEST_SIZE.n_dm)).all()
     assert plan.warmup == delays.max() + 1
-    assert np.abs(delays - ideal_delays(plan)).max() <= 1.5
+    error = np.abs(delays - ideal_delays(plan))
+    assert error.max() <= 1.0
+    assert error.mean() <= 0.29
 
 
 def test_short_plan():
     short = compile_plan(max_delay=15)
     assert short.warmup == 16
     assert short.delays[-1, -1] == 15
-    assert np.abs(short.delays - ideal_delays(short)).max() <= 1.5
+    assert np.abs(short.delays - ideal_delays(short)).max() <= 1.0
     assert len(short.entries) < len(compile_plan().entries)
+
+
+def test_one_step_plan_is_no_larger():
+    # one target per sample everywhere gives the entry count of a plain FDMT
+    plain = compile_plan(lower_steps=1)
+    assert len(plain.entries) <= len(compile_plan().entries)
+    assert np.abs(plain.delays - ideal_delays(plain)).max() <= 1.2
+
+
+def test_lower_values_in_fifo_order(plan):
+    # every lower-child value is popped once, in the order it was pushed
+    fields = [decode_entry(e) for e in plan.entries]
+    for level in range(1, TEST_SIZE.levels):
+        first = plan.level_end[level - 1] + 1
+        pops = sum(f["pop"] for f in fields[first:plan.level_end[level] + 1])
+        assert pops == plan.fifo_pushes[level - 1]
 
 
 def test_chip_size_fits():
@@ -89,6 +107,7 @@ def test_chip_size_fits():
     assert chip.state_words <= CHIP_SIZE.stream_words
     assert chip.warmup == CHIP_SIZE.n_dm
     assert max(r.length for r in chip.rings) <= 1024
+    assert np.abs(chip.delays - ideal_delays(chip)).max() <= 1.5
 
 
 # ============================================================================
@@ -118,8 +137,9 @@ def test_fit_check_plan_depth():
 def test_mf_tables(plan):
     assert len(plan.seed) == TEST_SIZE.n_dm
     assert all(len(row) == 10 for row in plan.factor)
-    # zero-DM subtraction leaves only rounding noise in trial 0
-    assert plan.seed[0] == round(TEST_SIZE.n_chan / 12 * 256)
+    # trial 0 keeps the rounding of every sample and of the shared zero-DM mean
+    n = TEST_SIZE.n_chan
+    assert plan.seed[0] == round((n / 12 + n * n * 2.25 / ZERO_DM_STEPS) * 256)
     assert plan.factor[0][0] == 4096
     # white noise: factor is 1/sqrt(w)
     var = box_variances(plan.delays[100], 2.0, zero_dm=False)
@@ -128,11 +148,12 @@ def test_mf_tables(plan):
 
 def test_seed_matches_simulated_noise(plan):
     from ovfmodel.fdmt import dedisperse_direct
+    # z in Q7.4, zero-DM mean rounded to Q7.4, gain 1.5, as the requantizer does
     rng = np.random.default_rng(5)
-    n_time = 4000
-    z = rng.normal(0.0, 1.5, size=(n_time, TEST_SIZE.n_chan))
-    z -= z.mean(axis=1, keepdims=True)
-    q = np.clip(np.floor(z + 0.5), -8, 7).astype(np.int64)
+    n_time = 12000
+    z = np.round(rng.normal(0.0, 1.0, size=(n_time, TEST_SIZE.n_chan)) * 16) / 16
+    zero_dm = np.round(z.mean(axis=1, keepdims=True) * 16) / 16
+    q = np.clip(np.floor((z - zero_dm) * 1.5 + 0.5), -8, 7).astype(np.int64)
     noise_var = float(q.var())
     check = compile_plan(noise_var=noise_var)
     out = dedisperse_direct(q, check.delays)[check.warmup:]
