@@ -184,6 +184,12 @@ module ovf_ingest_chk #(
   c_gap_spectrum :
   cover property (@(posedge clk) disable iff (!rst_n) beat && ing_gap && !ing_mark);
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+  c_tready_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) s_axis_tvalid && !s_axis_tready);
+
 endmodule
 
 bind ovf_ingest ovf_ingest_chk #(

@@ -163,16 +163,23 @@ module ovf_regs_chk #(
   // Cover points
   // ==========================================================================
   c_commit_plan_swap :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      cfg_epoch != $past(cfg_epoch) && cfg_plan_bank != $past(cfg_plan_bank));
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_epoch != $past(
+      cfg_epoch
+  ) && cfg_plan_bank != $past(
+      cfg_plan_bank
+  ));
 
   c_commit_no_swap :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      cfg_epoch != $past(cfg_epoch) && cfg_plan_bank == $past(cfg_plan_bank));
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_epoch != $past(
+      cfg_epoch
+  ) && cfg_plan_bank == $past(
+      cfg_plan_bank
+  ));
 
   c_commit_no_beam :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      cfg_epoch != $past(cfg_epoch) && cfg_beam_en[N_BEAM-1:0] == {N_BEAM{1'b0}});
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_epoch != $past(
+      cfg_epoch
+  ) && cfg_beam_en[N_BEAM-1:0] == {N_BEAM{1'b0}});
 
 endmodule
 

@@ -45,7 +45,6 @@ module ovf_rfi #(
 );
 
   `include "ovf_params.vh"
-  `include "ovf_regs.vh"
 
   // ==========================================================================
   // Local sizes
@@ -57,12 +56,6 @@ module ovf_rfi #(
   localparam integer FLAG_BANKS = 4;
   localparam integer FLAG_BANK_W = 2;
   localparam integer BLK_W = 4;
-  localparam integer ROUNDS_W = 4;
-  localparam integer THR_W = 12;
-  localparam integer SK_W = 16;
-  localparam integer SPEC_THR_W = 8;
-  localparam integer SPEC_SHIFT_W = 4;
-  localparam integer SPEC_VMIN_W = 16;
   localparam integer ENTRY_W = Z_W + 2;
   localparam integer BUF_SAMPLES = (RFI_BLOCK_MAX + 1) * N_BEAM * N_CHAN;
   localparam integer BUF_PAIRS = BUF_SAMPLES / 2;
@@ -72,7 +65,6 @@ module ovf_rfi #(
   localparam integer DESC_CNT_W = $clog2(DESC_DEPTH + 1);
   localparam integer OUT_DEPTH = 4;
   localparam integer OUT_CNT_W = $clog2(OUT_DEPTH + 1);
-  localparam integer PIPE_STAGES = 6;
 
   localparam integer CHAN_MAX = N_CHAN - 1;
   localparam integer WORD_MAX = WORD_CHANS - 1;
@@ -80,8 +72,6 @@ module ovf_rfi #(
   localparam integer AHEAD_MAX = FLAG_BANKS - 2;
   localparam integer AGE_MAX = 7;
 
-  localparam [2:0] WIN_SEL_MASK = 3'd1;
-  localparam [15:0] MASK_WORDS_16 = MASK_WORDS[15:0];
   localparam [CHAN_W-1:0] CHAN_LAST = CHAN_MAX[CHAN_W-1:0];
   localparam [WORD_SEL_W-1:0] WORD_LAST = WORD_MAX[WORD_SEL_W-1:0];
   localparam [PAIR_W-1:0] PAIR_LAST = PAIR_MAX[PAIR_W-1:0];
@@ -94,23 +84,11 @@ module ovf_rfi #(
   localparam [BLK_W-1:0] BLK_ONE = 1;
   localparam [BLK_W-1:0] BLK_AHEAD_MAX = AHEAD_MAX[BLK_W-1:0];
   localparam [BLK_W-1:0] BLK_AGE_MAX = AGE_MAX[BLK_W-1:0];
-  localparam [ROUNDS_W-1:0] ROUNDS_ONE = 1;
-  localparam [MASK_WORDS-1:0] MASK_WORD_ONE = 1;
 
-  // beat fields through stages 2 to 7
-  localparam integer BT_CLIP = 0;
-  localparam integer BT_STATIC = BT_CLIP + 1;
-  localparam integer BT_Z = BT_STATIC + 1;
-  localparam integer BT_EPOCH = BT_Z + Z_W;
-  localparam integer BT_BLANK = BT_EPOCH + EPOCH_W;
-  localparam integer BT_GAP = BT_BLANK + 1;
-  localparam integer BT_CHAN = BT_GAP + 1;
-  localparam integer BT_BEAM = BT_CHAN + CHAN_W;
-  localparam integer BT_BLOCK = BT_BEAM + BEAM_W;
-  localparam integer BT_CLOSE = BT_BLOCK + BLK_W;
-  localparam integer BT_CFG = BT_CLOSE + 1;
-  localparam integer BT_MARK = BT_CFG + 1;
-  localparam integer BEAT_W = BT_MARK + 1;
+  // buffer entry fields
+  localparam integer EN_CLIP = 0;
+  localparam integer EN_STATIC = EN_CLIP + 1;
+  localparam integer EN_Z = EN_STATIC + 1;
 
   // descriptor fields, one per spectrum or marker
   localparam integer DS_BLOCK = 0;
@@ -155,10 +133,7 @@ module ovf_rfi #(
   input [SAMPLE_W-1:0] nst_x;
   input [Z_W-1:0] nst_z;
   input [31:0] cfg_rfi_ctrl;
-  // bits 15:12 of RFI_SPEC are reserved
-  /* verilator lint_off UNUSEDSIGNAL */
   input [31:0] cfg_rfi_spec;
-  /* verilator lint_on UNUSEDSIGNAL */
   input [31:0] cfg_rfi_sk;
   input cfg_mask_bank;
   input win_wr_valid;
@@ -183,16 +158,16 @@ module ovf_rfi #(
   // ==========================================================================
   // Declarations shared across sections
   // ==========================================================================
-  wire [   SAMPLES_W-1:0] buf_used;
-  reg  [   SAMPLES_W-1:0] buf_in_total;
-  reg  [   SAMPLES_W-1:0] buf_out_total;
-  reg  [  DESC_CNT_W-1:0] desc_used;
-  reg  [       BLK_W-1:0] blk_in;
-  reg  [       BLK_W-1:0] blk_closed;
-  reg  [       BLK_W-1:0] blk_retired;
-  wire                    desc_pop;
-  wire                    out_take;
-  wire [       OUT_W-1:0] out_entry;
+  wire [ SAMPLES_W-1:0] buf_used;
+  reg  [ SAMPLES_W-1:0] buf_in_total;
+  reg  [ SAMPLES_W-1:0] buf_out_total;
+  reg  [DESC_CNT_W-1:0] desc_used;
+  wire [     BLK_W-1:0] blk_in;
+  reg  [     BLK_W-1:0] blk_closed;
+  reg  [     BLK_W-1:0] blk_retired;
+  wire                  desc_pop;
+  wire                  out_take;
+  wire [     OUT_W-1:0] out_entry;
 
   // ==========================================================================
   // Input acceptance
@@ -200,30 +175,12 @@ module ovf_rfi #(
   // Ready depends on registered occupancy only, never on the offered beat.
   // The block check keeps one block of margin because a closing marker in
   // stage 1 has not yet advanced blk_in.
-  wire                    nst_take;
-  wire                    nst_take_sample;
-  wire                    nst_take_desc;
-  wire                    mask_wr;
-  wire                    mask_wr_conflict;
-  wire [       BLK_W-1:0] blk_ahead;
+  wire                  nst_take;
+  wire                  nst_take_sample;
+  wire                  nst_take_desc;
+  wire                  mask_wr_conflict;
+  wire [     BLK_W-1:0] blk_ahead;
 
-  reg  [     EPOCH_W-1:0] act_epoch;
-  reg                     act_mask_bank;
-  reg                     act_clip_en;
-  reg                     act_spec_en;
-  reg                     act_sk_en;
-  reg  [    ROUNDS_W-1:0] act_sk_m;
-  reg  [       THR_W-1:0] act_chan_thr;
-  reg  [  SPEC_THR_W-1:0] act_spec_thr;
-  reg  [SPEC_SHIFT_W-1:0] act_spec_shift;
-  reg  [ SPEC_VMIN_W-1:0] act_spec_vmin;
-  reg  [        SK_W-1:0] act_sk_lo;
-  reg  [        SK_W-1:0] act_sk_hi;
-  wire                    nst_epoch_new;
-
-  assign mask_wr = win_wr_valid & (win_wr_sel == WIN_SEL_MASK) & (win_wr_addr < MASK_WORDS_16);
-  assign mask_wr_conflict = mask_wr & ((win_wr_bank == act_mask_bank)
-                                     | (win_wr_bank == cfg_mask_bank));
   assign blk_ahead = blk_in - blk_retired;
 
   // The buffer occupancy is kept as two running totals, so that the late
@@ -239,7 +196,6 @@ module ovf_rfi #(
   assign nst_take = nst_valid & nst_ready;
   assign nst_take_sample = nst_take & ~nst_mark;
   assign nst_take_desc = nst_take & (nst_mark | (nst_chan == CHAN_LAST));
-  assign nst_epoch_new = nst_epoch != act_epoch;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -260,274 +216,80 @@ module ovf_rfi #(
   end
 
   // ==========================================================================
-  // Active configuration
+  // Stages 1 to 7: configuration, masks, clip and flags
   // ==========================================================================
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      act_epoch      <= {EPOCH_W{1'b0}};
-      act_mask_bank  <= 1'b0;
-      act_clip_en    <= RST_RFI_CTRL[RFI_CLIP_EN];
-      act_spec_en    <= RST_RFI_CTRL[RFI_SPEC_EN];
-      act_sk_en      <= RST_RFI_CTRL[RFI_SK_EN];
-      act_sk_m       <= RST_RFI_CTRL[RFI_SK_M_LSB+:ROUNDS_W];
-      act_chan_thr   <= RST_RFI_CTRL[RFI_CHAN_THR_LSB+:THR_W];
-      act_spec_thr   <= RST_RFI_SPEC[RFI_SPEC_THR_LSB+:SPEC_THR_W];
-      act_spec_shift <= RST_RFI_SPEC[RFI_SPEC_SHIFT_LSB+:SPEC_SHIFT_W];
-      act_spec_vmin  <= RST_RFI_SPEC[RFI_SPEC_VMIN_LSB+:SPEC_VMIN_W];
-      act_sk_lo      <= RST_RFI_SK[RFI_SK_LO_LSB+:SK_W];
-      act_sk_hi      <= RST_RFI_SK[RFI_SK_HI_LSB+:SK_W];
-    end else if (nst_take & nst_epoch_new) begin
-      act_epoch      <= nst_epoch;
-      act_mask_bank  <= cfg_mask_bank;
-      act_clip_en    <= cfg_rfi_ctrl[RFI_CLIP_EN];
-      act_spec_en    <= cfg_rfi_ctrl[RFI_SPEC_EN];
-      act_sk_en      <= cfg_rfi_ctrl[RFI_SK_EN];
-      act_sk_m       <= cfg_rfi_ctrl[RFI_SK_M_LSB+:ROUNDS_W];
-      act_chan_thr   <= cfg_rfi_ctrl[RFI_CHAN_THR_LSB+:THR_W];
-      act_spec_thr   <= cfg_rfi_spec[RFI_SPEC_THR_LSB+:SPEC_THR_W];
-      act_spec_shift <= cfg_rfi_spec[RFI_SPEC_SHIFT_LSB+:SPEC_SHIFT_W];
-      act_spec_vmin  <= cfg_rfi_spec[RFI_SPEC_VMIN_LSB+:SPEC_VMIN_W];
-      act_sk_lo      <= cfg_rfi_sk[RFI_SK_LO_LSB+:SK_W];
-      act_sk_hi      <= cfg_rfi_sk[RFI_SK_HI_LSB+:SK_W];
-    end
-  end
+  wire               s7_valid;
+  wire               s7_mark;
+  wire               s7_cfg;
+  wire               s7_close;
+  wire [  BLK_W-1:0] s7_block;
+  wire [ BEAM_W-1:0] s7_beam;
+  wire [ CHAN_W-1:0] s7_chan;
+  wire               s7_gap;
+  wire               s7_blank;
+  wire [EPOCH_W-1:0] s7_epoch;
+  wire [    Z_W-1:0] s7_z;
+  wire               s7_static;
+  wire               s7_clip;
+  wire               sk_flag_s7;
+  wire               spec_flag_s7;
 
-  // ==========================================================================
-  // Static channel masks
-  // ==========================================================================
-  // A word reads as zero until it is written, because the RAM holds no
-  // defined value after reset and software can only write the idle copy.
-  wire [ MASK_WORDS-1:0] mask_written [0:1];
-  wire                   mask_rd;
-  wire                   mask_rd_bank;
-  wire [MASK_ADDR_W-1:0] mask_rd_addr;
-  wire [MASK_ADDR_W-1:0] mask_wr_addr;
-  wire [           31:0] mask_rdata   [0:1];
-
-  assign mask_rd      = nst_take_sample & (nst_chan[WORD_SEL_W-1:0] == {WORD_SEL_W{1'b0}});
-  assign mask_rd_bank = nst_epoch_new ? cfg_mask_bank : act_mask_bank;
-  assign mask_rd_addr = {nst_beam, nst_chan[CHAN_W-1:WORD_SEL_W]};
-  assign mask_wr_addr = win_wr_addr[MASK_ADDR_W-1:0];
-
-  genvar copy;
-  generate
-    for (copy = 0; copy < 2; copy = copy + 1) begin : g_mask
-      wire                  mask_wr_here;
-      wire                  mask_rd_here;
-      reg  [MASK_WORDS-1:0] mask_written_q;
-
-      assign mask_wr_here = mask_wr & (win_wr_bank == copy);
-      assign mask_rd_here = mask_rd & (mask_rd_bank == copy);
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          mask_written_q <= {MASK_WORDS{1'b0}};
-        end else if (mask_wr_here) begin
-          mask_written_q <= mask_written_q | (MASK_WORD_ONE << mask_wr_addr);
-        end
-      end
-
-      assign mask_written[copy] = mask_written_q;
-
-      ovf_sram_sp #(
-          .WIDTH(32),
-          .DEPTH(MASK_WORDS)
-      ) u_mask_ram (
-          .clk  (clk),
-          .sleep(1'b0),
-          .ce   (mask_wr_here | mask_rd_here),
-          .we   (mask_wr_here),
-          .addr (mask_wr_here ? mask_wr_addr : mask_rd_addr),
-          .wdata(win_wr_data),
-          .rdata(mask_rdata[copy])
-      );
-    end
-  endgenerate
-
-  // ==========================================================================
-  // Stage 1: registered beat, masks, clip and block boundaries
-  // ==========================================================================
-  reg                 s1_valid;
-  reg                 s1_mark;
-  reg                 s1_cfg;
-  reg  [  BEAM_W-1:0] s1_beam;
-  reg  [  CHAN_W-1:0] s1_chan;
-  reg                 s1_gap;
-  reg                 s1_blank;
-  reg  [ EPOCH_W-1:0] s1_epoch;
-  reg  [SAMPLE_W-1:0] s1_x;
-  reg  [     Z_W-1:0] s1_z;
-  reg                 s1_mask_load;
-  reg                 s1_mask_bank;
-  reg                 s1_mask_written;
-  reg  [        31:0] mask_word_q;
-  reg  [ROUNDS_W-1:0] blk_rounds;
-
-  wire                s1_sample;
-  wire [        31:0] s1_mask_word;
-  wire                s1_static;
-  wire [     Z_W-1:0] s1_z_mag;
-  wire                s1_clip;
-  wire                s1_close;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s1_valid <= 1'b0;
-    end else begin
-      s1_valid <= nst_take;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (nst_take) begin
-      s1_mark         <= nst_mark;
-      s1_cfg          <= nst_cfg;
-      s1_beam         <= nst_beam;
-      s1_chan         <= nst_chan;
-      s1_gap          <= nst_gap;
-      s1_blank        <= nst_blank;
-      s1_epoch        <= nst_epoch;
-      s1_x            <= nst_x;
-      s1_z            <= nst_z;
-      s1_mask_load    <= mask_rd;
-      s1_mask_bank    <= mask_rd_bank;
-      s1_mask_written <= mask_written[mask_rd_bank][mask_rd_addr];
-    end
-  end
-
-  assign s1_sample = s1_valid & ~s1_mark;
-  assign s1_mask_word = ~s1_mask_load ? mask_word_q
-                      : (s1_mask_written ? mask_rdata[s1_mask_bank] : 32'd0);
-  assign s1_static = s1_mask_word[s1_chan[WORD_SEL_W-1:0]];
-  assign s1_z_mag = s1_z[Z_W-1] ? -s1_z : s1_z;
-  assign s1_clip = act_clip_en & (s1_z_mag > act_chan_thr);
-
-  always @(posedge clk) begin
-    if (s1_sample & s1_mask_load) begin
-      mask_word_q <= s1_mask_word;
-    end
-  end
-
-  // A block ends after M rounds or at a configuration marker.
-  assign s1_close = s1_valid & s1_mark & (s1_cfg | (blk_rounds >= act_sk_m));
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      blk_rounds <= {ROUNDS_W{1'b0}};
-      blk_in     <= {BLK_W{1'b0}};
-    end else if (s1_close) begin
-      blk_rounds <= {ROUNDS_W{1'b0}};
-      blk_in     <= blk_in + BLK_ONE;
-    end else if (s1_valid & s1_mark) begin
-      blk_rounds <= blk_rounds + ROUNDS_ONE;
-    end
-  end
-
-  // ==========================================================================
-  // Kurtosis and spectrum statistics
-  // ==========================================================================
-  wire sk_flag_s7;
-  wire spec_flag_s7;
-
-  ovf_rfi_sk #(
+  ovf_rfi_front #(
       .N_BEAM      (N_BEAM),
       .N_CHAN      (N_CHAN),
       .N_DM        (N_DM),
       .STREAM_WORDS(STREAM_WORDS)
-  ) u_sk (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .acc_read  (nst_take_sample & ~nst_chan[0]),
-      .acc_beam  (nst_beam),
-      .acc_pair  (nst_chan[CHAN_W-1:1]),
-      .s1_sample (s1_sample),
-      .s1_close  (s1_close),
-      .s1_beam   (s1_beam),
-      .s1_chan   (s1_chan),
-      .s1_gap    (s1_gap),
-      .s1_x      (s1_x),
-      .s1_sk_en  (act_sk_en),
-      .s1_sk_lo  (act_sk_lo),
-      .s1_sk_hi  (act_sk_hi),
-      .sk_flag_s7(sk_flag_s7)
+  ) u_front (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .nst_take        (nst_take),
+      .nst_mark        (nst_mark),
+      .nst_cfg         (nst_cfg),
+      .nst_beam        (nst_beam),
+      .nst_chan        (nst_chan),
+      .nst_gap         (nst_gap),
+      .nst_blank       (nst_blank),
+      .nst_epoch       (nst_epoch),
+      .nst_x           (nst_x),
+      .nst_z           (nst_z),
+      .cfg_rfi_ctrl    (cfg_rfi_ctrl),
+      .cfg_rfi_spec    (cfg_rfi_spec),
+      .cfg_rfi_sk      (cfg_rfi_sk),
+      .cfg_mask_bank   (cfg_mask_bank),
+      .win_wr_valid    (win_wr_valid),
+      .win_wr_sel      (win_wr_sel),
+      .win_wr_addr     (win_wr_addr),
+      .win_wr_data     (win_wr_data),
+      .win_wr_bank     (win_wr_bank),
+      .mask_wr_conflict(mask_wr_conflict),
+      .blk_in          (blk_in),
+      .s7_valid        (s7_valid),
+      .s7_mark         (s7_mark),
+      .s7_cfg          (s7_cfg),
+      .s7_close        (s7_close),
+      .s7_block        (s7_block),
+      .s7_beam         (s7_beam),
+      .s7_chan         (s7_chan),
+      .s7_gap          (s7_gap),
+      .s7_blank        (s7_blank),
+      .s7_epoch        (s7_epoch),
+      .s7_z            (s7_z),
+      .s7_static       (s7_static),
+      .s7_clip         (s7_clip),
+      .sk_flag_s7      (sk_flag_s7),
+      .spec_flag_s7    (spec_flag_s7)
   );
-
-  ovf_rfi_spec #(
-      .N_BEAM      (N_BEAM),
-      .N_CHAN      (N_CHAN),
-      .N_DM        (N_DM),
-      .STREAM_WORDS(STREAM_WORDS)
-  ) u_spec (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s1_sample    (s1_sample),
-      .s1_beam      (s1_beam),
-      .s1_chan      (s1_chan),
-      .s1_gap       (s1_gap),
-      .s1_blank     (s1_blank),
-      .s1_z         (s1_z),
-      .s1_static    (s1_static),
-      .s1_spec_en   (act_spec_en),
-      .s1_spec_thr  (act_spec_thr),
-      .s1_spec_shift(act_spec_shift),
-      .s1_spec_vmin (act_spec_vmin),
-      .spec_flag_s7 (spec_flag_s7)
-  );
-
-  // ==========================================================================
-  // Stages 2 to 7: beat pipeline
-  // ==========================================================================
-  reg     [PIPE_STAGES-1:0] pipe_valid;
-  reg     [     BEAT_W-1:0] pipe_beat  [0:PIPE_STAGES-1];
-  wire    [     BEAT_W-1:0] s1_beat;
-  integer                   stage;
-
-  assign s1_beat = {
-    s1_mark,
-    s1_cfg,
-    s1_close,
-    blk_in,
-    s1_beam,
-    s1_chan,
-    s1_gap,
-    s1_blank,
-    s1_epoch,
-    s1_z,
-    s1_static,
-    s1_clip
-  };
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pipe_valid <= {PIPE_STAGES{1'b0}};
-    end else begin
-      pipe_valid <= {pipe_valid[PIPE_STAGES-2:0], s1_valid};
-    end
-  end
-
-  always @(posedge clk) begin
-    pipe_beat[0] <= s1_beat;
-    for (stage = 1; stage < PIPE_STAGES; stage = stage + 1) begin
-      pipe_beat[stage] <= pipe_beat[stage-1];
-    end
-  end
 
   // ==========================================================================
   // Stage 7: buffer, flag and descriptor writes
   // ==========================================================================
-  wire               s7_valid;
-  wire [ BEAT_W-1:0] s7_beat;
   wire               s7_sample;
   wire               s7_last;
   wire [ENTRY_W-1:0] s7_entry;
-  wire [  BLK_W-1:0] s7_block;
 
-  assign s7_valid  = pipe_valid[PIPE_STAGES-1];
-  assign s7_beat   = pipe_beat[PIPE_STAGES-1];
-  assign s7_sample = s7_valid & ~s7_beat[BT_MARK];
-  assign s7_last   = s7_beat[BT_CHAN+:CHAN_W] == CHAN_LAST;
-  assign s7_entry  = s7_beat[BT_Z+Z_W-1:BT_CLIP];
-  assign s7_block  = s7_beat[BT_BLOCK+:BLK_W];
+  assign s7_sample = s7_valid & ~s7_mark;
+  assign s7_last   = s7_chan == CHAN_LAST;
+  assign s7_entry  = {s7_z, s7_static, s7_clip};
 
   // Sample buffer: two samples per word, one read and one write per pair.
   // Reads come from the output side and are never in consecutive cycles, so
@@ -546,14 +308,14 @@ module ovf_rfi #(
   reg  [   PAIR_W-1:0] buf_rd_ptr;
   wire [2*ENTRY_W-1:0] buf_rdata;
 
-  assign buf_wr_new  = s7_sample & s7_beat[BT_CHAN];
+  assign buf_wr_new  = s7_sample & s7_chan[0];
   assign buf_wr_req  = buf_hold_valid | buf_wr_new;
   assign buf_wr_go   = buf_wr_req & ~buf_rd;
   assign buf_wr_addr = buf_hold_valid ? buf_hold_addr : buf_wr_ptr;
   assign buf_wr_data = buf_hold_valid ? buf_hold_data : {s7_entry, buf_even_q};
 
   always @(posedge clk) begin
-    if (s7_sample & ~s7_beat[BT_CHAN]) begin
+    if (s7_sample & ~s7_chan[0]) begin
       buf_even_q <= s7_entry;
     end
     if (buf_wr_req & buf_rd) begin
@@ -598,13 +360,13 @@ module ovf_rfi #(
   wire [MASK_ADDR_W-1:0] flag_rd_addr;
   wire [ WORD_CHANS-1:0] flag_rdata   [0:FLAG_BANKS-1];
 
-  assign flag_wr      = s7_sample & (s7_beat[BT_CHAN+:WORD_SEL_W] == WORD_LAST);
-  assign flag_wr_addr = {s7_beat[BT_BEAM+:BEAM_W], s7_beat[BT_CHAN+WORD_SEL_W+:CHAN_W-WORD_SEL_W]};
+  assign flag_wr      = s7_sample & (s7_chan[WORD_SEL_W-1:0] == WORD_LAST);
+  assign flag_wr_addr = {s7_beam, s7_chan[CHAN_W-1:WORD_SEL_W]};
   assign flag_wr_data = {sk_flag_s7, flag_word_q};
 
   always @(posedge clk) begin
     if (s7_sample & ~flag_wr) begin
-      flag_word_q[s7_beat[BT_CHAN+:WORD_SEL_W]] <= sk_flag_s7;
+      flag_word_q[s7_chan[WORD_SEL_W-1:0]] <= sk_flag_s7;
     end
   end
 
@@ -652,20 +414,20 @@ module ovf_rfi #(
   wire [DESC_CNT_W-1:0] desc_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign desc_push = s7_valid & (s7_beat[BT_MARK] | s7_last);
+  assign desc_push = s7_valid & (s7_mark | s7_last);
   assign desc_in = {
-    s7_beat[BT_MARK],
-    s7_beat[BT_CFG],
-    s7_beat[BT_CLOSE],
-    s7_beat[BT_BEAM+:BEAM_W],
-    s7_beat[BT_GAP],
-    s7_beat[BT_BLANK],
-    s7_beat[BT_EPOCH+:EPOCH_W],
-    ~s7_beat[BT_MARK] & spec_flag_s7,
+    s7_mark,
+    s7_cfg,
+    s7_close,
+    s7_beam,
+    s7_gap,
+    s7_blank,
+    s7_epoch,
+    ~s7_mark & spec_flag_s7,
     s7_block
   };
 
-  assign blk_close = s7_valid & s7_beat[BT_MARK] & s7_beat[BT_CLOSE];
+  assign blk_close = s7_valid & s7_mark & s7_close;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -806,8 +568,8 @@ module ovf_rfi #(
   assign f1_sk = f1_flags[f1_chan[WORD_SEL_W-1:0]];
   assign f1_spec = f1_desc[DS_SPEC];
   assign f1_masked = ~f1_mark & ~f1_gap
-                   & (f1_entry[BT_STATIC] | f1_entry[BT_CLIP] | f1_spec | f1_sk);
-  assign f1_z = (f1_mark | f1_gap | f1_masked) ? {Z_W{1'b0}} : f1_entry[BT_Z+:Z_W];
+                   & (f1_entry[EN_STATIC] | f1_entry[EN_CLIP] | f1_spec | f1_sk);
+  assign f1_z = (f1_mark | f1_gap | f1_masked) ? {Z_W{1'b0}} : f1_entry[EN_Z+:Z_W];
 
   assign f1_out = {
     f1_mark,

@@ -42,6 +42,7 @@ CLOCK_NS = 2
 SEL_HEADER = 0
 SEL_ENTRIES = 4
 ALL_BEAMS = (1 << N_BEAM) - 1
+LONG_CODES = (16 | 10, 11)
 
 
 def signed(value, width):
@@ -87,6 +88,41 @@ def bad_region_plan():
             rd_done = True
     assert wr_done and rd_done
     return PlanImage(entries, image.level_end, image.warmup)
+
+
+def long_code_plans(write):
+    """Short plan with ring length codes past 2^10 and 3 x 2^9, as the engine
+    gets it, and the same plan with those rings moved past the region instead,
+    which the specification treats alike and the reference runs.
+
+    The bases are kept low, so base plus length stays inside the region and
+    only the length code is wrong. With write set, one ring write gets code 11;
+    otherwise two ring reads get codes 3 x 2^10 and 2^11.
+    """
+    image = short_plan()
+    long_codes = list(LONG_CODES)
+    engine = list(image.entries)
+    reference = list(image.entries)
+    base_mask = (1 << 19) - 1
+    len_mask = 31
+    bad_base = STREAM_WORDS - 1
+    changed = 0
+    for index, entry in enumerate(image.entries):
+        fields = decode_entry(entry)
+        if fields["kind"] != 1:
+            continue
+        if write and not changed and fields["dst"] == 1 and fields["wr_base"] + 2048 <= STREAM_WORDS:
+            engine[index] = (entry & ~(len_mask << 57)) | (11 << 57)
+            reference[index] = (entry & ~(base_mask << 38)) | (bad_base << 38)
+            changed += 1
+        elif (not write and long_codes and fields["dst"] == 2 and index % 5 == 0
+              and fields["rd_base"] + 3072 <= STREAM_WORDS):
+            engine[index] = (entry & ~(len_mask << 23)) | (long_codes.pop(0) << 23)
+            reference[index] = (entry & ~(base_mask << 4)) | (bad_base << 4)
+            changed += 1
+    assert changed == (1 if write else len(LONG_CODES))
+    return (PlanImage(engine, image.level_end, image.warmup),
+            PlanImage(reference, image.level_end, image.warmup))
 
 
 # ============================================================================
@@ -538,6 +574,41 @@ async def out_of_region_plan(dut):
     await bench.write_plan(0, short_plan())
     await bench.run(good, max_cycles=400_000)
     assert bench.check("after out of region") > 0
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def long_ring_code(dut):
+    """Ring length codes past 2^10 and 3 x 2^9 count as outside the region."""
+    bench = Bench(dut, seed=20)
+    await bench.start()
+
+    # long read codes: reads return zero, so warm values still match
+    engine_plan, reference_plan = long_code_plans(write=False)
+    await bench.write_plan(1, engine_plan)
+    bench.ref.write_plan(1, reference_plan)
+    jobs = round_jobs(bench.nrng, 24, epoch=1)
+    jobs[0].cfg = (1, ALL_BEAMS)
+    await bench.run(jobs, max_cycles=400_000)
+    await ClockCycles(dut.clk, 40)
+    errors = bench.counters()["tb_plan_errs"]
+    expected = bench.ref.model.plan_errors
+    dut._log.info("long read codes: %d errors counted, %d from the model", errors, expected)
+    assert errors == expected and errors > 0
+    assert bench.check("long read codes") > 0
+
+    # a long write code: the write is suppressed and its ring stays unwritten
+    engine_plan, reference_plan = long_code_plans(write=True)
+    await bench.write_plan(0, engine_plan)
+    bench.ref.write_plan(0, reference_plan)
+    jobs = round_jobs(bench.nrng, 24, epoch=2, first_round=24)
+    jobs[0].cfg = (0, ALL_BEAMS)
+    await bench.run(jobs, max_cycles=400_000)
+    await ClockCycles(dut.clk, 40)
+    errors = bench.counters()["tb_plan_errs"]
+    expected = bench.ref.model.plan_errors
+    dut._log.info("long write code: %d errors counted, %d from the model", errors, expected)
+    assert errors == expected
+    bench.check("long write code", values=False)
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")

@@ -429,6 +429,29 @@ async def requant_full_rate(dut):
 
 
 @cocotb.test()
+async def requant_every_unmasked_count(dut):
+    """Zero-DM subtraction with every count of unmasked channels from 0 to N_CHAN, bit-exact."""
+    rng = np.random.default_rng(25)
+    pace = random.Random(25)
+    config = norm_config(gain=0x180, zero_dm=1)
+    await requant_start(dut, config)
+    spectra = []
+    for unmasked in range(N_CHAN + 1):
+        mask = np.ones(N_CHAN, dtype=bool)
+        mask[rng.permutation(N_CHAN)[:unmasked]] = False
+        spectra.append((random_z(rng, rng.normal(0, 100), 12), mask))
+    rounds = []
+    for start in range(0, len(spectra), N_BEAM):
+        group = spectra[start:start + N_BEAM]
+        rounds.append((config, False, [(beam, z, mask, False, False)
+                                       for beam, (z, mask) in enumerate(group)]))
+    beats, expected = requant_run(rounds)
+    outputs, _, _ = await stream(dut, "rfi", REQ_IN, beats, "nrq", REQ_OUT, pace,
+                                 valid_rate=0.9, ready_rate=0.8)
+    compare(outputs, expected, {"q": Q_W}, "every unmasked count")
+
+
+@cocotb.test()
 async def requant_reset_mid_traffic(dut):
     """Reset while both banks hold spectra, then clean traffic, bit-exact."""
     rng = np.random.default_rng(24)
@@ -462,7 +485,7 @@ STATS_TESTS = ["stats_random_traffic", "stats_level_step", "stats_constant_then_
                "stats_epoch_change", "stats_first_epoch_after_reset", "stats_reset_mid_traffic",
                "stats_full_rate"]
 REQUANT_TESTS = ["requant_random_traffic", "requant_epoch_change", "requant_full_rate",
-                 "requant_reset_mid_traffic"]
+                 "requant_reset_mid_traffic", "requant_every_unmasked_count"]
 
 
 @pytest.mark.parametrize("toplevel, tests", [("ovf_norm_stats", STATS_TESTS),

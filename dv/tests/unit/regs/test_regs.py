@@ -380,6 +380,28 @@ async def test_commit(dut):
 
 
 @cocotb.test()
+async def test_commit_no_beam(dut):
+    """A commit with every beam disabled takes effect and completes at its marker."""
+    bench = await start(dut)
+    await bench.write(0x10, 0x3)
+    await bench.write(COMMIT, GO)
+    dut.clu_epoch.value = 1
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    assert await bench.read(STATUS) & 1 == 0
+
+    await bench.write(0x10, 0x0)
+    await bench.write(COMMIT, GO | PLAN_SWAP)
+    assert int(dut.cfg_epoch.value) == 2 and int(dut.cfg_plan_bank.value) == 1
+    assert cfg_value(dut, "BEAM_EN") == 0
+    assert await bench.read(STATUS) & 1 == 1
+    dut.clu_epoch.value = 2
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    assert await bench.read(STATUS) & 1 == 0
+
+
+@cocotb.test()
 async def test_counters(dut):
     """Counting, saturation, and a clear in the cycle of an increment."""
     bench = await start(dut)
