@@ -4,9 +4,9 @@
 import random
 from collections import deque
 
-from cocotb.triggers import First, RisingEdge
+from cocotb.triggers import First, RisingEdge, Timer
 
-from ovf_bfm_util import cycle, value
+from ovf_bfm_util import CLOCK_PS, cycle, value
 
 OKAY = 0
 SLVERR = 2
@@ -50,6 +50,12 @@ class AxiWriteSlave:
                     or value(self.dut.m_axi_awvalid)
                     or value(self.dut.m_axi_wvalid))
 
+    def _only_waiting(self):
+        """Only responses are owed, and the first is not due for a while."""
+        return (not self.addresses and not self.data_bursts and not self.words
+                and self.pending and self.pending[0][0] > 1
+                and not value(self.dut.m_axi_awvalid) and not value(self.dut.m_axi_wvalid))
+
     def reset(self):
         """The interconnect is reset with the block: bursts in flight are forgotten."""
         self.addresses.clear()
@@ -65,6 +71,17 @@ class AxiWriteSlave:
                 dut.m_axi_awready.value = 0
                 dut.m_axi_wready.value = 0
                 await First(RisingEdge(dut.m_axi_awvalid), RisingEdge(dut.m_axi_wvalid))
+            elif self._only_waiting():
+                # sleep through a response delay instead of waking on every edge
+                dut.m_axi_awready.value = 0
+                dut.m_axi_wready.value = 0
+                dut.m_axi_bvalid.value = 0
+                before = cycle()
+                await First(Timer(self.pending[0][0] * CLOCK_PS, unit="ps"),
+                            RisingEdge(dut.m_axi_awvalid), RisingEdge(dut.m_axi_wvalid))
+                for entry in self.pending:
+                    entry[0] -= cycle() - before
+                continue
             dut.m_axi_awready.value = int(self.rng.random() < self.aw_rate)
             dut.m_axi_wready.value = int(self.rng.random() < self.w_rate)
             offer_b = bool(self.pending) and self.pending[0][0] <= 0 and \

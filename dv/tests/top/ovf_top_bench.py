@@ -8,7 +8,7 @@ from pathlib import Path
 import numpy as np
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import RisingEdge, Timer
 
 REPO = Path(__file__).resolve().parents[3]
 for path in (REPO / "dv" / "bfm", REPO / "dv" / "model"):
@@ -39,6 +39,7 @@ RING_LOG2 = 10
 N_BEAM = TEST_SIZE.n_beam
 N_DM = TEST_SIZE.n_dm
 SNR_ONE = 256
+LINK_DELAY = 8
 
 
 def reg(name):
@@ -78,11 +79,22 @@ class Bench:
         self.period = ROUND_CYCLES
         self.sent_packets = 0
         self.register_events = []          # (cycle, name, value) of ring register writes
+        self.latencies = []                # trigger latency of each pulse found, in rounds
         dut.test_en.value = 0
 
-    async def start(self):
-        Clock(self.dut.clk, CLOCK_PS, unit="ps", period_high=CLOCK_PS // 2 + 1).start()
+    async def start(self, monitors=True):
+        # Start rst_n high and the clock low, so that reset is a real falling edge and the
+        # first rising clock edge comes after it.
+        self.dut.rst_n.value = 1
+        self.dut.clk.value = 0
+        await Timer(1, unit="ps")
+        Clock(self.dut.clk, CLOCK_PS, unit="ps", period_high=CLOCK_PS // 2 + 1).start(
+            start_high=False)
         await self.reset()
+        if monitors:
+            self.start_monitors()
+
+    def start_monitors(self):
         for monitor in (self.triggers, self.jobs, self.job_writes, self.axi):
             cocotb.start_soon(monitor.run())
 
@@ -141,7 +153,8 @@ class Bench:
     # ------------------------------------------------------------------------
     # Traffic
     # ------------------------------------------------------------------------
-    async def send(self, data, first_seq=0, drop=(), rounds=None, period=None, seq_of=None):
+    async def send(self, data, first_seq=0, drop=(), rounds=None, period=None, seq_of=None,
+                   feed_model=True):
         """Send rounds of data[round, beam] at the given period, feeding the model.
 
         drop holds (round, beam) pairs that are not sent.
@@ -158,7 +171,8 @@ class Bench:
                 if (index, beam) in drop:
                     continue
                 await self.source.send_packet(spectrum_beats(beam, seq, data[index, beam]))
-                self.model.packet(beam, seq, data[index, beam])
+                if feed_model:
+                    self.model.packet(beam, seq, data[index, beam])
                 self.sent_packets += 1
 
     async def drain(self, rounds=80):
@@ -260,8 +274,9 @@ class Bench:
     def check_pulses(self, pulses, trial_scale):
         """Pulses without a trigger within the bound that matches them in beam, DM and time."""
         misses = []
+        self.latencies = []
         for pulse in pulses:
-            found = False
+            latency = None
             for event in self.triggers.events:
                 if event["beam"] != pulse.beam:
                     continue
@@ -270,10 +285,44 @@ class Bench:
                     continue
                 if pulse_matches(event, pulse, trial_scale) and \
                         self.round_cycle[done] <= event["cycle"] <= self.deadline(done):
-                    found = True
-            if not found:
+                    rounds = (event["cycle"] - self.round_cycle[done]) / self.period
+                    latency = rounds if latency is None else min(latency, rounds)
+            if latency is None:
                 misses.append(pulse)
+            else:
+                self.latencies.append(latency)
         return misses
+
+    def check_accuracy(self, pulses, trial_scale, slack=48):
+        """Pulses whose reported point is off by more than one trial or one sample.
+
+        The reported point of a pulse is the record of its beam and time with the
+        highest S/N, or the trigger where its cluster has not closed by the end of
+        the run. Its DM must be within one trial, and its time within one sample of
+        its resolution, of the injected pulse. Where the plan's trials are closer
+        than one sample of delay, one sample of delay counts as the trial, as in
+        pulse_matches.
+        """
+        wrong = []
+        for pulse in pulses:
+            found = [r for r in self.model.records if event_near(r, pulse, slack)]
+            # where pulses of one beam end together, take the cluster that spans this one
+            spanning = [r for r in found
+                        if r.delay_min - LINK_DELAY <= pulse.dm_delay <= r.delay_max + LINK_DELAY]
+            found = spanning or found
+            if not found:
+                found = [t for t in self.model.triggers if event_near(t, pulse, slack)]
+            best = max(found, key=lambda r: r.snr, default=None)
+            if best is None:
+                wrong.append((pulse, "no record or trigger"))
+                continue
+            step = 1 << best.res
+            trial_error = best.trial - pulse.dm_delay / step / trial_scale
+            time_error = (best.time - completing_round(pulse, best.res)) / step
+            if abs(trial_error) > max(1.0, 1.0 / trial_scale) or abs(time_error) > 1.0:
+                wrong.append((pulse, f"x{step} trial {best.trial} ({trial_error:+.2f}), "
+                                     f"time {best.time} ({time_error:+.2f} samples)"))
+        return wrong
 
     def unmatched_triggers(self, pulses, trial_scale):
         """Triggers that match no pulse (false triggers)."""
@@ -361,7 +410,7 @@ def config_for(plan, beams=0xF, resolutions=0x7, settle=16, cand=7.0, trig=10.0,
         "RFI_CTRL": (0x060 << R["RFI_CHAN_THR_LSB"]) | 0x1 | (3 << R["RFI_SK_M_LSB"]),
         "MF_CTRL": (settle << R["MF_SETTLE_LSB"]) | (0x40 << R["MF_CLIP_LSB"]) | 8,
         "THRESH": (q88(trig) << R["THR_TRIG_LSB"]) | q88(cand),
-        "CLUSTER_CTRL": (16 << R["CLU_HOLD_LSB"]) | (8 << R["CLU_LINK_DM_LSB"]) | 8,
+        "CLUSTER_CTRL": (16 << R["CLU_HOLD_LSB"]) | (LINK_DELAY << R["CLU_LINK_DM_LSB"]) | 8,
     })
     for name, number in regs.items():
         config.regs[name.upper()] = number
@@ -486,6 +535,7 @@ class DmaChecker:
         self.burst_words = burst_words
         self.most_outstanding = 0
         self.errors = []
+        self.issues = []            # (cycle, bursts outstanding after it) of every address
 
     def replay(self, aw_events, b_events, register_events):
         # a register write takes effect in its first access cycle, one before PREADY, and
@@ -511,6 +561,7 @@ class DmaChecker:
                                        f"{expected:#x}")
                 outstanding += 1
                 self.most_outstanding = max(self.most_outstanding, outstanding)
+                self.issues.append((when, outstanding))
             else:
                 outstanding -= 1
                 self.model.response(payload)

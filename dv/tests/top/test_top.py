@@ -1,8 +1,10 @@
 # ----------------------------------------------------------------------------
 # test_top.py: top-level tests of ovf_top
 # ----------------------------------------------------------------------------
+import os
 import sys
 import time
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 import pytest
@@ -14,7 +16,8 @@ from ovf_top_bench import (LIGHT_ROUND_CYCLES, RING_BASE, ROUND_CYCLES, Bench,  
                            DmaChecker, boundary_scenario, burst_scenario, config_for,
                            counter, event_near, live_round, noise_rounds,
                            pulse_matches, pulse_scenario, q88, reg)
-from ovf_bfm_util import cycle, value, wait_cycles                           # noqa: E402
+from ovf_bfm_util import CLOCK_PS, cycle, value, wait_cycles                           # noqa: E402
+from ovfmodel import search                                                  # noqa: E402
 from ovfmodel.consts import R, TEST_SIZE                                     # noqa: E402
 from ovfmodel.frontend import Config                                         # noqa: E402
 from ovfmodel.plan import compile_plan                                       # noqa: E402
@@ -34,6 +37,38 @@ def log_misses(dut, misses):
     for pulse in misses:
         dut._log.warning("missed %s", pulse)
 
+
+# Simulated cycles of each scenario, used to start the longest runs first
+RUN_CYCLES = {
+    "test_sensitivity_grid": 10_800_000,
+    "test_pulses_full_rate": 2_800_000,
+    "test_gaps_and_restart": 2_750_000,
+    "test_beam_sleep_and_wake": 2_300_000,
+    "test_false_alarm_rate": 2_100_000,
+    "test_decimation_boundary": 1_900_000,
+    "test_plan_change_in_flight": 1_850_000,
+    "test_dm0_burst_on_pulse": 950_000,
+    "test_every_trial_crosses": 900_000,
+    "test_repeat_pulse": 900_000,
+    "test_beams_without_plan": 800_000,
+    "test_dma_ring_and_errors": 700_000,
+    "test_reset_in_traffic": 500_000,
+    "test_commit_rules": 100_000,
+    "test_register_reset_and_access": 10_000,
+    "test_sim_speed": 330_000,
+}
+
+
+
+def watchdog(testcase):
+    """Cycle watchdog: the scenario fails once it runs past twice its simulated length."""
+    return {"timeout_time": 2 * RUN_CYCLES[testcase] * CLOCK_PS // 1_000_000,
+            "timeout_unit": "us"}
+
+
+def log_accuracy(dut, wrong):
+    for pulse, reason in wrong:
+        dut._log.warning("reported point off for %s: %s", pulse, reason)
 
 # ============================================================================
 # Registers
@@ -60,7 +95,7 @@ async def check_reset_state(bench):
         assert await bench.apb.read(R["REG_CNT_BASE"] + 4 * index) == 0, f"counter {index}"
 
 
-@cocotb.test()
+@cocotb.test(**watchdog("test_register_reset_and_access"))
 async def test_register_reset_and_access(dut):
     """Reset values, access types, PSLVERR on read-only and unmapped addresses."""
     start = time.time()
@@ -86,7 +121,7 @@ async def test_register_reset_and_access(dut):
 # ============================================================================
 # Commit rules
 # ============================================================================
-@cocotb.test()
+@cocotb.test(**watchdog("test_commit_rules"))
 async def test_commit_rules(dut):
     """Second commit and plan write while pending fail; an empty commit completes."""
     start = time.time()
@@ -122,7 +157,7 @@ async def test_commit_rules(dut):
 # ============================================================================
 # Pulses at full rate
 # ============================================================================
-@cocotb.test()
+@cocotb.test(**watchdog("test_pulses_full_rate"))
 async def test_pulses_full_rate(dut):
     """Four beams at full rate with random DMA backpressure; the three invariants."""
     start = time.time()
@@ -142,24 +177,32 @@ async def test_pulses_full_rate(dut):
     records = bench.check_records()
     spectra = await bench.read_counter("CNT_SPECTRA")
     dropped = await bench.read_counter("CNT_DROPPED")
+    lost = {name: await bench.read_counter(name)
+            for name in ("CNT_STALL", "CNT_LATE", "CNT_BAD_PACKET", "CNT_GAP_FILLED")}
     misses = bench.check_pulses(pulses, FULL_SCALE)
     log_misses(dut, misses)
+    wrong = bench.check_accuracy(pulses, FULL_SCALE)
+    log_accuracy(dut, wrong)
     false = bench.unmatched_triggers(pulses, FULL_SCALE)
     for event in false:
         dut._log.warning("trigger matching no pulse %s", event)
     dut._log.info("%d jobs, %d trial blocks compared, %d records, longest TREADY stall %d "
-                  "cycles, %d stalled cycles", jobs, compared, records,
-                  bench.source.longest_stall, bench.source.stall_cycles)
+                  "cycles, %d stalled cycles, input counters %s", jobs, compared, records,
+                  bench.source.longest_stall, bench.source.stall_cycles, lost)
+    dut._log.info("largest trigger latency %.1f rounds over %d pulses found",
+                  max(bench.latencies, default=0.0), len(bench.latencies))
     log_time(dut, "pulses at full rate", start)
     assert spectra == bench.sent_packets, f"CNT_SPECTRA {spectra}, sent {bench.sent_packets}"
+    assert not any(lost.values()), f"input counters not zero: {lost}"
     assert dropped == 0, f"{dropped} records dropped"
     assert not misses, f"{len(misses)} of {len(pulses)} pulses missed"
+    assert not wrong, f"{len(wrong)} of {len(pulses)} pulses reported off in DM or time"
 
 
 # ============================================================================
 # Corner cases of the data path
 # ============================================================================
-@cocotb.test()
+@cocotb.test(**watchdog("test_dm0_burst_on_pulse"))
 async def test_dm0_burst_on_pulse(dut):
     """Broadband bursts at DM 0 inside the sweeps of real pulses."""
     start = time.time()
@@ -180,13 +223,16 @@ async def test_dm0_burst_on_pulse(dut):
     low_dm = [r for r in bench.model.records if r.delay_min < 4]
     dut._log.info("%d bursts, %d records at delay below 4, spectra clipped %d",
                   len(bursts), len(low_dm), await bench.read_counter("CNT_SPEC_CLIP"))
+    wrong = bench.check_accuracy(pulses, FULL_SCALE)
+    log_accuracy(dut, wrong)
     log_time(dut, "DM 0 bursts", start)
     assert not false, f"triggers matching no pulse: {false}"
     assert not low_dm, f"{len(low_dm)} records at DM 0"
     assert not misses, f"{len(misses)} of {len(pulses)} pulses missed"
+    assert not wrong, f"{len(wrong)} of {len(pulses)} pulses reported off in DM or time"
 
 
-@cocotb.test()
+@cocotb.test(**watchdog("test_decimation_boundary"))
 async def test_decimation_boundary(dut):
     """Pulses whose edges fall in the middle of x2 and x4 samples."""
     start = time.time()
@@ -216,6 +262,8 @@ async def test_decimation_boundary(dut):
             weak.append((pulse.dm_delay, pulse.width, round(ratio, 2)))
         if pulse.dm_delay > 31 * (1 << (res - 1)) and (best is None or best.res < res):
             wrong_res.append((pulse.dm_delay, pulse.width))
+    wrong = bench.check_accuracy(pulses, SHORT_SCALE)
+    log_accuracy(dut, wrong)
     dut._log.info("%d trial blocks compared", compared)
     log_time(dut, "decimation boundary", start)
     assert compared > 0, "no warm trial block was compared"
@@ -223,9 +271,10 @@ async def test_decimation_boundary(dut):
     assert not wrong_res, f"pulses beyond the finer ranges not found at their resolution: " \
                           f"{wrong_res}"
     assert not weak, f"pulses below 75% of the optimum: {weak}"
+    assert not wrong, f"{len(wrong)} of {len(pulses)} pulses reported off in DM or time"
 
 
-@cocotb.test()
+@cocotb.test(**watchdog("test_every_trial_crosses"))
 async def test_every_trial_crosses(dut):
     """A stretch in which every trial crosses the candidate threshold."""
     start = time.time()
@@ -270,35 +319,47 @@ async def test_every_trial_crosses(dut):
 # ============================================================================
 # DMA at the top level
 # ============================================================================
-DMA_LOG2 = 3
+DMA_LOG2 = 2
 DMA_ERROR_BURST = 6
+DMA_POLL_CYCLES = 3000
+DMA_RESPONSE_DELAY = (4000, 8000)
+DMA_AWAY_ROUNDS = (240, 300)
 
 
-@cocotb.test()
+@cocotb.test(**watchdog("test_dma_ring_and_errors"))
 async def test_dma_ring_and_errors(dut):
     """Nearly full ring, four bursts outstanding and an error response, under backpressure."""
     start = time.time()
-    axi = {"aw_rate": 0.6, "w_rate": 0.5, "b_rate": 0.2, "b_delay": (60, 150),
+    axi = {"aw_rate": 0.6, "w_rate": 0.5, "b_rate": 0.2, "b_delay": DMA_RESPONSE_DELAY,
            "error_for": lambda index: 2 if index == DMA_ERROR_BURST else 0}
     bench = Bench(dut, seed=71, axi=axi)
     await bench.start()
     plan = compile_plan(max_delay=31)
 
-    # pulses at two DMs in every beam end together, so eight records close at one marker
-    pulses = [Pulse(beam, delay, 2.0, t_end + 0.5, 15.0) for t_end in (150, 210, 270, 330)
-              for beam in range(TEST_SIZE.n_beam) for delay in (6.0, 24.0)]
+    # The pulses of every beam end together, so that a group of records closes within a few
+    # rounds while the slave holds its responses for thousands of cycles.
+    pulses = [Pulse(beam, 20.0, 2.0, t_end + 0.5, 15.0) for t_end in range(120, 340, 45)
+              for beam in range(TEST_SIZE.n_beam)]
     data = noise_rounds(360, plan.freqs, pulses, seed=71)
     await bench.setup_dma(log2=DMA_LOG2)
-    await bench.commit(config_for(plan, resolutions=0x1, cand=3.0, trig=3.0))
+    await bench.commit(config_for(plan, resolutions=0x1, cand=7.0, trig=7.0))
     sending = cocotb.start_soon(bench.send(data, period=LIGHT_ROUND_CYCLES))
 
-    # software reads the ring rarely, so it fills and records queue behind it, then frees
-    # all but one slot at once so that bursts leave back to back
+    # Software frees the whole ring often, so that a group of eight records finds it empty
+    # and leaves back to back while the slave holds its responses. It stays away for a
+    # stretch around the third group, so that the ring fills and records are dropped.
     cleared = False
+    full_seen = False
+    size = 1 << DMA_LOG2
+    read_index = 0
     while not sending.done():
-        await wait_cycles(60000)
+        await wait_cycles(DMA_POLL_CYCLES)
+        away = DMA_AWAY_ROUNDS[0] <= max(bench.round_cycle, default=0) < DMA_AWAY_ROUNDS[1]
         written = await bench.apb.read(reg("DMA_WR_IDX"))
-        await bench.write_read_index((written - 1) % (1 << 16))
+        full_seen |= (written - read_index) % (1 << 16) == size
+        if not away:
+            await bench.write_read_index(written)
+            read_index = written
         status = await bench.apb.read(reg("DMA_STATUS"))
         if status & 1 and not cleared and not bench.axi.busy():
             await bench.apb.write(reg("DMA_STATUS"), 1)
@@ -311,6 +372,8 @@ async def test_dma_ring_and_errors(dut):
 
     bench.check_triggers()
     bench.check_records(allow_drops=True)
+    wrong = bench.check_accuracy(pulses, SHORT_SCALE, slack=20)
+    log_accuracy(dut, wrong)
     words = [burst_words for _, burst_words, _ in bench.axi.bursts]
     checker = DmaChecker(RING_BASE, DMA_LOG2, words)
     model = checker.replay(bench.axi.aw_events, bench.axi.b_events, bench.register_events)
@@ -330,21 +393,25 @@ async def test_dma_ring_and_errors(dut):
     dut._log.info("%d bursts, %d OKAY published, %d dropped, %d clusters, most outstanding %d",
                   len(bench.axi.aw_events), records, dropped, clusters,
                   checker.most_outstanding)
+    dut._log.info("addresses (cycle, outstanding after it): %s", checker.issues)
     log_time(dut, "DMA ring and errors", start)
     assert not checker.errors, f"{len(checker.errors)} ring rule violations"
     assert cleared, "the error response was never seen"
+    assert full_seen, "the ring never filled"
+    assert dropped > 0, "no record was dropped"
     assert checker.most_outstanding == 4, f"at most {checker.most_outstanding} outstanding"
     assert wr_idx == model.wr_idx, f"DMA_WR_IDX {wr_idx}, model {model.wr_idx}"
     assert records == model.records_ok, f"CNT_RECORDS {records}, model {model.records_ok}"
     assert axi_errors == 1, f"CNT_AXI_ERR {axi_errors}"
     assert records + dropped == clusters, "a closed record was neither written nor dropped"
     assert irq_status >> R["IRQ_AXI_ERR"] & 1, "IRQ_AXI_ERR not latched"
+    assert not wrong, f"{len(wrong)} of {len(pulses)} pulses reported off in DM or time"
 
 
 # ============================================================================
 # Stream corner cases
 # ============================================================================
-@cocotb.test()
+@cocotb.test(**watchdog("test_gaps_and_restart"))
 async def test_gaps_and_restart(dut):
     """Lost packet, long-silent beam, sequence restart at 0, gap flags in records."""
     start = time.time()
@@ -363,12 +430,25 @@ async def test_gaps_and_restart(dut):
     bench.check_records()
     resyncs = await bench.read_counter("CNT_RESYNC")
     lost_count = await bench.read_counter("CNT_LOST")
+
+    # pulses that a live stream can find: not after the restart, and not in beam 3's sweep
+    # while it is silent or warming up again
+    back = 380 + live_round(plan, 0) + 31
+    judged = [p for p in pulses if p.last_round < 880
+              and not (p.beam == 3 and 300 <= p.last_round < back)]
+    misses = bench.check_pulses(judged, SHORT_SCALE)
+    log_misses(dut, misses)
+    wrong = bench.check_accuracy(judged, SHORT_SCALE)
+    log_accuracy(dut, wrong)
     log_time(dut, "gaps and restart", start)
     assert resyncs >= 1
     assert lost_count >= 1
+    assert judged, "no pulse in a live stretch"
+    assert not misses, f"{len(misses)} of {len(judged)} pulses missed"
+    assert not wrong, f"{len(wrong)} of {len(judged)} pulses reported off in DM or time"
 
 
-@cocotb.test()
+@cocotb.test(**watchdog("test_plan_change_in_flight"))
 async def test_plan_change_in_flight(dut):
     """A plan swap while sweeps are in flight: no trigger from mixed sums."""
     start = time.time()
@@ -386,17 +466,27 @@ async def test_plan_change_in_flight(dut):
     bench.check_jobs()
     bench.check_trials()
     bench.check_triggers()
+
+    # pulses inside the new plan's range once its streams are live again
+    live = 350 + live_round(other, 1) + 23
+    judged = [p for p in pulses if p.last_round >= live and p.dm_delay <= 22.0]
+    misses = bench.check_pulses(judged, 23 / (TEST_SIZE.n_dm - 1))
+    log_misses(dut, misses)
+    wrong = bench.check_accuracy(judged, 23 / (TEST_SIZE.n_dm - 1))
+    log_accuracy(dut, wrong)
+    dut._log.info("%d of %d pulses judged after the swap", len(judged), len(pulses))
     log_time(dut, "plan change", start)
+    assert not misses, f"{len(misses)} of {len(judged)} pulses missed"
+    assert not wrong, f"{len(wrong)} of {len(judged)} pulses reported off in DM or time"
 
 
-@cocotb.test()
+@cocotb.test(**watchdog("test_beam_sleep_and_wake"))
 async def test_beam_sleep_and_wake(dut):
     """Beam 2 disabled (clock-gated, asleep) and enabled again."""
     start = time.time()
     bench = Bench(dut, seed=9)
     await bench.start()
-    plan, pulses, data = pulse_scenario(seed=4, n_rounds=900, max_delay=31, start=700,
-                                        spacing=100)
+    plan, pulses, data = pulse_scenario(seed=4, n_rounds=900, start=700, spacing=100)
     config = config_for(plan, resolutions=0x1)
     await bench.commit(config)
     await bench.send(data, rounds=range(0, 200))
@@ -406,15 +496,159 @@ async def test_beam_sleep_and_wake(dut):
     await bench.send(data, rounds=range(200, 400))
     awake = config.copy(plan_swap=False)
     await bench.commit(awake)
-    bench.watch_trials(400, 60)
+    bench.watch_trials(400 + plan.warmup - 30, 60)
     await bench.send(data, rounds=range(400, 900))
     await bench.drain()
     bench.check_jobs()
     bench.check_trials()
     bench.check_triggers()
-    misses = bench.check_pulses([p for p in pulses if p.beam == 2], SHORT_SCALE)
+    misses = bench.check_pulses(pulses, FULL_SCALE)
     log_misses(dut, misses)
+    wrong = bench.check_accuracy(pulses, FULL_SCALE)
+    log_accuracy(dut, wrong)
     log_time(dut, "sleep and wake", start)
+    assert not misses, f"{len(misses)} of {len(pulses)} pulses missed, " \
+                       f"{sum(p.beam == 2 for p in misses)} of them in beam 2"
+    assert not wrong, f"{len(wrong)} of {len(pulses)} pulses reported off in DM or time"
+
+
+# ============================================================================
+# Repeated pulse
+# ============================================================================
+REPEAT_GAP = 64
+REPEAT_SHAPES = ((30.0, 2.0), (60.0, 8.0), (90.0, 4.0), (110.0, 16.0))
+
+
+@cocotb.test(**watchdog("test_repeat_pulse"))
+async def test_repeat_pulse(dut):
+    """Two pulses at one DM in every beam, the second 64 spectra after the first ends."""
+    start = time.time()
+    bench = Bench(dut, seed=91)
+    await bench.start()
+    plan = compile_plan()
+    pulses = []
+    for beam, (delay, width) in enumerate(REPEAT_SHAPES):
+        first_end = 430.3 + 9 * beam
+        pulses.append(Pulse(beam, delay, width, first_end, 20.0))
+        pulses.append(Pulse(beam, delay, width, first_end + REPEAT_GAP + width, 20.0))
+    data = noise_rounds(640, plan.freqs, pulses, seed=91)
+    await bench.setup_dma()
+    await bench.commit(config_for(plan, resolutions=0x1))
+    await bench.send(data, period=LIGHT_ROUND_CYCLES)
+    await bench.drain()
+    bench.check_jobs()
+    bench.check_triggers()
+    bench.check_records()
+    misses = bench.check_pulses(pulses, FULL_SCALE)
+    log_misses(dut, misses)
+    wrong = bench.check_accuracy(pulses, FULL_SCALE)
+    log_accuracy(dut, wrong)
+    weak = []
+    for index, pulse in enumerate(pulses):
+        found = [r for r in bench.model.records if event_near(r, pulse, slack=32)]
+        optimum = search.pulse_optimum(data, plan, pulse, resolutions=(0,), slack=32)[0]
+        ratio = max((r.snr for r in found), default=0) / 256.0 / optimum
+        dut._log.info("beam %d delay %5.1f width %4.1f %s pulse: ratio %.2f", pulse.beam,
+                      pulse.dm_delay, pulse.width, "second" if index % 2 else "first", ratio)
+        if index % 2 and ratio < 0.75:
+            weak.append((pulse.beam, pulse.dm_delay, pulse.width, round(ratio, 2)))
+    log_time(dut, "repeated pulse", start)
+    assert not misses, f"{len(misses)} of {len(pulses)} pulses missed"
+    assert not weak, f"second pulses below 75% of the optimum: {weak}"
+    assert not wrong, f"{len(wrong)} of {len(pulses)} pulses reported off in DM or time"
+
+
+# ============================================================================
+# Beams enabled without a plan
+# ============================================================================
+@cocotb.test(**watchdog("test_beams_without_plan"))
+async def test_beams_without_plan(dut):
+    """After reset, beams enabled by a commit without PLAN_SWAP: the unwritten plan never runs."""
+    start = time.time()
+    bench = Bench(dut, seed=81)
+    await bench.start()
+    plan = compile_plan()
+    settle = 200
+    pulses = [Pulse(beam, 40.0 + 20.0 * beam, 2.0, 120.5 + 5 * beam, 30.0)
+              for beam in range(TEST_SIZE.n_beam)]
+    live = settle + live_round(plan, 0)
+    pulses += [Pulse(beam, 40.0 + 20.0 * beam, 2.0, live + 140.5 + 5 * beam, 30.0)
+               for beam in range(TEST_SIZE.n_beam)]
+    data = noise_rounds(live + 260, plan.freqs, pulses, seed=81)
+    await bench.setup_dma()
+
+    # no plan or mask word written since reset, static masks read as zero
+    unloaded = config_for(plan, resolutions=0x1, cand=3.0, trig=3.0, rfi_ctrl=0)
+    unloaded.plan_swap = False
+    await bench.commit(unloaded)
+    bench.watch_trials(0, settle)
+    await bench.send(data, rounds=range(0, settle), period=LIGHT_ROUND_CYCLES,
+                     feed_model=False)
+    await bench.drain(40)
+    values = [beat for beat in bench.trials.beats if not beat["mark"]]
+    jobs = [beat for beat in bench.jobs.beats if beat["beams"] and not beat["cfg"]]
+    counts = {name: await bench.read_counter(name)
+              for name in ("CNT_JOBS", "CNT_POINTS", "CNT_CLUSTERS", "CNT_MASKED",
+                           "CNT_PLAN_ERR", "CNT_TRIGGERS")}
+    errors = await bench.apb.read(reg("ERR_STATUS"))
+    written = await bench.apb.read(reg("DMA_WR_IDX"))
+    dut._log.info("%d jobs queued, %d trial values, counters %s, ERR_STATUS %#x", len(jobs),
+                  len(values), counts, errors)
+    assert len(jobs) >= settle - 8, f"{len(jobs)} jobs for {settle} rounds"
+    assert not values, f"{len(values)} trial values from an unloaded plan"
+    assert not bench.triggers.events, "trigger from an unloaded plan"
+    assert written == 0, f"DMA_WR_IDX {written}"
+    assert errors == 0, f"ERR_STATUS {errors:#x}"
+    for name in ("CNT_POINTS", "CNT_CLUSTERS", "CNT_MASKED", "CNT_PLAN_ERR", "CNT_TRIGGERS"):
+        assert counts[name] == 0, f"{name} {counts[name]}"
+
+    # a plan swap then runs the written plan and finds the later pulses
+    await bench.commit(config_for(plan, resolutions=0x1))
+    await bench.send(data, rounds=range(settle, data.shape[0]), period=LIGHT_ROUND_CYCLES,
+                     feed_model=False)
+    await bench.drain(80)
+    later = pulses[TEST_SIZE.n_beam:]
+    misses = bench.check_pulses(later, FULL_SCALE)
+    log_misses(dut, misses)
+    log_time(dut, "beams without a plan", start)
+    assert not misses, f"{len(misses)} of {len(later)} pulses missed after the plan swap"
+
+
+# ============================================================================
+# Simulation speed
+# ============================================================================
+SPEED_ROUNDS = 60
+
+
+def log_speed(dut, name, first_cycle, times):
+    cycles = cycle() - first_cycle
+    wall = time.time() - times[0]
+    cpu = time.process_time() - times[1]
+    dut._log.info("speed, %s: %d cycles, %.0f cycles per CPU second, %.0f per wall second",
+                  name, cycles, cycles / max(cpu, 1e-9), cycles / max(wall, 1e-9))
+
+
+@cocotb.test(**watchdog("test_sim_speed"))
+async def test_sim_speed(dut):
+    """Cycles per CPU second idle, at full rate with monitors idle, and with monitors on."""
+    bench = Bench(dut, seed=11)
+    await bench.start(monitors=False)
+    first, times = cycle(), (time.time(), time.process_time())
+    await wait_cycles(20000)
+    log_speed(dut, "idle after reset", first, times)
+    plan, pulses, data = pulse_scenario(seed=1)
+    await bench.setup_dma()
+    await bench.commit(config_for(plan, resolutions=0x1F))
+    first, times = cycle(), (time.time(), time.process_time())
+    await bench.send(data, rounds=range(0, SPEED_ROUNDS), period=ROUND_CYCLES,
+                     feed_model=False)
+    log_speed(dut, "full rate, monitors idle", first, times)
+    bench.start_monitors()
+    bench.watch_trials(SPEED_ROUNDS, SPEED_ROUNDS)
+    first, times = cycle(), (time.time(), time.process_time())
+    await bench.send(data, rounds=range(SPEED_ROUNDS, 2 * SPEED_ROUNDS), period=ROUND_CYCLES,
+                     feed_model=False)
+    log_speed(dut, "full rate, monitors on", first, times)
 
 
 # ============================================================================
@@ -424,7 +658,7 @@ QUIET_IN_RESET = ("s_axis_tready", "pready", "m_axi_awvalid", "m_axi_wvalid", "m
                   "trig_valid", "irq")
 
 
-@cocotb.test()
+@cocotb.test(**watchdog("test_reset_in_traffic"))
 async def test_reset_in_traffic(dut):
     """Reset with packets, APB, bursts and responses in flight, then every port at once."""
     start = time.time()
@@ -527,6 +761,7 @@ async def test_reset_in_traffic(dut):
 TOP_TESTS = [
     "test_register_reset_and_access",
     "test_commit_rules",
+    "test_beams_without_plan",
     "test_reset_in_traffic",
     "test_dma_ring_and_errors",
     "test_every_trial_crosses",
@@ -535,53 +770,93 @@ TOP_TESTS = [
     "test_gaps_and_restart",
     "test_plan_change_in_flight",
     "test_beam_sleep_and_wake",
+    "test_repeat_pulse",
     "test_pulses_full_rate",
     "test_sensitivity_grid",
     "test_false_alarm_rate",
+    "test_sim_speed",
 ]
 
-
-def _run(testcase, build):
-    sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
-    from ovf_build import TEST_SIZE as SIZE, run_cocotb
-    run_cocotb("ovf_top", ["rtl/ovf_top.f"], ["test_top", "test_top_detect"], "top",
-               parameters=SIZE,
-               test_dir=Path(__file__).resolve().parent, testcase=testcase, build=build)
-
-
-@pytest.fixture(scope="module")
-def top_build():
-    """Build once and run the first test; its failure is reported by its own entry."""
-    try:
-        _run(TOP_TESTS[0], build=True)
-    except AssertionError as error:
-        return error
-    return None
-
-
-# Scenarios that need thousands of rounds run in make test-long, outside the
-# CI budget, because the top simulates at about 5,000 cycles per second.
+# Scenarios outside the time budget of make test, run by make test-long
 LONG_TESTS = {
-    "test_dma_ring_and_errors",
-    "test_dm0_burst_on_pulse",
-    "test_decimation_boundary",
-    "test_gaps_and_restart",
-    "test_plan_change_in_flight",
-    "test_beam_sleep_and_wake",
-    "test_pulses_full_rate",
     "test_sensitivity_grid",
     "test_false_alarm_rate",
 }
 
 # Tests that fail on the current design, each listed in the README's known issues.
 KNOWN_FAILING = {
-    "test_dma_ring_and_errors": "at most two bursts outstanding seen, four required",
-    "test_dm0_burst_on_pulse": "one pulse reported 1.6 trials off in DM",
-    "test_decimation_boundary": "two of eight pulses off in DM, S/N 0.49 to 0.76 of optimum",
-    "test_pulses_full_rate": "two of sixteen pulses 1.4 to 1.5 trials off in DM",
-    "test_sensitivity_grid": "mean S/N 0.78 of optimum, about ten cases below 0.75",
-    "test_false_alarm_rate": "lowest DM range above twice its expected count",
+    "test_dma_ring_and_errors": "two of twenty pulses reported 1.2 samples of delay off in DM "
+                                "at x1, every ring check passes",
+    "test_dm0_burst_on_pulse": "two of eight pulses reported 1.06 trials off in DM at x1",
+    "test_decimation_boundary": "a width-96 pulse missed, five of eight below 75% of the "
+                                "optimum",
+    "test_pulses_full_rate": "one of sixteen pulses reported 1.15 trials off in DM at x4",
+    "test_repeat_pulse": "the second width-8 pulse of beam 1 gets no record, and the "
+                         "width-16 pulses are reported 3 trials and 3 samples off at x1",
+    "test_sensitivity_grid": "one of 38 pulses at 0.747 of the optimum (beam 1, delay 6, "
+                             "width 16), mean 0.906",
 }
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parents[0] / "common"))
+from ovf_build import TEST_SIZE as BUILD_SIZE, build_dir_of, build_sim, run_sim  # noqa: E402
+
+BUILD_NAME = "top"
+
+
+class ScenarioFailure(AssertionError):
+    """A scenario ran to its end and one of its checks failed."""
+
+
+def _run_scenario(testcase):
+    """Run one scenario in its own simulator process; return (failure, wall time).
+
+    failure is None, a ScenarioFailure, or a RuntimeError when the simulator
+    died, left no results or hit its cycle watchdog, which no expected-failure
+    mark may excuse.
+    """
+    run_dir = build_dir_of(BUILD_NAME) / "runs" / testcase
+    log = run_dir / "sim.log"
+    start = time.time()
+    kind, message = None, None
+    try:
+        total, failed = run_sim("ovf_top", ["test_top", "test_top_detect"], BUILD_NAME,
+                                testcase=testcase, test_dir=HERE, run_dir=run_dir, log_file=log)
+        if total == 0:
+            kind, message = RuntimeError, f"{testcase}: no cocotb test ran"
+        elif failed:
+            kind, message = ScenarioFailure, f"{testcase}: {failed} of {total} cocotb tests failed"
+    except BaseException as error:      # the runner exits when the simulator dies
+        kind, message = RuntimeError, f"{testcase}: simulator run ended with {error!r}"
+    wall = time.time() - start
+    run_dir.mkdir(parents=True, exist_ok=True)
+    (run_dir / "wall_time").write_text(f"{wall:.1f}\n")
+    if kind is None:
+        return None, wall
+    text = log.read_text(errors="replace") if log.exists() else ""
+    if "SimTimeoutError" in text:
+        kind, message = RuntimeError, f"{testcase}: cycle watchdog expired"
+    elif "SimFailure" in text:
+        kind, message = RuntimeError, f"{testcase}: the simulator stopped the test"
+    tail = "\n".join(text.splitlines()[-40:])
+    return kind(f"{message} after {wall:.0f} s, log {log}\n{tail}"), wall
+
+
+@pytest.fixture(scope="module")
+def top_runs(request):
+    """Build once, then run every selected scenario as a parallel simulator process."""
+    selected = [item.callspec.params["testcase"] for item in request.session.items
+                if item.module is request.module and hasattr(item, "callspec")]
+    # Compile the bound checkers in only on request, because some of them still fail at
+    # the first clock edge of the top level and on the counters.
+    checkers = sorted((HERE.parents[1] / "sva").glob("*.sv")) \
+        if os.environ.get("OVF_TOP_CHECKERS") == "1" else []
+    build_sim("ovf_top", ["rtl/ovf_top.f"], BUILD_NAME, parameters=BUILD_SIZE,
+              extra_sources=checkers, public_modules=["ovf_top"], timing=False)
+    jobs = int(os.environ.get("OVF_TOP_JOBS", min(8, os.cpu_count() or 1)))
+    order = sorted(selected, key=lambda name: -RUN_CYCLES.get(name, 0))
+    with ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
+        yield {name: pool.submit(_run_scenario, name) for name in order}
 
 
 def top_param(testcase):
@@ -589,14 +864,14 @@ def top_param(testcase):
     if testcase in LONG_TESTS:
         marks.append(pytest.mark.long)
     if testcase in KNOWN_FAILING:
-        marks.append(pytest.mark.xfail(reason=KNOWN_FAILING[testcase], strict=False))
+        marks.append(pytest.mark.xfail(reason=KNOWN_FAILING[testcase], strict=False,
+                                       raises=ScenarioFailure))
     return pytest.param(testcase, marks=marks, id=testcase)
 
 
 @pytest.mark.parametrize("testcase", [top_param(name) for name in TOP_TESTS])
-def test_ovf_top(top_build, testcase):
-    if testcase == TOP_TESTS[0]:
-        if top_build is not None:
-            raise top_build
-        return
-    _run(testcase, build=False)
+def test_ovf_top(top_runs, testcase):
+    failure, wall = top_runs[testcase].result()
+    print(f"{testcase}: {wall:.1f} s of wall time")
+    if failure is not None:
+        raise failure
