@@ -1,5 +1,5 @@
 # ----------------------------------------------------------------------------
-# Makefile: lint, tests, elaboration, formal, synthesis and mutants
+# Makefile: lint, tests, coverage, formal, layout and mutants
 # ----------------------------------------------------------------------------
 SHELL        := /bin/bash
 .SHELLFLAGS  := -eu -o pipefail -c
@@ -18,7 +18,7 @@ export TMPDIR := /tmp
 
 ORFS = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk OVF_TOP=$(TOP) OVF_FILELIST=$(FILELIST)
 
-.PHONY: all lint test test-long elab formal synth pnr mutants clean check-filelist
+.PHONY: all lint test test-long elab coverage formal synth pnr power gls mutants clean check-filelist
 
 all: lint test elab
 
@@ -51,9 +51,16 @@ lint: check-filelist
 test:
 	$(PYTHON) -m pytest dv/model/tests dv/tests -q -ra -m "not long" $(PYTEST_ARGS)
 
-# Long top-level scenarios (sensitivity, false alarms, full rate, corner cases).
+# Detection-target scenarios (sensitivity grid, false alarms), outside the CI budget
 test-long:
 	$(PYTHON) -m pytest dv/tests/top -q -ra -m long $(PYTEST_ARGS)
+
+# Unit tests and short top-level tests with Verilator line, branch and cover
+# point coverage, in their own build folder, checked against the targets.
+COVERAGE_ARGS ?=
+
+coverage:
+	$(PYTHON) scripts/run_coverage.py $(COVERAGE_ARGS)
 
 # ============================================================================
 # Elaboration
@@ -69,14 +76,38 @@ elab: check-filelist
 # ============================================================================
 # Formal
 # ============================================================================
+# Each job runs as one sby call, FORMAL_JOBS jobs at a time, and sby runs the
+# tasks of a job two at a time. Tasks of one job share sby's status database,
+# so they must not be started as separate calls. A task passes only when its
+# status file reads PASS, so a failed, undecided, timed-out or missing proof
+# fails the target.
+FORMAL_JOBS    ?= 3
+FORMAL_TIMEOUT ?= 900
+FORMAL_DIR     := $(BUILD)/formal/sby
+
 formal:
 	@ls dv/formal/*.sby > /dev/null 2>&1 || { echo "error: no .sby files in dv/formal"; exit 1; }
-	@mkdir -p $(BUILD)/formal
+	@command -v sby > /dev/null || { echo "error: sby is not installed"; exit 1; }
+	@rm -rf $(FORMAL_DIR)
+	@mkdir -p $(FORMAL_DIR)
 	@for job in dv/formal/*.sby; do \
 	  name=$$(basename $$job .sby); \
-	  echo "== sby $$name"; \
-	  sby -f --prefix $(BUILD)/formal/$$name $$job; \
-	done
+	  tasks=$$(sby --dumptasks $$job) || exit 1; \
+	  if [ -z "$$tasks" ]; then echo "$$job $$name"; \
+	  else for task in $$tasks; do echo "$$job $$name $$task"; done; fi; \
+	done > $(FORMAL_DIR)/runs.txt
+	@ls dv/formal/*.sby | xargs -P $(FORMAL_JOBS) -n 1 sh -c 'name=$$(basename "$$1" .sby); \
+	  echo "== sby $$name"; timeout $(FORMAL_TIMEOUT) sby -f -j 2 --prefix "$$0/$$name" "$$1" \
+	  > "$$0/$$name.log" 2>&1 || true' $(FORMAL_DIR)
+	@failed=0; \
+	while read -r job name task; do \
+	  dir=$(FORMAL_DIR)/$$name$${task:+_$$task}; \
+	  status=$$(awk 'NR == 1 { print $$1 }' $$dir/status 2>/dev/null || true); \
+	  seconds=$$(sed -n 's/.*summary: Elapsed clock time.*(\([0-9]*\)).*/\1/p' $$dir/logfile.txt 2>/dev/null || true); \
+	  printf '%-16s %-8s %-8s %s s\n' "$$name" "$${task:--}" "$${status:-MISSING}" "$${seconds:-?}"; \
+	  [ "$$status" = PASS ] || failed=1; \
+	done < $(FORMAL_DIR)/runs.txt; \
+	[ $$failed -eq 0 ] || { echo "formal: FAILED (logs in $(FORMAL_DIR))"; exit 1; }
 	@echo "formal: passed"
 
 # ============================================================================
@@ -109,22 +140,69 @@ UNIT_LIST_ovf_trigger      := rtl/output/output.f
 UNIT_LIST_ovf_dma          := rtl/output/output.f
 
 PNR_HOME = $(CURDIR)/$(BUILD)/pnr
+UNIT_FLOW = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk OVF_TOP=$* \
+            OVF_FILELIST=$(UNIT_LIST_$*) OVF_SIZE=test WORK_HOME=$(PNR_HOME)
 
-pnr: $(addprefix pnr-,$(PNR_UNITS))
+# Every unit is laid out even after one fails, so that one run shows them all.
+# A unit whose flow stopped keeps older reports, so it is failed by name.
+pnr:
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) pnr-$$unit || failed="$$failed $$unit"; \
+	done; \
+	$(PYTHON) scripts/check_pnr.py --summary $(PNR_HOME) $(PNR_UNITS); \
+	if [ -n "$$failed" ]; then echo "pnr: FAIL ($$failed )"; exit 1; fi
 	@echo "pnr: passed ($(PNR_UNITS))"
 
 pnr-%:
 	@test -d $(FLOW_HOME) || { echo "error: FLOW_HOME $(FLOW_HOME) not found"; exit 1; }
 	@test -n "$(UNIT_LIST_$*)" || { echo "error: no file list for unit $*"; exit 1; }
-	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk OVF_TOP=$* \
-	  OVF_FILELIST=$(UNIT_LIST_$*) OVF_SIZE=test WORK_HOME=$(PNR_HOME) finish
-	$(PYTHON) scripts/check_pnr.py $(PNR_HOME) $*_test
+	rm -f $(PNR_HOME)/reports/asap7/$*_test/base/6_ovf_*.rpt
+	$(UNIT_FLOW) finish
+	$(PYTHON) scripts/check_pnr.py $(PNR_HOME) $*
 
 # Synthesis alone, to size a unit before it is laid out
 pnr-synth-%:
 	@test -n "$(UNIT_LIST_$*)" || { echo "error: no file list for unit $*"; exit 1; }
-	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk OVF_TOP=$* \
-	  OVF_FILELIST=$(UNIT_LIST_$*) OVF_SIZE=test WORK_HOME=$(PNR_HOME) synth
+	$(UNIT_FLOW) synth
+
+# ============================================================================
+# Power
+# ============================================================================
+# The full-rate pulse test runs with a SAIF dump of its first POWER_CYCLES,
+# about 700 rounds, so that the first pulses reach the trigger and the DMA.
+# Each laid-out unit then reads its own instance of the dump.
+POWER_HOME   = $(CURDIR)/$(BUILD)/power
+POWER_CYCLES ?= 1620000
+
+power:
+	$(PYTHON) scripts/power.py activity $(POWER_HOME) $(POWER_CYCLES)
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) power-$$unit || failed="$$failed $$unit"; \
+	done; \
+	$(PYTHON) scripts/power.py summary $(POWER_HOME) $(PNR_UNITS); \
+	if [ -n "$$failed" ]; then echo "power: FAIL ($$failed )"; exit 1; fi
+
+power-%:
+	@test -n "$(UNIT_LIST_$*)" || { echo "error: no file list for unit $*"; exit 1; }
+	rm -f $(POWER_HOME)/$*.rpt $(POWER_HOME)/$*.rpt.json
+	OVF_SAIF=$(POWER_HOME)/top/activity.saif OVF_SCOPE=ovf_top/u_$(*:ovf_%=%) \
+	  OVF_POWER_REPORT=$(POWER_HOME)/$*.rpt \
+	  $(UNIT_FLOW) run RUN_SCRIPT=$(CURDIR)/scripts/power_report.tcl
+
+# ============================================================================
+# Gate-level test
+# ============================================================================
+# ovf_top is synthesized at the test size and simulated from X in Icarus with
+# the platform's cell models and the macro models.
+GLS_HOME = $(CURDIR)/$(BUILD)/gls
+
+gls: check-filelist
+	@test -d $(FLOW_HOME) || { echo "error: FLOW_HOME $(FLOW_HOME) not found"; exit 1; }
+	OVF_DATA_PINS_ONLY=1 $(ORFS) WORK_HOME=$(GLS_HOME) OVF_SIZE=test synth
+	$(PYTHON) scripts/run_gls.py $(GLS_HOME)/results/asap7/$(TOP)_test/base/1_2_yosys.v \
+	  $(FLOW_HOME)/platforms/asap7/verilog/stdcell $(GLS_HOME)/sim
 
 # ============================================================================
 # Mutants
