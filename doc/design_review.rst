@@ -84,8 +84,8 @@ The plan was revised after the first two readings (configuration markers, the ro
 =====  ============================================================  ========  ============================================================  ====================================================
 Case   Failing case                                                  Severity  Fix                                                           Covered by
 =====  ============================================================  ========  ============================================================  ====================================================
-RV-1   After reset, a commit that enables beams without a plan swap  high      A plan copy runs only once its header has been written since  not yet written (the engine and RFI behaviour is in
-       runs plan and mask copies that were never written                       reset, and mask words not written read as zero                place)
+RV-1   After reset, a commit that enables beams without a plan swap  high      A plan copy runs only once its header has been written since  test_top.test_beams_without_plan
+       runs plan and mask copies that were never written                       reset, and mask words not written read as zero
 RV-2   A forward step of 30 rounds fills 30 rounds at once and       medium    GAP_FILL_MAX lowered to 12, so the catch-up stays inside the  test_ingest.test_forward_jump (fill limit); latency
        delays later triggers past the 64-round bound                           spare latency budget                                          after a fill not yet measured
 RV-3   A lag-0 read of a word written at the end of the previous     medium    The read waits for the write through the engine's level       test_engine.beams_disabled_and_empty_jobs (one
@@ -104,18 +104,18 @@ RV-9   Records in the FIFO when an error sets, and OKAY responses    medium    R
        of later bursts, had no stated outcome                                  dropped, and late responses publish and count nothing         test_dma.clear_with_outstanding
 RV-10  Several events of one counter in one cycle are counted once   low       Counters count cycles with the event, and CNT_PLAN_ERR        test_regs.test_counters;
                                                                                counts every access                                           test_engine.out_of_region_plan
-RV-11  A ring length code above 2^10 addresses differently from the  low       Such codes are plan errors                                    not yet written
+RV-11  A ring length code above 2^10 addresses differently from the  low       Such codes are plan errors                                    test_engine.long_ring_code
        model
 RV-12  A hold evaluated when a point arrives ahead of the newest     low       The hold is evaluated at job end markers                      test_cluster.cluster_trigger_hold
        round wraps and triggers at once
 RV-13  The open round after a complete close, and the epoch of       low       Round R + 1 opens empty, and rounds closed before a commit    test_ingest.test_commit_markers
        closed rounds at a commit, were not stated                              keep the old epoch
-RV-14  The trial variance can wrap at 2^32 under saturated           low       The update saturates at 2^32 - 1                              test_mf.mf_chip_smoke (saturation itself not yet
-       broadband input                                                                                                                       forced)
+RV-14  The trial variance can wrap at 2^32 under saturated           low       The update saturates at 2^32 - 1                              test_mf.mf_var_saturation
+       broadband input
 RV-15  A beam disabled within a decimation period is missing from    low       Stated as an exception to the once-per-resolution invariant   test_top job monitor
        that period's coarse sample
-RV-16  Cluster round indices wrap at 2^24 and early close had no     low       Signed differences, a cluster must close within 2^23 rounds,  test_cluster.cluster_early_close (wrap not yet
-       tie-break                                                               and early close takes the cluster opened first                tested)
+RV-16  Cluster round indices wrap at 2^24 and early close had no     low       Signed differences, a cluster must close within 2^23 rounds,  test_cluster.cluster_round_wrap;
+       tie-break                                                               and early close takes the cluster opened first                test_cluster.cluster_early_close
 RV-17  Ring-full equality, DMA register writes in flight, COMMIT     low       Full when the difference is 2^LOG2 or more, and the other     test_regs.test_access_types;
        with GO clear, window holes and a write in the completing               outcomes are stated in the interface specification            test_dma.ring_nearly_full
        cycle were open

@@ -30,8 +30,9 @@ BOX_MAX            32     widest boxcar, in samples of its resolution
 N_BOX              10     boxcar widths 1, 2, 3, 4, 6, 8, 12, 16, 24, 32
 ENGINE_LANES       4      additions per cycle in the engine
 STATE_BANKS        16     single-port banks in the state memory
-STATE_READ_DELAY   8      cycles from read acceptance to read data
+STATE_READ_DELAY   10     cycles from read acceptance to read data
 CLUSTER_SLOTS      8      open clusters per beam
+EST_SHIFT          2      estimate margin, S/N x 2^-EST_SHIFT below the peak
 REORDER_WINDOW     4      rounds behind the open round that count as late
 GAP_FILL_MAX       12     largest forward step that is filled, in rounds
 RFI_BLOCK_MAX      16     largest spectral-kurtosis block, in spectra
@@ -150,9 +151,9 @@ A forward step fills up to GAP_FILL_MAX = 12 rounds at once. The engine works of
 Trigger port
 ============
 
-``trig_valid`` is high for one cycle per triggered event, with the payload on the other ``trig_*`` outputs in the same cycle. It has no ready, so the latency is bounded by the pipeline alone. ``trig_time`` is the 64-bit time of the round whose spectrum completed the peak point's box at the lowest frequency, that is the time of the last base spectrum of the job that produced the point. ``trig_width`` is the box width in samples of the point's resolution, so the pulse spans ``trig_width`` x 2^``trig_res`` base spectra ending at ``trig_time``.
+``trig_valid`` is high for one cycle per triggered event, with the payload on the other ``trig_*`` outputs in the same cycle. It has no ready, so the latency is bounded by the pipeline alone. ``trig_snr`` is the S/N of the cluster's peak point, and ``trig_res``, ``trig_trial``, ``trig_width`` and ``trig_time`` give the position of its estimate point (section `Clustering`_). ``trig_time`` is the 64-bit time of the round whose spectrum completed the estimate point's box at the lowest frequency, that is the time of the last base spectrum of the job that produced the point. ``trig_width`` is the box width in samples of the point's resolution, so the pulse spans ``trig_width`` x 2^``trig_res`` base spectra ending at ``trig_time``.
 
-An event triggers when its cluster's peak point has S/N at or above the trigger threshold and has stood unbeaten for TRIG_HOLD base rounds, or when the cluster closes, whichever comes first. The hold is evaluated at each job end marker, when the newest processed round is at least the peak's round, as newest - peak >= TRIG_HOLD. When clusters merge, the merged cluster has triggered if either had, keeps the higher peak (the earlier on a tie), the earlier opening and the union of the extents, member counts and flags, so a merge never triggers twice. Each cluster triggers at most once. The trigger then reports the cluster's peak as it stands at that moment, and the record written later carries the final peak with the TRIGGERED flag. The hold keeps an early side lobe at a wrong DM from triggering ahead of the true peak. The worst-case latency from the round that completes the pulse at its widest box to ``trig_valid`` is the pipeline delay of section `Latency`_ plus TRIG_HOLD.
+An event triggers when its cluster's peak point has S/N at or above the trigger threshold and has stood unbeaten for TRIG_HOLD base rounds, or when the cluster closes, whichever comes first. The hold is evaluated at each job end marker, when the newest processed round is at least the peak's round, as newest - peak >= TRIG_HOLD. When clusters merge, the merged cluster has triggered if either had, keeps the higher peak (the earlier on a tie), the earlier opening and the union of the extents, member counts and flags, so a merge never triggers twice. Each cluster triggers at most once. The trigger then reports the cluster's peak S/N and estimate point as they stand at that moment, and the record written later carries the final ones with the TRIGGERED flag. The hold keeps an early side lobe at a wrong DM from triggering ahead of the true peak. The worst-case latency from the round that completes the pulse at its widest box to ``trig_valid`` is the pipeline delay of section `Latency`_ plus TRIG_HOLD.
 
 Candidate records and the host ring
 ===================================
@@ -165,19 +166,19 @@ Each closed cluster produces one 32-byte record, written as four 64-bit words in
 ====  ======  ============  =================================================================
 Word  Bits    Field         Meaning
 ====  ======  ============  =================================================================
-0     63:0    TIME          time of the peak point (as ``trig_time``)
+0     63:0    TIME          time of the estimate point (as ``trig_time``)
 1     15:0    SNR           peak S/N, unsigned Q8.8
-1     31:16   TRIAL         peak trial at its resolution
-1     39:32   RES           peak resolution index
-1     47:40   WIDTH         peak box width in samples of its resolution
+1     31:16   TRIAL         estimate trial at its resolution
+1     39:32   RES           estimate resolution index
+1     47:40   WIDTH         estimate box width in samples of its resolution
 1     55:48   BEAM          beam
 1     63:56   FLAGS         bit 0 GAP, bit 1 EARLY, bit 2 TRIGGERED, bit 3 BLANKED
 2     15:0    DELAY_MIN     smallest member delay, trial x 2^res, base samples
 2     31:16   DELAY_MAX     largest member delay, base samples
-2     47:32   T_BEFORE      peak round minus first member round, saturating
-2     63:48   T_AFTER       last member round minus peak round, saturating
+2     47:32   T_BEFORE      estimate round minus first member round, saturating
+2     63:48   T_AFTER       last member round minus estimate round, saturating
 3     31:0    MEMBERS       points merged into the cluster, saturating
-3     39:32   EPOCH         configuration epoch of the peak point
+3     39:32   EPOCH         configuration epoch of the estimate point
 3     47:40   -             zero
 3     63:48   RECORD_SEQ    sequence number of closed records, counting dropped ones
 ====  ======  ============  =================================================================
@@ -318,7 +319,9 @@ With (y, k) = rsqrt(V) and sigma = (V x y) >> (11 + k) (Q.8), the S/N of width w
 
 in Q8.8. The matched filter forwards the largest SN_w with its width index, the smallest width on a tie.
 
-The statistics are updated from the value leaving the history, u = v(T - 31), once the stream is at least 31 steps past its seed: D = (u << 8) - mu, L = (MF_CTRL.CLIP x sigma) >> 4, D' = sat(D, -L, L), mu' = mu + rnd(D', s) and V' = sat(V + ((((D' x D') >> 8) - V) >> s), MF_VAR_MIN, 2^32 - 1) with s = MF_CTRL.SHIFT. The box of a pulse therefore never sees its own pulse in its noise estimate. The seed loads mu = 0 and V = SEED[d] from the plan.
+The statistics are updated from the value leaving the history, u = v(T - 31): D = (u << 8) - mu, L = (MF_CTRL.CLIP x sigma) >> 4, D' = sat(D, -L, L), mu' = mu + rnd(D', s) and V' = sat(V + ((((D' x D') >> 8) - V) >> s), MF_VAR_MIN, 2^32 - 1) with s = MF_CTRL.SHIFT. The box of a pulse therefore never sees its own pulse in its noise estimate. The seed loads mu = 0 and V = SEED[d] from the plan.
+
+A bright pulse would still raise V near its DM when it leaves the history, so a burst repeating within about 2^s steps would lose S/N. Each trial therefore also keeps a hold-off count H (6 bits), which the seed clears. For the first 30 steps after the seed neither the statistics nor H change. From step 31 after the seed on, a step is a crossing when the largest SN_w of the trial is at or above THRESH.CAND, whether or not the stream is live. A crossing loads H with BOX_MAX = 32, and any other step decrements a nonzero H. The update above is taken only at a step that is not a crossing and at which H, as it stood before the step, is zero. At every other step mu and V keep their values. A pulse that crosses from within 31 steps of its first sample until its last sample therefore leaves the history without entering the noise estimate.
 
 Peak finder
 -----------
@@ -329,6 +332,8 @@ Clustering
 ----------
 
 The clusterer works in base units: a point's time is its job's round index R and its delay is d x 2^r. Per beam it keeps up to CLUSTER_SLOTS open clusters. A point joins every open cluster of its beam whose round span, widened by LINK_T on each side, contains the point's round, and whose delay span, widened by LINK_DELAY on each side, contains its delay. When it joins more than one, those clusters merge into one. A point that joins none opens a new cluster. When the table is full the cluster opened earliest closes early with the EARLY flag (CNT_EARLY_CLOSE, IRQ_EARLY_CLOSE). A cluster's peak is its member with the highest S/N, the earlier one on a tie. Round indices are compared as signed differences modulo 2^24, so a cluster must close within 2^23 rounds (about 8.5 minutes at the chip's rate), which the early close on a full table ensures in practice.
+
+Each cluster also keeps an estimate point, whose resolution, trial, width, round, time and epoch are the position that the trigger and the record report. A new cluster's estimate is its first point. When a point joins, the estimate is chosen after the merge and the peak update, from these candidates in this order: the merged peak, the estimates of the joined clusters in the order in which the clusters were opened, and the point. The floor is S - (S >> EST_SHIFT), where S is the merged peak's S/N. The choice starts at the peak, and each later candidate at or above the floor replaces the current choice when it has a higher resolution index than that choice, or the same index and a strictly higher S/N. The result is the new estimate, so an estimate that falls below the floor when the peak rises is dropped. The rule is needed because a box wider than the pulse gives nearly equal S/N along a ridge of trials and rounds at a fine resolution, where noise would pick the reported position, while at a coarser resolution the same ridge lies within one trial and one sample.
 
 A cluster closes when the newest processed round passes its last round by more than LINK_T + 15, where 15 is the x16 resolution's lag in base rounds. The newest processed round is the round index of the latest job end marker, and a configuration marker's job does not advance it. Each closed cluster is counted in CNT_CLUSTERS and sent to the DMA as a record. At each end marker the triggers of held peaks are sent first and then the closed clusters, each group in the order in which the clusters were opened, across every beam. The first end marker of a new epoch belongs to the configuration marker's job, so it switches the clusterer's configuration and retires its tag without advancing the newest processed round. The clusterer takes one point every four cycles through a point FIFO, which backpressures the matched filter when full.
 
@@ -381,7 +386,29 @@ WIN_PLAN_HDR + 0                 WARMUP, steps of warm-up after blanking (bits 1
 WIN_PLAN_HDR + 4 + 4l            LEVEL_END[l], index of the last entry of level l
 ===============================  ==========================================================
 
-The matched-filter tables are part of the plan bank. SEED[d] is written at WIN_MF_SEED + 4d (unsigned Q24.8 variance). FACTOR[d][w] for width index w (0 to 9) is written at WIN_MF_FACTOR + 64d + 4w (bits 15:0, unsigned Q4.12). The plan compiler computes SEED[d] as the expected trial variance and FACTOR[d][w] as 1/sqrt(w x c) where c is the variance of the width-w box divided by w times the trial variance, which corrects the box noise for the anti-correlation that zero-DM subtraction leaves in low-DM trials.
+The matched-filter tables are part of the plan bank. SEED[d] is written at WIN_MF_SEED + 4d (unsigned Q24.8 variance). FACTOR[d][w] for width index w (0 to 9) is written at WIN_MF_FACTOR + 64d + 4w (bits 15:0, unsigned Q4.12). The plan compiler computes SEED[d] as the expected trial variance, including the rounding of the zero-DM mean that every channel of a spectrum shares, and FACTOR[d][w] as 1/sqrt(w x c) where c is the variance of the width-w box divided by w times the trial variance, which corrects the box noise for the anti-correlation that zero-DM subtraction leaves in low-DM trials.
+
+Sensitivity reference
+=====================
+
+Trial d of a plan with largest delay D stands for the full-band delay x_d = d x D / (N_DM - 1) in samples of its resolution. The exact delay of channel c at that trial is x_d x (f_0^-2 - f_c^-2) / (f_0^-2 - f_(N_CHAN-1)^-2), where f_c is the centre frequency of channel c, and the FDMT approximates it by the integer path delay of the plan.
+
+The detection targets compare the reported S/N with the float64 optimum of the pulse. This is the largest S/N that a float64 model of the same search finds on the same input, over the enabled resolutions, every trial of the loaded plan, the ten box widths and the box end times near the pulse. The table below gives how that model differs from the block. It leaves out the block's own approximations, which are 4-bit requantization, the FDMT path delays, fixed-point normalization and the running noise estimates.
+
+=========================  ==============================================  =================================================================
+Step                       Block                                           Float64 model
+=========================  ==============================================  =================================================================
+normalization              running mean and variance per channel           the true mean and sigma of the input
+zero-DM subtraction        Q7.4 mean of the unmasked channels              exact mean of every channel
+RFI excision               as configured                                   off
+requantization             4 bits at every resolution                      none
+resolution r               sums of 2^r spectra, requantized                exact averages of 2^r spectra
+dedispersion               path delays of the plan                         exact delay of every channel, rounded to the nearest sample
+boxcars                    widths 1 to 32                                  the same ten widths
+noise                      running mean and variance, SEED and FACTOR      exact sigma of every box, including the zero-DM correlation
+=========================  ==============================================  =================================================================
+
+Trial 0 carries no noise after exact zero-DM subtraction, so the model gives its boxes zero S/N. A matched filter with the exact template of every channel is no reference for a boxcar search, because after zero-DM subtraction a wide pulse at low DM keeps little more than its edges. Its S/N is reported for information only. DM and arrival time are judged against the injected pulse at the resolution r of the reported event. The reported trial must lie within one trial of the pulse's full-band delay expressed in trials of resolution r, or within one sample of delay where a plan spaces its trials closer than a sample. The reported time must lie within 2^r base spectra of the last round of the resolution-r sample that holds the pulse's end.
 
 Registers
 =========

@@ -32,9 +32,19 @@ ovf_dd_engine          rtl/engine/ovf_dd_engine.v            plan-driven FDMT
 ovf_state_mem          rtl/state_mem/ovf_state_mem.v         banked history store
 ovf_state_bank         rtl/state_mem/ovf_state_bank.v        one bank with its buffers
 ovf_xor_hash           rtl/state_mem/ovf_xor_hash.v          address to bank and row
-ovf_mf                 rtl/detect/ovf_mf.v                   boxcars, statistics, S/N
+ovf_mf                 rtl/detect/ovf_mf.v                   matched-filter control, stream state, stages
+ovf_mf_ram             rtl/detect/ovf_mf_ram.v               history and statistics macros, bank registers
+ovf_mf_tables          rtl/detect/ovf_mf_tables.v            seed and factor tables
+ovf_mf_box             rtl/detect/ovf_mf_box.v               boxcar sums
+ovf_mf_stats           rtl/detect/ovf_mf_stats.v             reciprocal sigma, statistics update, hold-off
+ovf_mf_snr             rtl/detect/ovf_mf_snr.v               S/N per width and best width
+ovf_mf_mult            rtl/detect/ovf_mf_mult.v              pipelined multiplier
 ovf_peak               rtl/detect/ovf_peak.v                 local maxima over DM
 ovf_cluster            rtl/detect/ovf_cluster.v              friends-of-friends clustering, trigger hold
+ovf_cluster_merge      rtl/detect/ovf_cluster_merge.v        linking test, merge, estimate point
+ovf_cluster_order      rtl/detect/ovf_cluster_order.v        creation order of the open clusters
+ovf_cluster_slots      rtl/detect/ovf_cluster_slots.v        one beam's slots behind a clock gate
+ovf_oldest             rtl/detect/ovf_oldest.v               first set entry under a pairwise order
 ovf_trigger            rtl/output/ovf_trigger.v              trigger port
 ovf_dma                rtl/output/ovf_dma.v                  record FIFO, AXI4 ring writer
 ovf_regs               rtl/regs/ovf_regs.v                   APB4 registers, commit, counters
@@ -136,6 +146,35 @@ A read accepted in cycle c returns in cycle c + STATE_READ_DELAY the value of th
 
 The address passes through an XOR matrix: the bank is the low BANK_W address bits XORed with folds of the higher bits, and the row is the higher bits, which makes the map invertible and spreads strided accesses over the banks. The beam sits above the row, so each beam has its own macros. Each bank holds a read queue and a write buffer of STATE_WBUF_DEPTH entries. Reads take priority, writes drain on cycles without a read, and a read takes the youngest matching buffered write at acceptance. ``sm_rd_stall`` rises when any bank's read backlog or write-buffer occupancy could overflow within the next cycle's worst case, so it is never a combinational function of the requests. This is the banked-memory pattern of the paper on a two-port PCM virtually pipelined memory architecture (section IV, the pipelined memory with read and write reservation tables), without its PCM cell or queuing figures.
 
+Each bank keeps one ``ovf_sram_sp`` per beam, built with STATE_IN_STAGES request stages and STATE_OUT_STAGES read data stages, so a RAM read takes L = 1 + STATE_IN_STAGES + STATE_OUT_STAGES cycles (3 at this chip). The table below follows a read accepted in cycle c and issued in cycle i.
+
+==========  ========================  ============================================================================
+Stage       Cycle                     Work
+==========  ========================  ============================================================================
+s0          c                         acceptance, XOR hash, entry into the bank's read queue
+s1          i, from c + 1             issue from the read queue (or a write drained from the buffer), forwarding
+request     i + 1 to i + IN_STAGES    registered copies of the enables, address and data, one per group of macros
+macro       i + IN_STAGES             macro access
+read data   up to i + L               registered levels of the read data mux tree
+sr          i + L                     data with lane and tick into the return slot
+out         c + STATE_READ_DELAY      ``sm_rd_data`` and ``sm_rd_data_valid``
+==========  ========================  ============================================================================
+
+A read must be issued by cycle c + STATE_READ_DELAY - 1 - L, so a bank's read queue holds at most STATE_READ_DELAY - 1 - L reads (6 at this chip), and the stall keeps it there. The lane, tick and forwarding result of an issued read travel beside the RAM stages and meet its data at stage sr. Requests pass the request stages in issue order, so a read issued before a write to its word finds the old value at the macro and a read issued after it finds the new one, as in the read queue. The sleep of a beam's macros rises STATE_READ_DELAY cycles after ``eng_sm_sleep`` so that accepted reads complete, passes the request stages with the enables, and falls with ``eng_sm_sleep``.
+
+The parameters of ``ovf_sram_sp`` are given below.
+
+===========  =======  =================================================================
+Parameter    Default  Meaning
+===========  =======  =================================================================
+WIDTH        32       word width
+DEPTH        256      words
+IN_STAGES    0        request stages ahead of the macros
+OUT_STAGES   0        registered levels of the read data mux tree
+===========  =======  =================================================================
+
+Read data appears 1 + IN_STAGES + OUT_STAGES cycles after the request and holds until the data of the next read, in the macro and the flop mapping alike. In the macro mapping the last request stage has one register copy per group of four macros (fewer rows when a word spans several macro columns) with decoded chip enables, and each earlier stage has one copy per four copies of the next. The copies carry the keep attribute, so synthesis does not merge them back into one. Address and data copies load only with an access, which leaves the macro inputs still in idle cycles. The first read data level selects among the macros of one group and each later level among four nodes. The sleep input travels with the request, so an access and a following sleep reach the macros in their order. Because the wrapper has no reset, an access already in the request stages completes even when the driving unit is reset.
+
 Trial bus
 ---------
 
@@ -182,6 +221,59 @@ clu_tag_retire     1           the oldest live tag is retired
 clu_time_tag       TAG_W       tag whose time is wanted
 dec_time           TIME_W      time of that tag (from the decimator)
 =================  ==========  =============================================================
+
+Matched filter
+==============
+
+The matched filter accepts one trial per cycle and returns its S/N to the output FIFO 18 cycles later. It never stalls in steady state. The stages are given below.
+
+=========  ==========================================================================================
+Stage      Work
+=========  ==========================================================================================
+0          trial accepted, read request held in the bank registers, live flag decided
+1          seed read request on a seed step
+3          history and statistics out of the macros, bank select
+4          history and statistics registered, seed selected, history row written back
+4 to 7     box sums
+4 to 10    reciprocal square root of V
+7          factor read request on an update step
+10 to 18   S/N of each width, best width
+18         output FIFO push, crossing test against THRESH.CAND
+4 to 22    statistics update and hold-off count, statistics written back
+=========  ==========================================================================================
+
+Each beam has two banks of history and two of statistics, one for even and one for odd trials, with one row per resolution and trial pair. The RAMs are listed below. Every request to a bank is registered once per bank and then fanned out by the wrapper's request stage to groups of at most four macros. The read data comes back through the wrapper's output stage and the registered bank select, which sets the read latency at four cycles.
+
+==========  ======  ======================  ================================  ===========  ===========
+RAM         Copies  Words                   Word                              In stages    Out stages
+==========  ======  ======================  ================================  ===========  ===========
+history     2 x 4   N_RES x N_DM / 2        31 values of STATE_W bits         1            1
+statistics  2 x 4   N_RES x N_DM / 2        mean, variance, hold-off count    1            1
+seed        2       N_DM                    32 bits                           0            1
+factor      2 x 10  N_DM                    16 bits                           0            1
+==========  ======  ======================  ================================  ===========  ===========
+
+The history write leaves the bank registers one cycle after stage 4 and the statistics write one cycle after stage 22, so both lie an odd number of cycles behind the read of the same bank. While trials alternate between the even and odd banks, a write therefore never needs the port of a read. After a bubble the incoming trial waits one cycle when a write would load the registers of its own bank in the same cycle. The statistics of a trial are read again only at the stream's next step, at least N_DM beats later, and the write reaches the macro 24 cycles after the read, so no forwarding is needed as long as N_DM exceeds 24. The bound checker asserts this at elaboration.
+
+The seeded flag and the age since the seed of each stream sit in flops behind the beam's clock gate and are updated at trial 0 of every step. The incoming trial selects a precomputed flag for the update decision, and the live test against BOX_MAX + MF_SETTLE runs in stage 0 from a registered age, so neither compare lies on the path from the trial inputs. A new configuration epoch enters only into an empty pipeline, because the later stages read the active shift, clip, floor and threshold. The output FIFO holds 24 words, and the input accepts a trial only while the trials in flight and the FIFO's contents leave room for it.
+
+Clusterer
+=========
+
+The clusterer takes one item from its point FIFO when it is idle or in the last cycle of the previous item. A point then passes four stages, one cycle each, and an end marker starts a scan. The table below lists the stages of a point.
+
+=======  ======================================================================================
+Stage    Work
+=======  ======================================================================================
+COMPARE  linking test against every slot of the point's beam, peak order and estimate order
+SELECT   kept slot (or early-close victim), winning peak, free slot, floor, partial extents
+MERGE    merged peak, estimate point, extents, flags and member counts
+WRITE    slot write, valid bits, creation order, record of an early close
+=======  ======================================================================================
+
+The slots of each beam sit in their own ``ovf_cluster_slots`` behind a clock gate, which runs while the beam is enabled in the active or pending configuration or holds an open cluster. Valid bits and the creation order sit outside the gates. The creation order is one bit per pair of the N_BEAM x CLUSTER_SLOTS slots, set when the lower-numbered slot was opened first, so the other half of the relation is its complement. Instances of ``ovf_oldest`` find the kept slot or the victim, the winning peak and the best estimate within a beam, each under its own order, and the next pick of the scan across every beam.
+
+The scan spends one cycle per beam marking the held peaks and the expired clusters. It then takes the marked clusters one at a time in creation order, held peaks first, with a pick cycle and an emit cycle each and one more cycle for a record after a trigger at close. The next item waits for the scan, so the longest scan is N_BEAM + 5 x N_BEAM x CLUSTER_SLOTS + 2 cycles.
 
 Configuration distribution
 ==========================

@@ -26,27 +26,49 @@ WriteMonitor           every write of the job buffer (``dec_jb``)
 Top-level tests
 ===============
 
-Every test below is its own pytest entry, and all of them share one Verilator build (about 85 s), so that a failing scenario does not hide the others. The table below gives each test with its traffic, its simulated length and its last measured wall time. Up to three simulations shared the machine during these runs, and a blank time means the test has not yet finished a run on the RTL.
+Every scenario is one cocotb test and one pytest entry. The first entry builds ``ovf_top`` once, and the selected scenarios then run as parallel simulator processes from that build, longest first, each in its own folder under ``build/top/runs``. ``OVF_TOP_JOBS`` sets the number of processes (by default the number of cores, at most eight), and ``OVF_BUILD_ROOT`` moves the build folder, so that two runs with different roots never share a build. Only the signals of ``ovf_top`` itself are public to VPI, through a Verilator control file written by the build helper, because the runner's default of making every signal public slows the model almost fourfold. Each scenario carries a cycle watchdog of twice its simulated length.
 
-==========================  ====================================================================  ==========  ==========
-Test                        Traffic                                                               Rounds      Wall time
-==========================  ====================================================================  ==========  ==========
-test_register_reset_and...  APB only                                                              0           0.1 s
-test_commit_rules           commits with no beam, threshold commit, 8 rounds                      8           11 s
-test_reset_in_traffic       reset with packets, APB and AXI bursts in flight, then 200 rounds     360         131 s
-test_dma_ring_and_errors    noise and 32 pulses at S/N 3 thresholds, ring of 8, SLVERR on burst   360         172 s
-test_every_trial_crosses    candidate threshold 0 for 12 rounds at x1, x2 and x4                  300         215 s
-test_dm0_burst_on_pulse     flat and sloped bursts of 3 and 12 sigma inside pulse sweeps          700         254 s
-test_decimation_boundary    pulses whose edges fall inside x2 and x4 samples                      440         512 s
-test_gaps_and_restart       lost packet, silent beam, sequence restart at 0                       1,100       756 s
-test_plan_change_in_flight  plan swap with sweeps in flight                                       700         474 s
-test_beam_sleep_and_wake    beam 2 asleep for 200 rounds                                          900
-test_pulses_full_rate       four beams, five resolutions, random DMA backpressure                 1,100       see README
-test_sensitivity_grid       40 pulses over DM, width and phase, bright and low-DM wide            2,070       see README
-test_false_alarm_rate       pure noise at the threshold for 100 expected events                   1,200       see README
-==========================  ====================================================================  ==========  ==========
+The table below gives each scenario with its traffic, its simulated length and its wall time in the last run. Every scenario with pulses checks each pulse it can find for a trigger within 64 rounds and for the reported point (the record, or the trigger where the cluster has not closed) within one trial in DM and one sample in time at the reported resolution. Where the plan's trials are closer than one sample of delay (the 31-sample plan of the shorter scenarios has 0.24 samples per trial), one sample of delay at the reported resolution stands for the trial, because no plan resolves DM more finely than that. The wall times were measured with four or five scenarios in parallel on a machine whose load stayed between 50 and 70, where each process got about 12% of a core, so they are about eight times what an idle machine gives. The longest scenario of ``make test`` (``test_pulses_full_rate``, 2.8 million cycles) needs about 190 s of CPU time with the reference model included, and ``test_sensitivity_grid`` (10.8 million cycles) about 700 s, which is why it stays in ``make test-long``.
 
-The top level simulates at about 5,000 cycles per second with the cocotb build (100,000 idle cycles take 19 s with no Python activity), so a run of 1,000 rounds at full rate takes about eight minutes. The suite therefore takes well over its aim of five minutes.
+==============================  ===================================================================  ======  ==========
+Test                            Traffic                                                              Rounds  Wall time
+==============================  ===================================================================  ======  ==========
+test_register_reset_and_access  APB only                                                             0       12 s
+test_commit_rules               commits with no beam, threshold commit, 8 rounds                     8       22 s
+test_beams_without_plan         beams enabled after reset without a plan swap, then a plan swap      637     114 s
+test_reset_in_traffic           reset with packets, APB and AXI bursts in flight, then 200 rounds    360     293 s
+test_dma_ring_and_errors        groups of four records, responses held up to 8,000 cycles, SLVERR    360     42 s
+test_every_trial_crosses        candidate threshold 0 for 12 rounds at x1, x2 and x4                 300     529 s
+test_dm0_burst_on_pulse         flat and sloped bursts of 3 and 12 sigma inside pulse sweeps         700     675 s
+test_decimation_boundary        pulses whose edges fall inside x2 and x4 samples                     740     998 s
+test_gaps_and_restart           lost packet, silent beam, sequence restart at 0                      1,100   1,731 s
+test_plan_change_in_flight      plan swap with sweeps in flight                                      700     1,003 s
+test_beam_sleep_and_wake        beam 2 asleep for 200 rounds, full-range plan                        900     1,600 s
+test_repeat_pulse               two pulses at one DM per beam, 64 rounds apart                       640     603 s
+test_pulses_full_rate           four beams, five resolutions, random AW, W and B backpressure        1,100   1,549 s
+test_sim_speed                  idle, then full rate with monitors idle and on                       120     126 s
+test_sensitivity_grid           38 pulses over DM, width and phase at x1 to x8 (long)                2,989   2,399 s
+test_false_alarm_rate           pure noise at the threshold for 100 expected events (long)           1,200   1,600 s
+==============================  ===================================================================  ======  ==========
+
+The DMA scenario earlier saw at most two bursts outstanding, because its records closed one at a time, thousands of cycles apart, while the slave returned each response within 150 cycles. With responses held for 4,000 to 8,000 cycles, groups of four records and a ring of four entries, the top reaches four bursts outstanding and issues no fifth, so the stimulus and not the RTL had limited it. Its time in the table was measured alone, at a load near 25.
+
+Simulation speed
+----------------
+
+The speed of the top level is given below in simulated cycles per CPU second of the simulator process, for the traffic of ``test_sim_speed`` (a full-range plan at every resolution, spectra at the full rate of one round per 2,289 cycles). CPU time is used because wall time on a shared machine varies several-fold. The first four builds were timed by a probe of the same traffic, and the last one by ``test_sim_speed`` itself.
+
+==========================================================  ===========  ===========
+Build                                                       Full rate    Idle
+==========================================================  ===========  ===========
+cocotb runner default (every signal public, ``--timing``)   4,650        5,670
+as above without ``--assert``                               5,040        5,430
+public signals of ``ovf_top`` only                          17,200       19,800
+as above, C++ at ``-O2`` instead of ``-Os``                 17,800       20,300
+as above, ``test_sim_speed`` on the current RTL             19,400       20,400
+==========================================================  ===========  ===========
+
+Leaving out ``--assert`` changes nothing because the top build holds no assertion (the bound checkers of ``dv/sva`` are compiled into the unit tests only), and leaving out ``--timing`` changes nothing because Verilator finds no timing construct in the design and builds without its timing support. With the job, trigger and AXI monitors running the speed drops by about 17%, and with the trial monitor as well, which wakes Python on most edges while trials flow, it drops to 8,100 cycles per CPU second, so scenarios watch the trial bus only in a window. ``perf`` on a build with ``--prof-cfuncs`` (``OVF_EXTRA_BUILD_ARGS=--prof-cfuncs``) puts 81% of the process in the Verilator model, 15% in Python and NumPy and the rest in the C library. Within the model, the state memory (``ovf_state_bank``, ``ovf_state_mem`` and the RAM models of ``ovf_sram_sp``) takes 26%, the evaluation loop's own body 24%, and no other unit more than 3%. Verilator runs every block that depends combinationally on a top-level input (through ``clk`` and the clock gates) on each of the four to five evaluations per cycle, which is why blocks of the RAM models and the state memory show up in its input region. ``--threads`` is not used, because the scenarios already run as parallel processes. The aim of 50,000 cycles per second needs the model itself about three times faster.
 
 Checks
 ======
@@ -61,44 +83,51 @@ warm trials independent of unwritten ring words            test_fdmt.py test_war
 ring lengths, fit check, plan fields, APB list             test_plan.py                                          passing
 SEED and FACTOR against simulated zero-DM noise            test_plan.py test_seed_matches_simulated_noise        passing
 rsqrt error bound                                          test_frontend.py test_rsqrt_error_bound               passing
-every spectrum enters dedispersion once per resolution     Bench.check_jobs (descriptors and samples), all       passing in seven
-                                                           traffic tests                                         tests
-the integer transform equals the model's                   Bench.check_trials in a window of warm steps          passing (56 blocks,
-                                                                                                                 decimation test)
-a trigger follows each crossing within its bound           Bench.check_triggers and check_pulses                 written
-four beams at full rate, random DMA backpressure,          test_pulses_full_rate                                 written
-no spectrum dropped
-trigger within 64 spectra of the completing spectrum       test_pulses_full_rate, test_dm0_burst_on_pulse,       written, fails in
-                                                           test_decimation_boundary                              the model (5.2)
-arrival time to one sample and DM to one trial at the      check_pulses, full-range plan in                      written, fails in
-resolution of the peak                                     test_pulses_full_rate                                 the model (5.2)
-sensitivity grid, mean 90% and floor 75% of the optimum    test_sensitivity_grid                                 written, fails in
-                                                                                                                 the model (5.1)
+every spectrum enters dedispersion once per resolution     Bench.check_jobs (descriptors and samples), all       passing in every
+                                                           traffic tests                                         scenario
+the integer transform equals the model's                   Bench.check_trials in a window of warm steps          passing (144 blocks
+                                                                                                                 at full rate)
+a trigger follows each crossing within its bound           Bench.check_triggers and check_pulses                 passing, triggers
+                                                                                                                 equal the model's
+                                                                                                                 in every scenario
+four beams at full rate, random DMA backpressure,          test_pulses_full_rate                                 passing, input
+no spectrum dropped                                                                                              counters zero
+trigger within 64 spectra of the completing spectrum       test_pulses_full_rate, test_dm0_burst_on_pulse,       15 of 16 at full
+                                                           test_decimation_boundary                              rate, largest
+                                                                                                                 18.9 rounds
+arrival time to one sample and DM to one trial at the      Bench.check_accuracy in every scenario with pulses    failing, 1 of 16
+resolution of the reported point                                                                                 at full rate,
+                                                                                                                 RTL equals model
+sensitivity grid, mean 90% and floor 75% of the optimum    test_sensitivity_grid                                 failing, mean
+                                                                                                                 0.906, one of 38
+                                                                                                                 at 0.747
 bright wide and low-DM wide pulses at 75%                  test_sensitivity_grid                                 written, fails in
                                                                                                                  the model (5.1)
-false events on Gaussian noise within a factor of two      test_false_alarm_rate                                 written, total
-                                                                                                                 passes and lowest
-                                                                                                                 DM range fails in
-                                                                                                                 the model (5.3)
+false events on Gaussian noise within a factor of two      test_false_alarm_rate                                 passing, 129
+                                                                                                                 events against
+                                                                                                                 100 expected
 pulse straddling a decimation boundary                     test_decimation_boundary                              failing on S/N and
                                                                                                                  DM (5.1), RTL
                                                                                                                  equals the model
-broadband burst at DM 0 on a real pulse                    test_dm0_burst_on_pulse                               failing, one DM
-                                                                                                                 miss, RTL equals
-                                                                                                                 the model
+broadband burst at DM 0 on a real pulse                    test_dm0_burst_on_pulse                               failing, two DM
+                                                                                                                 misses, RTL
+                                                                                                                 equals the model
 input gap in a sweep, GAP flag in records                  test_gaps_and_restart                                 passing
 DM-plan change with sweeps in flight                       test_plan_change_in_flight                            passing
-beam re-enabled from sleep                                 test_beam_sleep_and_wake                              written
+beam re-enabled from sleep                                 test_beam_sleep_and_wake                              passing
 commit with every beam disabled                            test_commit_rules                                     passing
+beams enabled after reset without a plan swap              test_beams_without_plan                               passing
+second pulse at one DM 64 spectra after the first          test_repeat_pulse                                     failing, RTL
+                                                                                                                 equals the model
 committed threshold against a later shadow write           test_commit_rules                                     passing
 second commit while pending, plan write while pending      test_commit_rules                                     passing
 register reset values and access types                     test_register_reset_and_access                        passing
 counter saturation                                         not reachable in a test run (2^32 events)             not covered
 reset in mid-traffic, access on every port in the first    test_reset_in_traffic                                 passing
 cycle after it
-DMA ring nearly full, four bursts outstanding, error       test_dma_ring_and_errors                              failing, at most
-                                                                                                                 two outstanding
-response in mid-stream, random backpressure
+DMA ring nearly full, four bursts outstanding, error       test_dma_ring_and_errors                              passing, four
+response in mid-stream, random backpressure                                                                      outstanding, ring
+                                                                                                                 full, error clear
 every trial above the candidate threshold                  test_every_trial_crosses                              passing
 lost packet, long-silent beam, sequence restart at 0       test_gaps_and_restart                                 passing
 =========================================================  ====================================================  ==================
@@ -114,19 +143,19 @@ Item   Test                                                        State
 DR-1   test_gaps_and_restart, restart at 0                         passing
 DR-2   test_gaps_and_restart, lost packet and silent beam          passing
 DR-3   test_frontend.py test_normalizer_follows_level_step         passing (model)
-DR-4   test_beam_sleep_and_wake                                    written
+DR-4   test_beam_sleep_and_wake                                    passing
 DR-5   test_sensitivity_grid, bright wide pulses                   written, fails in the model (5.1)
 DR-6   test_sensitivity_grid low-DM wide pulses,                   written, fails in the model
        test_false_alarm_rate by DM range                           (5.1, 5.3)
-DR-7   test_dma_ring_and_errors                                    failing, four outstanding not seen
+DR-7   test_dma_ring_and_errors                                    passing, four outstanding reached
 DR-8   test_commit_rules                                           passing
 DR-9   test_commit_rules                                           passing
-DR-10  wall time of each top test                                  fails (section 2)
+DR-10  wall time of each top test                                  measured (section 2)
 DR-11  synthesis report                                            outside this plan
 DR-12  test_every_trial_crosses                                    passing
-DR-13  test_pulses_full_rate, longest TREADY stall logged          written
-SR-1   test_pulses_full_rate (trigger from the held peak)          written
-SR-2   test_beam_sleep_and_wake (warm flag at the trial bus)       written
+DR-13  test_pulses_full_rate, longest TREADY stall logged          passing, CNT_STALL zero
+SR-1   test_pulses_full_rate (trigger from the held peak)          passing, triggers equal the model's
+SR-2   test_beam_sleep_and_wake (warm flag at the trial bus)       passing
 SR-3   test_commit_rules                                           passing
 SR-4   unit test of the normalizer                                 outside this plan
 SR-5   test_commit_rules, threshold commit without swap            passing
@@ -151,13 +180,122 @@ False events
 
 At 1,200 rounds of noise and the threshold at which the float64 search expects 100 events (3.74), the model reports about 146 events, within a factor of two. The split by delay (below 16, 16 to 63, 64 and above) is 37, 32 and 77 against 16, 20 and 64, so the lowest range fails. The floor shift in the matched filter's mean update accounts for most of the excess, because replacing it with rounding gives 23 events in that range.
 
+Coverage
+========
+
+``make coverage`` runs every unit test folder and the short top-level tests once more with Verilator line coverage and cover points (``--coverage-line --coverage-user``), each folder as its own pytest process in ``build/coverage``, four at a time. verilator_coverage merges the data into one lcov trace, and lcov counts the lines and branches of the files under ``rtl/`` only, so the testbenches and checkers do not count. A branch is one arm of an ``if``, a ``case`` or a ``?:`` as Verilator records it. The target is 90% of the lines and 90% of the branches of the RTL as a whole, with every cover point below hit. A failing test, a figure below its target, a missed cover point or an exclusion that no longer matches its line fails the target. The HTML report is written to ``build/coverage/html``.
+
+Figures
+-------
+
+The table below gives the figures of ``make coverage`` over every unit test folder, with the exclusions below applied. The short top-level tests were started in the same run but had not finished, so they are not merged into these figures.
+
+=========  ===================  ===================
+Unit       Lines                Branches
+=========  ===================  ===================
+common     99.5% (201/202)      85.4% (1452/1700)
+decim      100.0% (235/235)     100.0% (128/128)
+detect     99.7% (699/701)      98.8% (825/835)
+engine     98.6% (689/699)      95.2% (438/460)
+ingest     100.0% (279/279)     99.0% (103/104)
+norm       96.6% (422/437)      98.8% (166/168)
+output     97.7% (86/88)        96.2% (25/26)
+regs       100.0% (121/121)     100.0% (76/76)
+rfi        100.0% (394/394)     100.0% (218/218)
+state_mem  100.0% (139/139)     100.0% (336/336)
+total      99.1% (3265/3295)    93.0% (3767/4051)
+=========  ===================  ===================
+
+Exclusions
+----------
+
+A line leaves the figures only through a row of ``dv/coverage/exclusions.txt``, which gives the file, the exact text of the line (or of the first and last line of a range) and the reason. The rows cover three kinds of line: constant functions that only size hardware during elaboration (macro choice in ``ovf_sram_sp``, accumulator widths in ``ovf_decimator``, box shifts in ``ovf_mf_snr``), defensive defaults of the ingest state machines whose unused codes are never entered, and entries of the zero-DM reciprocal table above N_CHAN = 64, which no simulation at the test size can address.
+
 Cover points
-============
+------------
 
-The cover points below are planned. The TREADY stall figures, the most outstanding bursts, the record counts and the resolution of every reported peak are logged by the tests, and none is yet checked for a hit.
+The cover points are ``cover property`` statements of the bound checkers, so they are counted wherever the checker is bound. The top-level build binds no checker, so they are hit by the unit tests. The longest TREADY stall, the most bursts outstanding and the resolution of every reported peak are also logged by the top-level tests. Every cover point of the table below was hit in the run of the figures above.
 
-* triggers at every resolution;
-* records with each of the GAP, EARLY and TRIGGERED flags;
-* TREADY stall cycles and the longest stall;
-* AXI bursts with OKAY and with SLVERR responses, four bursts outstanding;
-* commits with and without PLAN_SWAP, and a commit with every beam disabled.
+=======================  ===============  =============================================================
+Cover point              Checker          Event
+=======================  ===============  =============================================================
+``c_trigger_res0``       ovf_trigger_chk  ``trig_valid`` with ``trig_res`` 0
+``c_trigger_res1``       ovf_trigger_chk  ``trig_valid`` with ``trig_res`` 1
+``c_trigger_res2``       ovf_trigger_chk  ``trig_valid`` with ``trig_res`` 2
+``c_trigger_res3``       ovf_trigger_chk  ``trig_valid`` with ``trig_res`` 3
+``c_trigger_res4``       ovf_trigger_chk  ``trig_valid`` with ``trig_res`` 4
+``c_record_gap``         ovf_dma_chk      a record written with the GAP flag
+``c_record_early``       ovf_dma_chk      a record written with the EARLY flag
+``c_record_triggered``   ovf_dma_chk      a record written with the TRIGGERED flag
+``c_tready_stall``       ovf_ingest_chk   a cycle with ``s_axis_tvalid`` high and ``s_axis_tready`` low
+``c_axi_okay``           ovf_dma_chk      a write response with OKAY
+``c_axi_slverr``         ovf_dma_chk      a write response with SLVERR
+``c_four_outstanding``   ovf_dma_chk      four bursts outstanding
+``c_commit_plan_swap``   ovf_regs_chk     a commit with PLAN_SWAP
+``c_commit_no_swap``     ovf_regs_chk     a commit without PLAN_SWAP
+``c_commit_no_beam``     ovf_regs_chk     a commit with every beam disabled
+=======================  ===============  =============================================================
+
+Formal proofs
+=============
+
+SymbiYosys proves the units below at small sizes. ``make formal`` runs each job in ``dv/formal`` as one sby call, three jobs at a time with up to two tasks of a job at once, and passes only when the status file of every task reads PASS, so a failed, undecided, timed-out or missing proof fails the target. Each property is also written as a concurrent assertion in the unit's bound checker, which runs in every Verilator test of that unit. The table below gives each task with its size, engine and depth, and its run time within one ``make formal`` run on an eight-core machine shared with other jobs (load average about 60), where the whole target took about six and a half minutes.
+
+======================  ====================================  =============  ======================  ========
+Task                    Unit and size                         Engine         Depth                   Time
+======================  ====================================  =============  ======================  ========
+fifo depth1 to depth5   ``ovf_fifo`` at depths 1, 2, 4 and    abc pdr        unbounded               7 to 30 s
+                        5, 4-bit words
+dma                     ``ovf_dma`` at its fixed sizes,       smtbmc yices   unbounded, k-induction  72 s
+                        rings of 1, 2 and 4 slots                            of depth 8
+dd_level_fifo count     ``ovf_dd_bank_fifo``, 16 words of 2   smtbmc yices   unbounded, k-induction  36 s
+                        bits                                                 of depth 8
+dd_level_fifo order     ``ovf_dd_bank_fifo``, 16 words of 2   abc bmc3       bounded, 8 cycles from  100 s
+                        bits                                                 reset
+dd_issue                ``ovf_dd_issue``, 2 beams, 64         abc bmc3       bounded, 8 cycles from  121 s
+                        channels, 8 trials                                   reset
+======================  ====================================  =============  ======================  ========
+
+The properties and the checker assertions that carry them in simulation are listed below.
+
+======================  ==============================================================  ========================================
+Unit                    Property                                                        Checker assertions
+======================  ==============================================================  ========================================
+``ovf_fifo``            every accepted word leaves once, in order, with its data        ``a_head_order``, ``a_count_matches``
+``ovf_fifo``            count, ``in_ready`` and ``out_valid`` exact                     ``a_count_matches``, ``a_count_bound``,
+                                                                                        ``a_no_push_when_full``,
+                                                                                        ``a_ready_when_room``,
+                                                                                        ``a_no_pop_when_empty``,
+                                                                                        ``a_valid_when_stored``
+``ovf_dma``             AW and W held until accepted, WLAST on the fourth beat only     ``a_aw_stable``, ``a_w_stable``,
+                                                                                        ``a_wlast_fourth``
+``ovf_dma``             a burst goes to the issue index, never while ERR or DRAIN is    ``a_burst_slot``, ``a_burst_allowed``,
+                        set and never into a slot that software has not read            ``a_burst_room``, ``a_read_behind``
+``ovf_dma``             a slot is published only by the OKAY response of its own        ``a_publish_own``, ``a_wr_idx_ref``,
+                        burst, in order and once                                        ``a_response_order``, ``a_evt_record``
+``ovf_dma``             the first response that is not OKAY freezes DMA_WR_IDX, and a   ``a_err_ref``, ``a_drain_ref``,
+                        clear drains every burst outstanding at the clear before        ``a_evt_axi_err``
+                        issuing again from DMA_WR_IDX
+``ovf_dma``             every record is published or counted as dropped exactly once,   ``a_records_balance``,
+                        and the drop count never saturates                              ``a_drop_debt_bound``
+``ovf_dd_bank_fifo``    count exact, a push dropped only at capacity, and a stored      ``a_level_count``,
+                        value at the head within 6 cycles                               ``a_level_drop_full``, ``a_level_fill``
+``ovf_dd_bank_fifo``    the head window holds the oldest values in push order           ``a_level_head``
+``ovf_dd_issue``        the first operation of a level issues only after every earlier  ``a_level_hazard``, ``a_release_issued``
+                        write of its beam was accepted
+``ovf_dd_issue``        operations issue in queue order, lanes from zero up             ``a_issue_order``
+``ovf_state_mem``       every accepted read returns once, exactly STATE_READ_DELAY      ``a_return_delay``, ``a_stall_bounded``
+                        cycles later, and the stall always clears
+``ovf_state_bank``      a read reaches its lane and slot once, by STATE_READ_DELAY -    ``a_read_backlog``, ``a_write_buffer``,
+                        1 cycles, with the youngest write accepted before it            ``a_forward_window``
+``ovf_state_mem``       a read returns the youngest write to its word accepted before   ``a_return_data``
+                        its own cycle
+======================  ==============================================================  ========================================
+
+The inputs of each proof are constrained only as the protocol or the surrounding logic constrains them, and reset may be asserted in any cycle. The AXI4 slave of the DMA proof sets AWREADY and WREADY freely, answers a burst only after its address and last beat were accepted, and may return any BRESP. Software frees only published slots, the ring size stays fixed while the block runs, and the ring base is one aligned constant. Records arrive in any cycle, and the record data is left out because no property reads it. The level FIFO is popped by at most the values in its prefetch buffer. The issue proof admits a group only when the queue has room and releases a scoreboard entry only for an issued write, and it assumes that the write-back holds at most 64 writes of one beam. The engine checker asserts the scoreboard count below 192 in simulation.
+
+The drop count of the DMA is proved with a bound on the drop debt, the pending drop events. The debt plus the number of outstanding bursts, less one while a burst's beats are still read from the FIFO, plus the number of records above 30 in the record FIFO never exceeds 10, so the 6-bit debt never saturates.
+
+The state-memory proofs use two lanes, four banks, two beams and two words per stream, with the chip's one request stage and one read data stage in every RAM. The flow and data tasks take the whole ``ovf_state_mem`` at read delay 8, so a bank's read queue holds up to four reads. The bank task takes one ``ovf_state_bank`` at the chip's read delay of 10, rebuilds the top level's admission, tick and sleep delay around it, and leaves the stall and ready of the other banks free. Its helper invariants follow the tracked read through the read queue, the request stage, the RAM read register, the read data stage and the return tags, and give the tracked word's value as the RAM, the request stage and the write buffer hold it. The proof therefore covers forwarding from the write buffer and the order of reads and writes across the added RAM stages. The data task adds the return slots and the output register to what the bank task proves. A slot holds a read's data only from its return to the cycle before it is due, inside one read delay, so the outcome for a read depends only on the tick at its acceptance and on the cycles up to its delay, while the flow and bank tasks cover every queue and buffer state without bound. A depth of 24 cycles would cover a read accepted at each of the eight tick values, after the two cycles of reset and stall, with its whole delay of 8 cycles and six cycles to spare. The task is run at 13 cycles, which checks reads accepted at the first three tick values only, because abc bmc3 and smtbmc did not complete the fourteenth cycle within 60 minutes on the shared machine, and an abc pdr run did not converge within 50 minutes.
+
+Two proofs are bounded at 8 cycles from reset, because their unbounded versions did not finish within ten minutes. The order proof of the level FIFO (k-induction over a shadow copy of every stored value was tried) carries values through the staging slots, the banks and the prefetch buffer, but wrap-around of the bank and prefetch pointers is not shown to be reached. The scoreboard proof (abc pdr and k-induction over the queue contents were tried) covers groups entering the queue, their issue at stage 1 and the release of their writes, and a copy of the unit without the scoreboard check fails it at step 4. Both rules are checked without a bound in simulation, by ``a_level_head`` and ``a_level_hazard``. The scoreboard proof turns undefined values of the netlist into free inputs (``setundef -anyseq``), which can only widen the behaviours it checks.
