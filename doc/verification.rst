@@ -68,7 +68,7 @@ as above, C++ at ``-O2`` instead of ``-Os``                 17,800       20,300
 as above, ``test_sim_speed`` on the current RTL             19,400       20,400
 ==========================================================  ===========  ===========
 
-Leaving out ``--assert`` changes nothing because the top build holds no assertion (the bound checkers of ``dv/sva`` are compiled into the unit tests only), and leaving out ``--timing`` changes nothing because Verilator finds no timing construct in the design and builds without its timing support. With the job, trigger and AXI monitors running the speed drops by about 17%, and with the trial monitor as well, which wakes Python on most edges while trials flow, it drops to 8,100 cycles per CPU second, so scenarios watch the trial bus only in a window. ``perf`` on a build with ``--prof-cfuncs`` (``OVF_EXTRA_BUILD_ARGS=--prof-cfuncs``) puts 81% of the process in the Verilator model, 15% in Python and NumPy and the rest in the C library. Within the model, the state memory (``ovf_state_bank``, ``ovf_state_mem`` and the RAM models of ``ovf_sram_sp``) takes 26%, the evaluation loop's own body 24%, and no other unit more than 3%. Verilator runs every block that depends combinationally on a top-level input (through ``clk`` and the clock gates) on each of the four to five evaluations per cycle, which is why blocks of the RAM models and the state memory show up in its input region. ``--threads`` is not used, because the scenarios already run as parallel processes. The aim of 50,000 cycles per second needs the model itself about three times faster.
+These builds held no bound checker. The top build now compiles every checker of ``dv/sva`` (``OVF_TOP_CHECKERS=0`` leaves them out for timing), and its speed with them was not measured separately. Leaving out ``--assert`` changed nothing in those builds, and leaving out ``--timing`` changes nothing because Verilator finds no timing construct in the design and builds without its timing support. With the job, trigger and AXI monitors running the speed drops by about 17%, and with the trial monitor as well, which wakes Python on most edges while trials flow, it drops to 8,100 cycles per CPU second, so scenarios watch the trial bus only in a window. ``perf`` on a build with ``--prof-cfuncs`` (``OVF_EXTRA_BUILD_ARGS=--prof-cfuncs``) puts 81% of the process in the Verilator model, 15% in Python and NumPy and the rest in the C library. Within the model, the state memory (``ovf_state_bank``, ``ovf_state_mem`` and the RAM models of ``ovf_sram_sp``) takes 26%, the evaluation loop's own body 24%, and no other unit more than 3%. Verilator runs every block that depends combinationally on a top-level input (through ``clk`` and the clock gates) on each of the four to five evaluations per cycle, which is why blocks of the RAM models and the state memory show up in its input region. ``--threads`` is not used, because the scenarios already run as parallel processes. The aim of 50,000 cycles per second needs the model itself about three times faster.
 
 Checks
 ======

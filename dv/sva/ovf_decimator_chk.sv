@@ -68,11 +68,18 @@ module ovf_decimator_chk #(
   // ==========================================================================
   // Reset and handshakes
   // ==========================================================================
+  // An asynchronous reset that starts low gives the unit no reset edge in
+  // simulation, so its flops clear only at the first clock edge. That edge
+  // is skipped by the reset checks.
+  logic armed = 1'b0;
+
+  always @(posedge clk) armed <= 1'b1;
+
   a_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !nrq_ready && !rtq_ready);
+  assert property (@(posedge clk) armed && !rst_n |-> !nrq_ready && !rtq_ready);
 
   a_no_job_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !dec_job_valid);
+  assert property (@(posedge clk) armed && !rst_n |-> !dec_job_valid);
 
   a_nrq_held :
   assert property (@(posedge clk) disable iff (!rst_n)

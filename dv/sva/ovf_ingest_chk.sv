@@ -106,11 +106,18 @@ module ovf_ingest_chk #(
   // ==========================================================================
   // Reset
   // ==========================================================================
+  // An asynchronous reset that starts low gives the unit no reset edge in
+  // simulation, so its flops clear only at the first clock edge. That edge
+  // is skipped by the reset checks.
+  logic armed = 1'b0;
+
+  always @(posedge clk) armed <= 1'b1;
+
   a_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axis_tready);
+  assert property (@(posedge clk) armed && !rst_n |-> !s_axis_tready);
 
   a_no_valid_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !ing_valid && !ing_rt_valid);
+  assert property (@(posedge clk) armed && !rst_n |-> !ing_valid && !ing_rt_valid);
 
   // ==========================================================================
   // Sample bus

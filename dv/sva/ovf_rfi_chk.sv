@@ -78,8 +78,15 @@ module ovf_rfi_chk #(
   // ==========================================================================
   // Handshakes
   // ==========================================================================
+  // An asynchronous reset that starts low gives the unit no reset edge in
+  // simulation, so its flops clear only at the first clock edge. That edge
+  // is skipped by the reset checks.
+  logic armed = 1'b0;
+
+  always @(posedge clk) armed <= 1'b1;
+
   a_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !nst_ready);
+  assert property (@(posedge clk) armed && !rst_n |-> !nst_ready);
 
   a_in_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

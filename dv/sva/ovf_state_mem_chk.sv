@@ -122,8 +122,15 @@ module ovf_state_mem_chk #(
   // ==========================================================================
   // Interface
   // ==========================================================================
+  // An asynchronous reset that starts low gives the unit no reset edge in
+  // simulation, so its flops clear only at the first clock edge. That edge
+  // is skipped by the reset checks.
+  logic armed = 1'b0;
+
+  always @(posedge clk) armed <= 1'b1;
+
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> sm_rd_stall && (sm_wr_ready == '0));
+  assert property (@(posedge clk) armed && !rst_n |-> sm_rd_stall && (sm_wr_ready == '0));
 
   a_stall_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({sm_rd_stall, sm_wr_ready}));

@@ -847,10 +847,10 @@ def top_runs(request):
     """Build once, then run every selected scenario as a parallel simulator process."""
     selected = [item.callspec.params["testcase"] for item in request.session.items
                 if item.module is request.module and hasattr(item, "callspec")]
-    # Compile the bound checkers in only on request, because some of them still fail at
-    # the first clock edge of the top level and on the counters.
+    # The bound checkers are compiled in unless OVF_TOP_CHECKERS is 0, which is only
+    # for timing the model without them.
     checkers = sorted((HERE.parents[1] / "sva").glob("*.sv")) \
-        if os.environ.get("OVF_TOP_CHECKERS") == "1" else []
+        if os.environ.get("OVF_TOP_CHECKERS", "1") != "0" else []
     build_sim("ovf_top", ["rtl/ovf_top.f"], BUILD_NAME, parameters=BUILD_SIZE,
               extra_sources=checkers, public_modules=["ovf_top"], timing=False)
     jobs = int(os.environ.get("OVF_TOP_JOBS", min(8, os.cpu_count() or 1)))
