@@ -15,22 +15,22 @@ The table below lists the findings of the first review.
 Case   Failing case                                                  Severity  Fix                                                           Covered by
 =====  ============================================================  ========  ============================================================  ====================================================
 DR-1   The upstream restarts its sequence at 0 after an hour, every  high      Only a step of up to REORDER_WINDOW behind is late, and a     test_ingest.test_sequence_restart;
-       packet is then "backward" and dropped, and all beams stay               larger backward step resynchronizes and blanks                test_top.test_gaps_and_restart (make test-long)
+       packet is then "backward" and dropped, and all beams stay               larger backward step resynchronizes and blanks                test_top.test_gaps_and_restart
        dark
 DR-2   One lost packet made the following packets of other beams     high      Rounds are assembled by sequence number, a packet ahead       test_ingest.test_lost_packet_and_silent_beam;
-       "out of order" and dropped, and one silent beam blinded all             closes and fills the open round, and a beam absent for        test_top.test_gaps_and_restart (make test-long)
+       "out of order" and dropped, and one silent beam blinded all             closes and fills the open round, and a beam absent for        test_top.test_gaps_and_restart
        four                                                                    GAP_FILL_MAX rounds is marked lost
 DR-3   A 20% level step gives z = 12 against a 6-sigma clip, the     high      Update with the sample limited to mean +/- T sigma, and seed  test_norm.stats_level_step;
        statistics freeze and the channel outputs zeros for good                per beam with clipping off after reset, enable and            test_norm.stats_reset_mid_traffic (random RAM start)
                                                                                resynchronization
 DR-4   After a wake from sleep the first steps sum unknown ring      high      No statistics update before the warm-up has passed, seed      test_mf.mf_sleep_wake;
-       words, the running variance takes them in and X reaches the             from the plan, and blanking keeps unknown data away from      test_top.test_beam_sleep_and_wake (make test-long);
+       words, the running variance takes them in and X reaches the             from the plan, and blanking keeps unknown data away from      test_top.test_beam_sleep_and_wake;
        trigger                                                                 control outputs                                               gate-level run from X not yet run
 DR-5   A width-32 pulse at S/N 30 reports 45% of its S/N because     high      Statistics are updated from the value leaving the 31-deep     test_mf.mf_bright_pulse;
        the noise estimate absorbs the pulse before its box closes              history, limited to mean +/- T sigma                          test_top.test_sensitivity_grid (make test-long,
                                                                                                                                              failing)
 DR-6   Zero-DM subtraction anti-correlates low-DM trials, so box     high      Per-trial variance seed and per-trial, per-width noise        test_plan (model); test_top.test_sensitivity_grid
-       noise is not sigma sqrt(w) and low-DM S/N falls to about 60%            factor from the plan compiler                                 and test_false_alarm_rate (make test-long, failing)
+       noise is not sigma sqrt(w) and low-DM S/N falls to about 60%            factor from the plan compiler                                 and test_false_alarm_rate (make test-long)
 DR-7   One index for issue and publication lets queued bursts        high      Separate issue pointer for the full test, in-order            test_dma.ring_nearly_full; test_dma.error_mid_stream
        overwrite unread slots, and an error followed by OKAY                   publication, and a frozen published index at the first error
        advanced past a stale slot
@@ -40,15 +40,15 @@ DR-8   A commit with every beam disabled produced no job, stayed     high      C
 DR-9   The commit released the shadows before the back end loaded    medium    Shadows are copied into pending copies at once, and the       test_regs.test_commit; test_top.test_commit_rules
        them, so a shadow write leaked an uncommitted threshold into            commit completes only when the marker has passed the
        the new epoch                                                           clusterer
-DR-10  The required tests cannot run in ten minutes with a x16       high      Seeded statistics, short-DM plans, many pulses per run and    make test time in the README; the long scenarios run
-       stream blanked for 5.9 million cycles and Python on every               no Python on idle edges                                       in make test-long
+DR-10  The required tests cannot run in ten minutes with a x16       high      Seeded statistics, short-DM plans, many pulses per run and    make test time in the README; every scenario but the
+       stream blanked for 5.9 million cycles and Python on every               no Python on idle edges                                       grid and false events runs in make test
        edge
 DR-11  The state memory needs about 92.7 Mbit of history per         medium    Kept, because it follows from the requirements, and ring      test_plan (ring words); make synth memory report
        instance                                                                rounding is cut from 43% to 20% with 2^j and 3 x 2^j rings
 DR-12  A one-point-per-cycle clusterer loop of 3.5 to 4.4 ns cannot  medium    One point every four cycles through a point FIFO, with only   test_cluster.cluster_burst; unit synthesis timing in
        meet 1,667 ps                                                           local maxima in DM forwarded                                  the README
 DR-13  The engine needs about 3.1 of its 4 lanes at full rate, so    medium    Beams interleaved, merges packed across lanes, ENGINE_LANES   test_engine.throughput_full_rate;
-       overheads above 20% back up the input                                   kept a parameter                                              test_top.test_pulses_full_rate (make test-long)
+       overheads above 20% back up the input                                   kept a parameter                                              test_top.test_pulses_full_rate
 =====  ============================================================  ========  ============================================================  ====================================================
 
 Findings of the second reading
