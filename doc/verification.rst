@@ -99,8 +99,8 @@ arrival time to one sample and DM to one trial at the      Bench.check_accuracy 
 resolution of the reported point                                                                                 at full rate,
                                                                                                                  RTL equals model
 sensitivity grid, mean 90% and floor 75% of the optimum    test_sensitivity_grid                                 failing, mean
-                                                                                                                 0.906, one of 38
-                                                                                                                 at 0.747
+                                                                                                                 0.914, one of 38
+                                                                                                                 at 0.714
 bright wide and low-DM wide pulses at 75%                  test_sensitivity_grid                                 written, fails in
                                                                                                                  the model (5.1)
 false events on Gaussian noise within a factor of two      test_false_alarm_rate                                 passing, 129

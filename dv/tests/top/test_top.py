@@ -793,8 +793,8 @@ KNOWN_FAILING = {
     "test_pulses_full_rate": "one of sixteen pulses reported 1.15 trials off in DM at x4",
     "test_repeat_pulse": "the second width-8 pulse of beam 1 gets no record, and the "
                          "width-16 pulses are reported 3 trials and 3 samples off at x1",
-    "test_sensitivity_grid": "one of 38 pulses at 0.747 of the optimum (beam 1, delay 6, "
-                             "width 16), mean 0.906",
+    "test_sensitivity_grid": "one of 38 pulses at 0.714 of the optimum (beam 0, delay 6, "
+                             "width 16), mean 0.914",
 }
 
 HERE = Path(__file__).resolve().parent

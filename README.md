@@ -78,11 +78,11 @@ Every figure below names the make target or test that measured it. Targets are t
 | CI run time on 8 cores | about half an hour | 2,141 s: lint 32, test 1,165, elab 10, coverage 567, formal 35, mutants 328 | `.ci/run` on a fresh clone |
 | top-level simulation speed | 50,000 cycles per second (aim) | 19,400 cycles per CPU second at full rate (4,650 with the runner's defaults) | test_top.test_sim_speed |
 | spectra dropped, four beams at full rate, random AW, W and B backpressure | none | none (input stall, late, bad-packet and gap counters zero) | test_top.test_pulses_full_rate |
-| trigger latency after the spectrum completing the pulse at its widest box | 64 spectra | largest 18.9 rounds over 15 pulses | test_top.test_pulses_full_rate |
-| sensitivity, 38 pulses over DM, width and phase | mean at least 0.90 of the float64 optimum, none below 0.75 | mean 0.906, lowest 0.747 (one below 0.75) | test_top_detect.test_sensitivity_grid (`make test-long`) |
-| ratio to the exact-template matched filter (information, not a target) | | mean 0.82 | test_top_detect.test_sensitivity_grid |
+| trigger latency after the spectrum completing the pulse at its widest box | 64 spectra | largest 18.9 rounds over 15 pulses; in the sensitivity grid one pulse of 38 has no matching trigger in time | test_top.test_pulses_full_rate; test_top_detect.test_sensitivity_grid |
+| sensitivity, 38 pulses over DM, width and phase | mean at least 0.90 of the float64 optimum, none below 0.75 | mean 0.914, lowest 0.714 (one of 38 below 0.75) | test_top_detect.test_sensitivity_grid (`make test-long`) |
+| ratio to the exact-template matched filter (information, not a target) | | mean 0.875 | test_top_detect.test_sensitivity_grid |
 | false events on pure noise | within a factor of two of about 100 expected | 129 against 100, every DM range within a factor of two; passed again on the final RTL | test_top_detect.test_false_alarm_rate (`make test-long`) |
-| DM within one trial and time within one sample at the reported resolution | every pulse | every pulse of the grid; misses in four scenarios (known issues 2 to 5) | every top-level scenario with pulses |
+| DM within one trial and time within one sample at the reported resolution | every pulse | 37 of 38 pulses of the grid; misses in four scenarios (known issues 2 to 6) | every top-level scenario with pulses |
 | trials equal to the model | every warm trial | equal in every scenario run | test_engine; top-level observation point |
 | plan path-delay error, largest and mean | reduce from 1.35 samples | 0.99 and 0.28 samples at the test size, 1.49 and 0.35 at the chip size | dv/model/tests/test_plan.py |
 | engine load from the compiled plan | within a round | 26,046 of 36,621 cycles (71%) at the chip size, 1,757 of 2,289 (77%) at the test size | plan compiler (doc/model.rst) |
@@ -120,7 +120,7 @@ The state memory uses 36% of its macro bits, because 14-bit words sit in fakeram
 
 Each line gives an issue and its reason. Top-level scenarios that fail on a detection target are marked expected failures in `dv/tests/top/test_top.py`, so that they stay in the suite without failing CI. A crash, an assertion or the cycle watchdog still fails them.
 
-1. The sensitivity floor is missed by one pulse of 38 (0.747 against 0.75) in test_sensitivity_grid, while the mean (0.906) meets its target. Low-DM wide pulses lose about 20% to 4-bit requantization noise that zero-DM subtraction does not cancel, on the model as well as the RTL.
+1. The sensitivity floor is missed by one pulse of 38 (0.714 against 0.75, beam 0, delay 6, width 16) in test_sensitivity_grid, while the mean (0.914) meets its target. The same run reports one pulse off in DM or time and one without a matching trigger within 64 spectra. Low-DM wide pulses lose about 20% to 4-bit requantization noise that zero-DM subtraction does not cancel, on the model as well as the RTL.
 2. test_pulses_full_rate: one of 16 pulses (beam 3, delay 11.4, width 12) is reported at x4 1.15 trials off in DM.
 3. test_dm0_burst_on_pulse: two of eight pulses are reported 1.06 trials off in DM. The scenario enables x1 only, so the estimate has no coarser resolution to move to.
 4. test_decimation_boundary: a width-96 pulse is missed, and the others reach 0.46 to 0.84 of the optimum.
