@@ -224,7 +224,19 @@ module ovf_decimator #(
   wire sample_ok = round_open | (epoch_change ? slots_ok_cfg : slots_ok_act);
   wire mark_ok = ~rec_busy & (round_mark_in ? rtq_valid & tags_ok_round : tags_ok_one);
 
-  assign nrq_ready = rst_n & (sample_in ? sample_ok : mark_ok);
+  // The ready output takes this flop instead of the synchronized reset, so
+  // the reset net drives flop reset pins only and never a data path.
+  reg dec_live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_live_q <= 1'b0;
+    end else begin
+      dec_live_q <= 1'b1;
+    end
+  end
+
+  assign nrq_ready = dec_live_q & (sample_in ? sample_ok : mark_ok);
 
   wire nrq_take = nrq_valid & nrq_ready;
   wire sample_take = nrq_take & sample_in;

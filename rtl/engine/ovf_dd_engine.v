@@ -291,8 +291,19 @@ module ovf_dd_engine #(
       .count(jq_count)
   );
 
-  // Nothing is accepted while the engine is in reset.
-  assign dec_job_ready = jq_in_ready & rst_n;
+  // The ready outputs take this flop instead of the synchronized reset, so
+  // the reset net drives flop reset pins only and never a data path.
+  reg eng_live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eng_live_q <= 1'b0;
+    end else begin
+      eng_live_q <= 1'b1;
+    end
+  end
+
+  assign dec_job_ready = jq_in_ready & eng_live_q;
 
   // ==========================================================================
   // Job buffer and plan
@@ -305,7 +316,7 @@ module ovf_dd_engine #(
   ) u_jobbuf (
       .clk         (clk),
       .rst_n       (rst_n),
-      .dec_jb_valid(dec_jb_valid & rst_n),
+      .dec_jb_valid(dec_jb_valid & eng_live_q),
       .dec_jb_slot (dec_jb_slot),
       .dec_jb_beam (dec_jb_beam),
       .dec_jb_word (dec_jb_word),

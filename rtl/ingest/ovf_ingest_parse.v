@@ -175,8 +175,20 @@ module ovf_ingest_parse #(
   // ==========================================================================
   // Parser
   // ==========================================================================
-  assign s_axis_tready = rst_n & ((ps_state_s0 == P_HDR) | (ps_state_s0 == P_DATA) |
-                                  (ps_state_s0 == P_DROP));
+  // The ready output takes this flop instead of the synchronized reset, so
+  // the reset net drives flop reset pins only and never a data path.
+  reg ps_live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ps_live_q <= 1'b0;
+    end else begin
+      ps_live_q <= 1'b1;
+    end
+  end
+
+  assign s_axis_tready = ps_live_q & ((ps_state_s0 == P_HDR) | (ps_state_s0 == P_DATA) |
+                                      (ps_state_s0 == P_DROP));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -111,7 +111,19 @@ module ovf_norm_requant #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire                  epoch_change = rfi_epoch != act_epoch;
 
-  assign rfi_ready = rst_n & item_in_ready & (rfi_mark | ~bank_full[fill_bank]);
+  // The ready outputs take this flop instead of the synchronized reset, so
+  // the reset net drives flop reset pins only and never a data path.
+  reg nrq_live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nrq_live_q <= 1'b0;
+    end else begin
+      nrq_live_q <= 1'b1;
+    end
+  end
+
+  assign rfi_ready = nrq_live_q & item_in_ready & (rfi_mark | ~bank_full[fill_bank]);
 
   wire               rfi_take = rfi_valid & rfi_ready;
   wire               sample_take = rfi_take & ~rfi_mark;

@@ -129,9 +129,21 @@ module ovf_norm_stats #(
   wire                 pipe_busy = pipe_in_flight != {FLIGHT_W{1'b0}};
   wire                 out_room = out_credit_used < OUT_FULL;
 
+  // The ready outputs take this flop instead of the synchronized reset, so
+  // the reset net drives flop reset pins only and never a data path.
+  reg nst_live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nst_live_q <= 1'b0;
+    end else begin
+      nst_live_q <= 1'b1;
+    end
+  end
+
   // A new epoch waits until the pipeline is empty, so the stages that read the
   // active clip and floor never mix two configurations.
-  assign ing_ready = rst_n & out_room & ~(epoch_change & pipe_busy);
+  assign ing_ready = nst_live_q & out_room & ~(epoch_change & pipe_busy);
 
   wire ing_take = ing_valid & ing_ready;
   wire [SHIFT_W-1:0] eff_shift = epoch_change ? cfg_norm_ctrl[NORM_SHIFT_LSB+:SHIFT_W] : act_shift;

@@ -269,12 +269,23 @@ module ovf_dma #(
     end
   end
 
+  // The ready outputs take this flop instead of the synchronized reset, so
+  // the reset net drives flop reset pins only and never a data path.
+  reg dma_live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dma_live_q <= 1'b0;
+    end else begin
+      dma_live_q <= 1'b1;
+    end
+  end
+
   // ==========================================================================
   // Responses and indices
   // ==========================================================================
-  // Responses are always taken. BREADY follows the synchronized reset, so it
-  // is low in reset and high from the first cycle after it.
-  assign m_axi_bready = rst_n;
+  // Responses are always taken once the unit is out of reset
+  assign m_axi_bready = dma_live_q;
 
   // Responses return in order. One is published only while no error is set
   // and no reload is waiting, so a burst outstanding at an error or at its

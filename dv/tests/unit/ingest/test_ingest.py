@@ -171,7 +171,9 @@ class Bench:
     async def reset(self, cycles=5, first=None):
         """Reset with the configuration inputs at their reset values.
 
-        first, when given, is a packet presented in the first cycle after reset.
+        first, when given, is a packet presented from the first cycle after
+        reset. It must be refused in that cycle and taken in the second, when
+        the unit's registered out-of-reset flag has risen.
         """
         dut = self.dut
         self.reset_active = True
@@ -204,7 +206,10 @@ class Bench:
             dut.s_axis_tvalid.value = 1
         await ReadOnly()
         if first:
-            assert int(dut.s_axis_tready.value) == 1, "tready low in the first cycle after reset"
+            assert int(dut.s_axis_tready.value) == 0, "tready high in the first cycle after reset"
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            assert int(dut.s_axis_tready.value) == 1, "tready low in the second cycle after reset"
             self.src.popleft()
         self.reset_active = False
         await RisingEdge(dut.clk)

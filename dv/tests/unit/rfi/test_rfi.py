@@ -234,13 +234,14 @@ class Bench:
         index, offered = 0, False
         epoch_seen = 0
         start = self.cycle
-        first_edge_take = None
+        # 1 in the first cycle after reset, 2 in the second, 0 once taken
+        release_take = 0
         while self.cycle - start < max_cycles:
             await FallingEdge(dut.clk)
             self.cycle += 1
             if int(dut.rst_n.value) == 0:
                 dut.rst_n.value = 1
-                first_edge_take = release_with_beat and not (writes and writes[0][0] == 0)
+                release_take = int(release_with_beat and not (writes and writes[0][0] == 0))
             # window writes, one per cycle, all done before their beat is offered
             writes_due = bool(writes) and writes[0][0] <= index
             if writes_due:
@@ -258,7 +259,7 @@ class Bench:
                 if beat[6] != epoch_seen:
                     epoch_seen = beat[6]
                     self.set_config(*scn.configs[epoch_seen])
-                if first_edge_take or self.rng.random() >= p_idle:
+                if release_take or self.rng.random() >= p_idle:
                     self.drive_beat(beat)
                     dut.nst_valid.value = 1
                     offered = True
@@ -276,15 +277,18 @@ class Bench:
             evt_spec += int(dut.rfi_evt_spec_clip.value)
             if offered:
                 if int(dut.nst_ready.value):
-                    if first_edge_take:
-                        first_edge_take = False
+                    assert release_take != 1, "beat taken in the first cycle after reset"
+                    release_take = 0
                     offered = False
                     in_cycles.append(self.cycle)
                     index += 1
                     accepted += 1
                 else:
-                    held += 1
-                    assert not first_edge_take, "beat refused in the first cycle after reset"
+                    assert release_take != 2, "beat refused in the second cycle after reset"
+                    if release_take == 1:
+                        release_take = 2
+                    else:
+                        held += 1
             if int(dut.rfi_valid.value) and sink_ready:
                 out.append(self.read_out())
                 out_cycles.append(self.cycle)
