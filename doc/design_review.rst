@@ -121,3 +121,38 @@ RV-17  Ring-full equality, DMA register writes in flight, COMMIT     low       F
        cycle were open
 RV-18  A bad packet of a disabled beam had two possible counters     low       It counts only in CNT_BAD_PACKET                              test_ingest.test_late_duplicate_wrong_length
 =====  ============================================================  ========  ============================================================  ====================================================
+
+Findings on later changes
+=========================
+
+Three changes were made while the RTL was written, after the reviews above: the matched-filter hold-off, the estimate rule of the clusterer and the out-of-reset flags of the ready outputs. Each was then worked through with concrete cases against the interface specification as it now stands. The table below gives the case that led to each change and the cases found against the changed rules. A case marked open has no fix yet.
+
+=====  ============================================================  ========  ============================================================  ====================================================
+Case   Failing case                                                  Severity  Fix                                                           Covered by
+=====  ============================================================  ========  ============================================================  ====================================================
+LC-1   A bright pulse raises V and moves mu near its DM as it        medium    Each trial keeps a 6-bit hold-off count, loaded with BOX_MAX  test_mf.mf_repeat_pulse; test_mf.mf_exact (against
+       leaves the 31-deep history, so a second burst at the same DM            at every step whose best S/N reaches THRESH.CAND, and mu and  the model); test_top.test_repeat_pulse (failing)
+       within about 2^MF_CTRL.SHIFT steps reports less S/N than the            V change only at a step that does not cross and finds the
+       first                                                                   count at zero
+LC-2   A box wider than the pulse gives nearly equal S/N along a     medium    The trigger and the record report the coarsest member within  test_cluster.cluster_estimate;
+       ridge of trials and rounds at a fine resolution, so noise               a quarter of the peak S/N (EST_SHIFT = 2), chosen by the      test_cluster.cluster_random (against the model);
+       picks the reported point and DM or time is off by more than             ordered rule of the interface specification, and carry the    test_top.test_pulses_full_rate (records against the
+       one trial or sample                                                     peak's S/N                                                    model, accuracy failing on one of 16 pulses)
+LC-3   The estimate keeps one candidate, so a coarser member that    low       Open                                                          no directed test
+       was passed over is lost. Members at x1 with S/N 12.0, x2
+       with 11.0 and x4 with 10.0 leave the x4 point as the
+       estimate. An x1 point at 14.0 then lifts the floor to 10.5,
+       the x4 estimate drops out, and the event is reported at x1
+       although the x2 member still qualifies
+LC-4   A cluster that links two events reports the position of one   low       Open                                                          no directed test
+       with the S/N of the other. With the reset CLUSTER_CTRL, an
+       x1 point at delay 40, round 1,000 and S/N 20.0 and an x2
+       point of another burst at delay 44, round 1,011 and S/N 16.0
+       form one cluster, and its trigger and record give the second
+       burst's position with S/N 20.0
+LC-5   Seven units held their ready outputs low with the             high      Each of them gates its ready outputs with its own             test_ingest.test_reset_mid_packet;
+       synchronized reset itself, so the reset net (7,647 loads)               out-of-reset flag, a flop cleared by the reset and set by     test_rfi.test_reset_mid_block (refused in the first
+       fed data paths, and the whole-chip make synth timed it into             the first clock edge after it, so the reset net reaches       cycle, taken in the second); top-level check of the
+       u_decimator.u_job_fifo.fifo_full at a worst slack of -43,258            reset pins only. The gated inputs then accept from the        first cycles after reset not yet written; make synth
+       ps before placement                                                     second cycle after the internal reset ends                    not yet run again
+=====  ============================================================  ========  ============================================================  ====================================================

@@ -30,6 +30,8 @@ Three timing exceptions are stated, each with its reason in the SDC:
 - ``test_en`` is a false path, because it forces the clock gates open only while the scan clock is slow.
 - Before placement, resets are not buffered, so ``make synth`` times data pins only.
 
+The synchronized reset drives asynchronous reset pins only. Each unit that must refuse input during reset gates its ready outputs with a registered out-of-reset flag of its own (microarchitecture document, section Reset) rather than with the reset net. No path from the reset therefore ends at a data pin, and the data-pins-only timing of ``make synth`` leaves out just the recovery and removal checks, which the unit layouts time.
+
 Flow settings
 =============
 
@@ -64,7 +66,7 @@ Power
 
 ``make power`` measures power from the switching activity of the top-level test. The full-rate pulse scenario (test_pulses_full_rate: four beams, five resolutions, random DMA backpressure) runs in Verilator with a SAIF dump from time zero to the end of its first 1,620,000 cycles (2.70 ms, about 700 rounds), so that the first pulses reach the trigger and the DMA. The simulation ends with the dump, so the test itself is cut off and its verdict is not used.
 
-Each laid-out unit reads its own instance of the dump (for example ``ovf_top/u_dd_engine``) with its routed parasitics, and ``report_power`` runs at the slow corner. Nets that the dump names directly, which are the unit's ports and the flops kept under their RTL names, take their activity from it. The flow propagates activity to the rest. The top-level glue outside the units (reset synchronizer, round-time queue and clock gates) is not counted.
+Each laid-out unit reads its own instance of the dump (for example ``ovf_top/u_dd_engine``) with its routed parasitics, and ``report_power`` runs at the slow corner. Nets that the dump names directly, which are the unit's ports and the flops kept under their RTL names, take their activity from it. The flow propagates activity to the rest. The top-level glue outside the units (the reset synchronizer and the round-time queue) is not counted.
 
 Gate-level test
 ===============

@@ -101,7 +101,7 @@ Clock and reset
 
 The block has one clock and one reset domain. ``rst_n`` is asserted asynchronously and released through a two-stage synchronizer, so the logic leaves reset on the second rising edge after ``rst_n`` rises. Reset clears every control register, counter, FIFO pointer and pipeline valid bit, and puts every register of the map at its reset value. RAM contents are not reset. Every value held in a RAM becomes defined before it can reach an output or a running statistic, as section `Blanking and seeding`_ states.
 
-While the internal reset is asserted, ``s_axis_tready``, ``pready``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready`` and ``trig_valid`` are low and ``irq`` is low, so no port accepts or offers a transfer. Every port can accept a transfer from the second cycle after the internal reset ends, because each unit drives its ready outputs from a registered out-of-reset flag rather than from the reset net. A reset in mid-traffic discards every spectrum, job, candidate and outstanding AXI burst in flight. The AXI4 interconnect must be reset together with the block, because bursts outstanding at reset are never completed.
+While the internal reset is asserted, ``s_axis_tready``, ``pready``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready`` and ``trig_valid`` are low and ``irq`` is low, so no port accepts or offers a transfer. In the first cycle after the internal reset ends, ``s_axis_tready`` and ``m_axi_bready`` are still low, and an APB transfer whose access phase falls in that cycle completes as usual. From the second cycle every port can accept a transfer. A reset in mid-traffic discards every spectrum, job, candidate and outstanding AXI burst in flight. The AXI4 interconnect must be reset together with the block, because bursts outstanding at reset are never completed.
 
 Input stream
 ============

@@ -23,12 +23,25 @@ The table below lists the modules and their files.
 Module                 File                                  Job
 =====================  ====================================  ===========================================
 ovf_top                rtl/top/ovf_top.v                     unit instances and wiring
-ovf_ingest             rtl/ingest/ovf_ingest.v               AXIS parse, round assembly, timestamps
+ovf_ingest             rtl/ingest/ovf_ingest.v               parser, round store and queue, emitter
+ovf_ingest_parse       rtl/ingest/ovf_ingest_parse.v         packet parsing, sequence check, round state
+ovf_ingest_emit        rtl/ingest/ovf_ingest_emit.v          round emission, gap fill, flags, times
 ovf_norm_stats         rtl/norm/ovf_norm_stats.v             running statistics and z-score
-ovf_rfi                rtl/rfi/ovf_rfi.v                     clip, spectrum clip, spectral kurtosis
+ovf_rfi                rtl/rfi/ovf_rfi.v                     acceptance, block delay buffer, output
+ovf_rfi_front          rtl/rfi/ovf_rfi_front.v               masks, channel clip, flag pipeline
+ovf_rfi_spec           rtl/rfi/ovf_rfi_spec.v                zero-DM spectrum statistics and clip
+ovf_rfi_sk             rtl/rfi/ovf_rfi_sk.v                  spectral-kurtosis sums and channel flags
 ovf_norm_requant       rtl/norm/ovf_norm_requant.v           zero-DM subtraction, 4-bit requantization
 ovf_decimator          rtl/decim/ovf_decimator.v             resolution sums, jobs, time table
 ovf_dd_engine          rtl/engine/ovf_dd_engine.v            plan-driven FDMT
+ovf_dd_seq             rtl/engine/ovf_dd_seq.v               job sequencer and plan fetch
+ovf_dd_stream_state    rtl/engine/ovf_dd_stream_state.v      step, warm-up and gap count per stream
+ovf_dd_plan            rtl/engine/ovf_dd_plan.v              banked plan RAM and plan header
+ovf_dd_jobbuf          rtl/engine/ovf_dd_jobbuf.v            job buffer, one RAM per slot
+ovf_dd_issue           rtl/engine/ovf_dd_issue.v             operation queue, hazard checks, lane issue
+ovf_dd_lane            rtl/engine/ovf_dd_lane.v              one lane with addresses, read wait and add
+ovf_dd_bank_fifo       rtl/engine/ovf_dd_bank_fifo.v         banked FIFO (level FIFO, trial FIFO)
+ovf_dd_trial_out       rtl/engine/ovf_dd_trial_out.v         trial FIFO, job fields, trial bus
 ovf_state_mem          rtl/state_mem/ovf_state_mem.v         banked history store
 ovf_state_bank         rtl/state_mem/ovf_state_bank.v        one bank with its buffers
 ovf_xor_hash           rtl/state_mem/ovf_xor_hash.v          address to bank and row
@@ -49,13 +62,14 @@ ovf_trigger            rtl/output/ovf_trigger.v              trigger port
 ovf_dma                rtl/output/ovf_dma.v                  record FIFO, AXI4 ring writer
 ovf_regs               rtl/regs/ovf_regs.v                   APB4 registers, commit, counters
 ovf_sram_sp            rtl/common/ovf_sram_sp.v              single-port RAM wrapper with sleep
+ovf_sram_macro         rtl/common/ovf_sram_macro.v           one fakeram7 macro chosen by size
 ovf_clock_gate         rtl/common/ovf_clock_gate.v           latch-based clock gate with test enable
 ovf_reset_sync         rtl/common/ovf_reset_sync.v           reset release synchronizer
 ovf_fifo               rtl/common/ovf_fifo.v                 synchronous FIFO, flop storage
 ovf_rsqrt              rtl/common/ovf_rsqrt.v                pipelined reciprocal square root
 =====================  ====================================  ===========================================
 
-Every module includes ``ovf_params.vh`` after its parameter list and takes the parameters N_BEAM, N_CHAN, N_DM and STREAM_WORDS, whether it uses them or not, so that one parameter set serves every instance. Modules that decode register fields also include ``ovf_regs.vh``.
+Every module except the generic ones (``ovf_sram_sp``, ``ovf_sram_macro``, ``ovf_clock_gate``, ``ovf_reset_sync``, ``ovf_fifo`` and ``ovf_oldest``) includes ``ovf_params.vh`` after its parameter list and takes the parameters N_BEAM, N_CHAN, N_DM and STREAM_WORDS, whether it uses them or not, so that one parameter set serves every instance. The generic modules take only their own parameters, if any. Modules that decode register fields also include ``ovf_regs.vh``.
 
 Buses
 =====
@@ -209,11 +223,11 @@ Signal             Width       Meaning
 =================  ==========  =============================================================
 clu_trg_valid      1           trigger request
 clu_trg_beam       BEAM_W      beam
-clu_trg_res        RES_W       resolution
-clu_trg_trial      DM_W        trial
-clu_trg_width      WIDTH_W     box width in samples
-clu_trg_snr        SN_W        S/N
-clu_trg_time       TIME_W      time of the peak
+clu_trg_res        RES_W       resolution of the estimate point
+clu_trg_trial      DM_W        trial of the estimate point
+clu_trg_width      WIDTH_W     box width of the estimate point, in samples
+clu_trg_snr        SN_W        S/N of the peak point
+clu_trg_time       TIME_W      time of the estimate point
 clu_rec_valid      1           closed record
 clu_rec_data       RECORD_W    record, word 0 in bits 63:0
 clu_epoch          EPOCH_W     epoch of the last end marker processed
@@ -257,6 +271,8 @@ The history write leaves the bank registers one cycle after stage 4 and the stat
 
 The seeded flag and the age since the seed of each stream sit in flops behind the beam's clock gate and are updated at trial 0 of every step. The incoming trial selects a precomputed flag for the update decision, and the live test against BOX_MAX + MF_SETTLE runs in stage 0 from a registered age, so neither compare lies on the path from the trial inputs. A new configuration epoch enters only into an empty pipeline, because the later stages read the active shift, clip, floor and threshold. The output FIFO holds 24 words, and the input accepts a trial only while the trials in flight and the FIFO's contents leave room for it.
 
+The hold-off count H of every trial sits in the statistics word beside the mean and the variance, and a seed step reads it as zero. On an update step the best S/N of stage 18 is compared with the active THRESH.CAND (taken from ``cfg_thresh``), and the result travels beside the statistics to stage 22. There a crossing loads H with BOX_MAX and any other step decrements a nonzero H. Statistics are written back on seed and update steps only. An update step that crosses, or that read a nonzero H, writes back the mean and variance it read together with the new H. Factors are read on every update step, live or not, because the crossing test needs the S/N from the first update on.
+
 Clusterer
 =========
 
@@ -273,6 +289,8 @@ WRITE    slot write, valid bits, creation order, record of an early close
 
 The slots of each beam sit in their own ``ovf_cluster_slots`` behind a clock gate, which runs while the beam is enabled in the active or pending configuration or holds an open cluster. Valid bits and the creation order sit outside the gates. The creation order is one bit per pair of the N_BEAM x CLUSTER_SLOTS slots, set when the lower-numbered slot was opened first, so the other half of the relation is its complement. Instances of ``ovf_oldest`` find the kept slot or the victim, the winning peak and the best estimate within a beam, each under its own order, and the next pick of the scan across every beam.
 
+Each slot holds an estimate point (S/N, resolution, trial, width, round, time and epoch) beside its peak. COMPARE ranks the estimates of the beam's slots pairwise, the coarser resolution first, then the higher S/N, then the earlier opening, and ranks each against the point, which loses a tie. SELECT registers the floor S - (S >> EST_SHIFT) of the merged peak's S/N and the peak's resolution. MERGE takes the best-ranked of the joined estimates and the point among those at or above the floor, and keeps it only when its resolution is coarser than the peak's. Otherwise the estimate is the peak. Neither an estimate nor the point can have a higher S/N than the merged peak, so the result equals that of the ordered rule in the interface specification. The trigger and the record take their position from the estimate and their S/N from the peak.
+
 The scan spends one cycle per beam marking the held peaks and the expired clusters. It then takes the marked clusters one at a time in creation order, held peaks first, with a pick cycle and an emit cycle each and one more cycle for a record after a trigger at close. The next item waits for the scan, so the longest scan is N_BEAM + 5 x N_BEAM x CLUSTER_SLOTS + 2 cycles.
 
 Configuration distribution
@@ -286,3 +304,24 @@ Events and status
 =================
 
 Every unit drives a one-cycle pulse per counted event. ``ovf_top`` packs them into ``evt`` (N_COUNTERS bits, bit i for counter i) for the control unit, and the interrupt sources into ``irq_src`` (N_IRQ bits). Commit completion is detected by the control unit itself from ``clu_epoch``.
+
+Reset
+=====
+
+``ovf_top`` passes ``rst_n`` through ``ovf_reset_sync``, which asserts its output at once and releases it on the second rising edge of ``clk`` after ``rst_n`` rises. The synchronized reset reaches the asynchronous reset pins of the units' flops and no other pin. RAMs and the register stages of ``ovf_sram_sp`` are not reset.
+
+A unit whose input must be refused during reset holds its own out-of-reset flag, a flop that is cleared by the reset and set by the first clock edge after it, and ANDs the flag into its ready outputs. The reset net therefore never enters a data path, and its tree is timed for recovery and removal only. The gated inputs refuse a transfer in the first cycle after the internal reset ends and can accept one from the second, which at the ports applies to ``s_axis_tready`` and ``m_axi_bready``. The flags are listed below.
+
+=================  ===========  ==============================================
+Module             Flag         Outputs gated
+=================  ===========  ==============================================
+ovf_ingest_parse   ps_live_q    ``s_axis_tready``
+ovf_norm_stats     nst_live_q   ``ing_ready``
+ovf_rfi            rfi_live_q   ``nst_ready``
+ovf_norm_requant   nrq_live_q   ``rfi_ready``
+ovf_decimator      dec_live_q   ``nrq_ready``, and through it ``rtq_ready``
+ovf_dd_engine      eng_live_q   ``dec_job_ready``, job buffer writes
+ovf_dma            dma_live_q   ``m_axi_bready``
+=================  ===========  ==============================================
+
+The engine ignores job buffer writes until its flag is set. No write is lost, because the decimator's own flag rises at the same edge and a job buffer write always follows an accepted sample. The state memory, matched filter, peak finder, clusterer and trigger need no flag, because every valid input they see comes from a reset flop of the unit before them. The control unit takes an APB access from the first cycle, and ``pready`` is its registered phase bit.
