@@ -36,6 +36,7 @@ Test                            Traffic                                         
 test_register_reset_and_access  APB only                                                             0       12 s
 test_commit_rules               commits with no beam, threshold commit, 8 rounds                     8       22 s
 test_beams_without_plan         beams enabled after reset without a plan swap, then a plan swap      637     114 s
+test_reset_release              power-on reset and a reset shorter than one clock, one packet each   0       3 s
 test_reset_in_traffic           reset with packets, APB and AXI bursts in flight, then 200 rounds    360     293 s
 test_dma_ring_and_errors        groups of four records, responses held up to 8,000 cycles, SLVERR    360     42 s
 test_every_trial_crosses        candidate threshold 0 for 12 rounds at x1, x2 and x4                 300     529 s
@@ -44,7 +45,7 @@ test_decimation_boundary        pulses whose edges fall inside x2 and x4 samples
 test_gaps_and_restart           lost packet, silent beam, sequence restart at 0                      1,100   1,731 s
 test_plan_change_in_flight      plan swap with sweeps in flight                                      700     1,003 s
 test_beam_sleep_and_wake        beam 2 asleep for 200 rounds, full-range plan                        900     1,600 s
-test_repeat_pulse               two pulses at one DM per beam, 64 rounds apart                       640     603 s
+test_repeat_pulse               two pulses at one DM per beam, 96 rounds apart                       640     603 s
 test_pulses_full_rate           four beams, five resolutions, random AW, W and B backpressure        1,100   1,549 s
 test_sim_speed                  idle, then full rate with monitors idle and on                       120     126 s
 test_sensitivity_grid           38 pulses over DM, width and phase at x1 to x8 (long)                2,989   2,399 s
@@ -81,6 +82,7 @@ Requirement or case                                        Test                 
 plan compiler equals direct dedispersion                   test_fdmt.py test_engine_equals_direct                passing
 warm trials independent of unwritten ring words            test_fdmt.py test_warm_trials_ignore_initial_memory   passing
 ring lengths, fit check, plan fields, APB list             test_plan.py                                          passing
+ring length codes above 2^10 and 3 x 2^9 suppressed        test_fdmt.py test_long_ring_codes_suppressed          passing
 SEED and FACTOR against simulated zero-DM noise            test_plan.py test_seed_matches_simulated_noise        passing
 rsqrt error bound                                          test_frontend.py test_rsqrt_error_bound               passing
 every spectrum enters dedispersion once per resolution     Bench.check_jobs (descriptors and samples), all       passing in every
@@ -117,14 +119,19 @@ DM-plan change with sweeps in flight                       test_plan_change_in_f
 beam re-enabled from sleep                                 test_beam_sleep_and_wake                              passing
 commit with every beam disabled                            test_commit_rules                                     passing
 beams enabled after reset without a plan swap              test_beams_without_plan                               passing
-second pulse at one DM 64 spectra after the first          test_repeat_pulse                                     failing, RTL
-                                                                                                                 equals the model
+second pulse at one DM 96 spectra after the first          test_repeat_pulse                                     failing, 3 of 8
+                                                                                                                 pulses 2 to 3
+                                                                                                                 trials off at x1,
+                                                                                                                 RTL equals the
+                                                                                                                 model
 committed threshold against a later shadow write           test_commit_rules                                     passing
 second commit while pending, plan write while pending      test_commit_rules                                     passing
 register reset values and access types                     test_register_reset_and_access                        passing
 counter saturation                                         not reachable in a test run (2^32 events)             not covered
-reset in mid-traffic, access on every port in the first    test_reset_in_traffic                                 passing
-cycle after it
+reset alone and in mid-traffic, outputs low and known in   test_reset_release, test_reset_in_traffic             passing; X and Z
+reset, ready from the second cycle after it, APB access                                                          can show only in
+in the first cycle after it                                                                                      a four-state
+                                                                                                                 simulator
 DMA ring nearly full, four bursts outstanding, error       test_dma_ring_and_errors                              passing, four
 response in mid-stream, random backpressure                                                                      outstanding, ring
                                                                                                                  full, error clear

@@ -20,7 +20,7 @@ import numpy as np
 
 from .consts import N_RES, Sizes, TEST_SIZE
 from .plan import (DST_FIFO, DST_RING, DST_TRIAL, KIND_ADD, KIND_MOVE, decode_entry,
-                   length_of_code)
+                   length_of_code, ring_code_allowed)
 
 
 # ============================================================================
@@ -81,7 +81,7 @@ class DecodedPlan:
         self.fast = self._prepare_fast()
 
     def in_region(self, base, code):
-        return base + length_of_code(code) <= self.stream_words
+        return ring_code_allowed(code) and base + length_of_code(code) <= self.stream_words
 
     def _prepare_fast(self):
         """Arrays per level when the plan allows the vectorized path, else None."""

@@ -48,6 +48,8 @@ DST_TRIAL = 2
 
 LAG_MAX = (1 << 10) - 1
 BASE_MAX = (1 << 19) - 1
+RING_K_MAX = 10
+RING_K_MAX_THREE = 9
 
 
 class PlanError(ValueError):
@@ -72,6 +74,12 @@ def ring_length(words_needed):
 def length_of_code(code):
     k = code & 15
     return (3 << k) if code & 16 else (1 << k)
+
+
+def ring_code_allowed(code):
+    """Stream steps wrap at 3 x 2^10, so rings past 2^10 or 3 x 2^9 words are errors."""
+    k = code & 15
+    return k <= (RING_K_MAX_THREE if code & 16 else RING_K_MAX)
 
 
 def encode_move(channel, dst, wr_base=0, wr_len=0):

@@ -6,7 +6,8 @@ import pytest
 
 from ovfmodel.consts import TEST_SIZE
 from ovfmodel.fdmt import FdmtEngine, Job, dedisperse_direct
-from ovfmodel.plan import DST_RING, compile_plan, encode_add, encode_move
+from ovfmodel.plan import (DST_FIFO, DST_RING, DST_TRIAL, compile_plan, encode_add,
+                           encode_move, length_of_code)
 
 BEAMS = (0, 1, 2, 3)
 
@@ -88,6 +89,28 @@ def test_bad_plan_suppresses_and_counts():
     # the second ADD pops an empty FIFO; its ring is in range
     assert blocks[0].values[0] == -3
     assert engine.plan_errors == 2
+
+
+@pytest.mark.parametrize("code", range(32))
+def test_long_ring_codes_suppressed(code):
+    """Channel 1 passes through a ring of the given code at base 0 into trial 0."""
+    k = code & 15
+    allowed = k <= (9 if code & 16 else 10)
+    fits = length_of_code(code) <= TEST_SIZE.stream_words
+    entries = [encode_move(0, DST_FIFO), encode_move(1, DST_RING, 0, code),
+               encode_add(1, DST_TRIAL, 0, code, 0, 0)]
+    samples = {b: np.arange(TEST_SIZE.n_chan) + 2 for b in BEAMS}
+    results = []
+    for sequential in (False, True):
+        engine = FdmtEngine(seed=2, force_sequential=sequential)
+        engine.load_plan(entries, [1, 2], 0)
+        blocks = engine.run_job(Job(res=0, rnd=0, beams=(0,), samples=samples))
+        results.append((int(blocks[0].values[0]), engine.plan_errors))
+    if allowed and fits:
+        assert results == [(5, 0), (5, 0)]
+    else:
+        # the write and the read are both suppressed, and the read returns zero
+        assert results == [(2, 2), (2, 2)]
 
 
 def test_step_and_gap_counters():

@@ -9,7 +9,8 @@ from pathlib import Path
 
 import pytest
 import cocotb
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 from ovf_top_bench import (LIGHT_ROUND_CYCLES, RING_BASE, ROUND_CYCLES, Bench,  # noqa: E402
@@ -53,6 +54,7 @@ RUN_CYCLES = {
     "test_beams_without_plan": 800_000,
     "test_dma_ring_and_errors": 700_000,
     "test_reset_in_traffic": 500_000,
+    "test_reset_release": 20_000,
     "test_commit_rules": 100_000,
     "test_register_reset_and_access": 10_000,
     "test_sim_speed": 330_000,
@@ -515,13 +517,18 @@ async def test_beam_sleep_and_wake(dut):
 # ============================================================================
 # Repeated pulse
 # ============================================================================
-REPEAT_GAP = 64
+# A pulse of S/N 20 crosses a candidate threshold of 7 at most trials, from about 25
+# spectra before its end to about 45 after it. Pulses 64 spectra apart leave crossings
+# within LINK_T of each other and merge into one cluster, so the second pulse ends 96
+# spectra after the first. That is still well inside the 2^MF_SHIFT steps over which the
+# first pulse would raise the trial variance without the hold-off.
+REPEAT_GAP = 96
 REPEAT_SHAPES = ((30.0, 2.0), (60.0, 8.0), (90.0, 4.0), (110.0, 16.0))
 
 
 @cocotb.test(**watchdog("test_repeat_pulse"))
 async def test_repeat_pulse(dut):
-    """Two pulses at one DM in every beam, the second 64 spectra after the first ends."""
+    """Two pulses at one DM in every beam, the second 96 spectra after the first ends."""
     start = time.time()
     bench = Bench(dut, seed=91)
     await bench.start()
@@ -656,6 +663,176 @@ async def test_sim_speed(dut):
 # ============================================================================
 QUIET_IN_RESET = ("s_axis_tready", "pready", "m_axi_awvalid", "m_axi_wvalid", "m_axi_bready",
                   "trig_valid", "irq")
+READY_AFTER_RESET = ("s_axis_tready", "m_axi_bready")
+OUTPUT_PORTS = QUIET_IN_RESET + (
+    "prdata", "pslverr", "m_axi_awid", "m_axi_awaddr", "m_axi_awlen", "m_axi_awsize",
+    "m_axi_awburst", "m_axi_awlock", "m_axi_awcache", "m_axi_awprot", "m_axi_awqos",
+    "m_axi_wdata", "m_axi_wstrb", "m_axi_wlast", "trig_beam", "trig_res", "trig_trial",
+    "trig_width", "trig_snr", "trig_time")
+
+# Falling edges counted from the one at which rst_n rises. The internal reset ends on
+# rising edge 2, so falling edge 2 lies in the first cycle after it and falling edge 3 in
+# the second.
+FIRST_CYCLE_EDGE = 2
+READY_EDGE = 3
+SHORT_RESET_PS = 600
+RESET_PHASE_PS = 300
+
+
+def sample_ports(dut, names, when):
+    """Values of the given outputs; X or Z fails, because the value has to be known."""
+    values = {}
+    for name in names:
+        raw = getattr(dut, name).value
+        assert raw.is_resolvable, f"{name} is {raw} {when}"
+        values[name] = int(raw)
+    return values
+
+
+def check_quiet(dut, when):
+    values = sample_ports(dut, QUIET_IN_RESET, when)
+    high = [name for name, bit in values.items() if bit]
+    assert not high, f"{', '.join(high)} high {when}"
+
+
+async def hold_reset(dut, cycles):
+    """rst_n is already low: the listed outputs stay low and known at every falling edge."""
+    for index in range(cycles):
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        check_quiet(dut, f"in cycle {index + 1} of rst_n low")
+    await FallingEdge(dut.clk)
+
+
+async def leave_reset(dut, header, apb_setup_edge):
+    """Release rst_n at this falling edge and check each port against the reset rules.
+
+    A header beat is offered from falling edge 1, while the synchronizer still holds
+    the internal reset, and must be taken exactly at the rising edge after READY_EDGE.
+    An APB read of ID starts its setup phase at apb_setup_edge (1 puts its access phase
+    in the first cycle after the internal reset) and must complete after one wait state.
+    Every output is known from falling edge FIRST_CYCLE_EDGE on.
+    """
+    dut.rst_n.value = 1
+    await ReadOnly()
+    check_quiet(dut, "as rst_n rises")
+    offered = taken = completed = False
+    access_edge = apb_setup_edge + 1
+    last_edge = max(READY_EDGE, access_edge + 1)
+    for edge in range(1, last_edge + 1):
+        await FallingEdge(dut.clk)
+
+        # drive
+        if edge == 1:
+            dut.s_axis_tdata.value = header
+            dut.s_axis_tlast.value = 0
+            dut.s_axis_tvalid.value = 1
+            offered = True
+        elif taken:
+            dut.s_axis_tvalid.value = 0
+        if edge == apb_setup_edge:
+            dut.paddr.value = reg("ID")
+            dut.pwrite.value = 0
+            dut.pstrb.value = 0
+            dut.psel.value = 1
+            dut.penable.value = 0
+        elif edge == access_edge:
+            dut.penable.value = 1
+        await ReadOnly()
+
+        # sample what the next rising edge takes
+        when = f"at falling edge {edge} after rst_n rose"
+        if edge < FIRST_CYCLE_EDGE:
+            check_quiet(dut, when)
+            continue
+        ports = sample_ports(dut, OUTPUT_PORTS, when)
+        if edge < READY_EDGE:
+            early = [name for name in READY_AFTER_RESET if ports[name]]
+            assert not early, f"{', '.join(early)} high in the first cycle after the internal " \
+                              f"reset ends"
+        elif edge == READY_EDGE:
+            late = [name for name in READY_AFTER_RESET if not ports[name]]
+            assert not late, f"{', '.join(late)} low in the second cycle after the internal " \
+                             f"reset ends"
+        assert not (ports["m_axi_awvalid"] or ports["m_axi_wvalid"]), "a burst after reset"
+        assert not (ports["trig_valid"] or ports["irq"]), "trigger or irq after reset"
+        if offered and not taken and ports["s_axis_tready"]:
+            assert edge == READY_EDGE, f"header taken at falling edge {edge}"
+            taken = True
+        if edge == access_edge:
+            assert not ports["pready"], "APB read after reset completed without a wait state"
+        elif edge == access_edge + 1:
+            assert ports["pready"], "APB read after reset not complete after one wait state"
+            assert ports["prdata"] == R["OVF_ID_VALUE"] and not ports["pslverr"], \
+                f"APB read of ID after reset: {ports['prdata']:#x}, PSLVERR {ports['pslverr']}"
+            completed = True
+    assert taken and completed
+    await FallingEdge(dut.clk)
+    dut.psel.value = 0
+    dut.penable.value = 0
+    dut.s_axis_tvalid.value = 0
+
+
+@cocotb.test(**watchdog("test_reset_release"))
+async def test_reset_release(dut):
+    """Power-on and short resets alone: quiet in reset, ports ready on the stated cycle."""
+    start = time.time()
+    bench = Bench(dut, seed=17)
+    data = noise_rounds(2, compile_plan(max_delay=15).freqs, seed=17)
+    dut.rst_n.value = 1
+    dut.clk.value = 0
+    await Timer(1, unit="ps")
+    Clock(dut.clk, CLOCK_PS, unit="ps", period_high=CLOCK_PS // 2 + 1).start(start_high=False)
+
+    # power-on reset, asserted between clock edges from random initial state
+    await wait_cycles(3)
+    await RisingEdge(dut.clk)
+    await Timer(RESET_PHASE_PS, unit="ps")
+    dut.rst_n.value = 0
+    await ReadOnly()
+    check_quiet(dut, "as rst_n falls, before any clock edge")
+    await hold_reset(dut, 5)
+    dut.m_axi_awready.value = 1
+    dut.m_axi_wready.value = 1
+    beats = spectrum_beats(0, 5, data[0, 0])
+    await leave_reset(dut, beats[0][0], apb_setup_edge=FIRST_CYCLE_EDGE - 1)
+    for tdata, tlast in beats[1:]:
+        await bench.source.send_beat(tdata, tlast)
+    await wait_cycles(200)
+    assert await bench.read_counter("CNT_SPECTRA") == 1
+    assert await bench.read_counter("CNT_DISABLED") == 1
+    assert await bench.apb.read(reg("IRQ_STATUS")) == 0
+
+    # a commit with no beam completes at once and raises irq
+    await bench.apb.write(reg("IRQ_ENABLE"), 0xFF)
+    await bench.apb.write(reg("COMMIT"), 1 << R["COMMIT_GO"])
+    await bench.wait_commit(limit_rounds=4)
+    await wait_cycles(4)
+    assert value(dut.irq) == 1, "no irq for COMMIT_DONE"
+
+    # a reset shorter than one clock period, with irq high and the APB setup phase in
+    # the second cycle after it
+    await RisingEdge(dut.clk)
+    await Timer(RESET_PHASE_PS, unit="ps")
+    dut.rst_n.value = 0
+    await ReadOnly()
+    check_quiet(dut, "as a short reset starts")
+    await Timer(SHORT_RESET_PS - RESET_PHASE_PS, unit="ps")
+    await ReadOnly()
+    check_quiet(dut, "in a short reset")
+    await FallingEdge(dut.clk)
+    beats = spectrum_beats(1, 9, data[1, 1])
+    await leave_reset(dut, beats[0][0], apb_setup_edge=READY_EDGE)
+    for tdata, tlast in beats[1:]:
+        await bench.source.send_beat(tdata, tlast)
+    await wait_cycles(200)
+    assert await bench.apb.read(reg("IRQ_ENABLE")) == 0
+    assert await bench.apb.read(reg("IRQ_STATUS")) == 0
+    assert (await bench.apb.read(reg("STATUS")) >> R["STATUS_EPOCH_LSB"]) & 0xF == 0
+    assert await bench.read_counter("CNT_SPECTRA") == 1
+    assert await bench.read_counter("CNT_DISABLED") == 1
+    assert value(dut.irq) == 0
+    log_time(dut, "reset release", start)
 
 
 @cocotb.test(**watchdog("test_reset_in_traffic"))
@@ -671,25 +848,26 @@ async def test_reset_in_traffic(dut):
     await bench.commit(config_for(plan, resolutions=0x1, cand=3.0, trig=3.0))
     data = noise_rounds(200, plan.freqs, seed=5)
 
-    # reset lands while packets are sent and the DMA is busy
+    # reset lands while packets are sent and a burst address waits for AWREADY
     sender = cocotb.start_soon(bench.send(data, rounds=range(0, 160),
                                           period=LIGHT_ROUND_CYCLES))
-    for _ in range(4000):
-        await wait_cycles(50)
-        if bench.axi.busy() and bench.round_cycle:
+    while True:
+        await RisingEdge(dut.m_axi_awvalid)
+        await FallingEdge(dut.clk)
+        if value(dut.m_axi_awvalid) and bench.round_cycle:
             break
-    await FallingEdge(dut.clk)
     busy = bench.axi.busy()
+    active = [name for name in QUIET_IN_RESET if value(getattr(dut, name))]
     dut.rst_n.value = 0
     sender.cancel()
     dut.s_axis_tvalid.value = 0
     bench.axi.reset()
-    await RisingEdge(dut.clk)
-    await FallingEdge(dut.clk)
-    for name in QUIET_IN_RESET:
-        assert value(getattr(dut, name)) == 0, f"{name} high in reset"
+    await ReadOnly()
+    check_quiet(dut, "as rst_n falls in traffic")
+    dut._log.info("outputs high as reset was asserted: %s", ", ".join(active) or "none")
 
-    # every port offers a transfer in the first cycle after the internal reset
+    # every port takes a transfer from the second cycle after the internal reset
+    await hold_reset(dut, 4)
     bench.model = TopModel(TEST_SIZE, Config(), 14)
     bench.triggers.events.clear()
     bench.jobs.beats.clear()
@@ -699,35 +877,7 @@ async def test_reset_in_traffic(dut):
     first = [spectrum_beats(beam, 999, data[0, beam]) for beam in range(TEST_SIZE.n_beam)]
     dut.m_axi_awready.value = 1
     dut.m_axi_wready.value = 1
-    await wait_cycles(4)
-    dut.rst_n.value = 1
-    await RisingEdge(dut.clk)
-    await FallingEdge(dut.clk)
-    for name in QUIET_IN_RESET:
-        assert value(getattr(dut, name)) == 0, f"{name} high before the internal reset ends"
-    await RisingEdge(dut.clk)
-    await FallingEdge(dut.clk)
-    dut.s_axis_tdata.value = first[0][0][0]
-    dut.s_axis_tlast.value = 0
-    dut.s_axis_tvalid.value = 1
-    dut.paddr.value = reg("ID")
-    dut.pwrite.value = 0
-    dut.psel.value = 1
-    dut.penable.value = 0
-    assert value(dut.s_axis_tready) == 1, "s_axis_tready low in the first cycle after reset"
-    await RisingEdge(dut.clk)
-    dut.s_axis_tvalid.value = 0
-    dut.penable.value = 1
-    for _ in range(4):
-        await RisingEdge(dut.clk)
-        if value(dut.pready):
-            break
-    else:
-        raise AssertionError("no PREADY for the first APB transfer after reset")
-    assert value(dut.prdata) == R["OVF_ID_VALUE"] and value(dut.pslverr) == 0
-    dut.psel.value = 0
-    dut.penable.value = 0
-    assert value(dut.m_axi_awvalid) == 0 and value(dut.m_axi_wvalid) == 0
+    await leave_reset(dut, first[0][0][0], apb_setup_edge=FIRST_CYCLE_EDGE)
 
     # the rest of round 999, which no beam is enabled for yet
     for tdata, tlast in first[0][1:]:
@@ -753,6 +903,7 @@ async def test_reset_in_traffic(dut):
     bench.check_records(allow_drops=True)
     log_time(dut, "reset in traffic", start)
     assert busy, "the DMA was idle when reset was asserted"
+    assert "m_axi_awvalid" in active, "no burst address offered when reset was asserted"
 
 
 # ============================================================================
@@ -762,6 +913,7 @@ TOP_TESTS = [
     "test_register_reset_and_access",
     "test_commit_rules",
     "test_beams_without_plan",
+    "test_reset_release",
     "test_reset_in_traffic",
     "test_dma_ring_and_errors",
     "test_every_trial_crosses",
@@ -791,8 +943,8 @@ KNOWN_FAILING = {
     "test_decimation_boundary": "a width-96 pulse missed, five of eight below 75% of the "
                                 "optimum",
     "test_pulses_full_rate": "one of sixteen pulses reported 1.15 trials off in DM at x4",
-    "test_repeat_pulse": "the second width-8 pulse of beam 1 gets no record, and the "
-                         "width-16 pulses are reported 3 trials and 3 samples off at x1",
+    "test_repeat_pulse": "the first width-8 pulse and both width-16 pulses are reported 2 "
+                         "to 3 trials off in DM at x1, the only resolution enabled",
     "test_sensitivity_grid": "one of 38 pulses at 0.714 of the optimum (beam 0, delay 6, "
                              "width 16), mean 0.914",
 }
