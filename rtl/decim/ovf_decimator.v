@@ -171,12 +171,13 @@ module ovf_decimator #(
   reg [TAG_CNT_W-1:0] free_tags;
   reg [TIME_W-1:0] last_time;
   reg rec_busy;
+  reg [N_RES-1:0] cfg_res_en_q;
 
   wire sample_in = ~nrq_mark;
   wire round_mark_in = nrq_mark & ~nrq_cfg;
   wire epoch_change = nrq_epoch != act_epoch;
-  wire [N_RES-1:0] eff_res_en = epoch_change ? cfg_res_en[N_RES-1:0] : res_en_act;
-  wire [     N_RES-1:0] eff_need_blank = need_blank | (epoch_change ? cfg_res_en[N_RES-1:0] & ~res_en_act : {N_RES{1'b0}});
+  wire [N_RES-1:0] eff_res_en = epoch_change ? cfg_res_en_q : res_en_act;
+  wire [     N_RES-1:0] eff_need_blank = need_blank | (epoch_change ? cfg_res_en_q & ~res_en_act : {N_RES{1'b0}});
 
   // Resolution r completes a sample when the low r bits of R are all ones.
   wire [N_RES-1:0] res_complete;
@@ -201,12 +202,27 @@ module ovf_decimator #(
       round_jobs
   ) : {{(COUNT5_W - 1) {1'b0}}, 1'b1};
 
+  // Pending enables
+  // The credit checks decode a registered copy of the pending enables, to
+  // keep them off the input-to-ready paths, and a beat that changes the
+  // epoch waits while the copy differs from the port. The pending copies
+  // settle long before a new epoch arrives, so the block never waits here.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_res_en_q <= RST_RES_EN[N_RES-1:0];
+    end else begin
+      cfg_res_en_q <= cfg_res_en[N_RES-1:0];
+    end
+  end
+
+  wire cfg_settled = ~epoch_change | (cfg_res_en_q == cfg_res_en[N_RES-1:0]);
+
   // Credit checks
   // The credits are checked for both the active and the pending enables,
   // and the port epoch only selects the result, to keep the input-to-ready
   // paths short.
   wire [N_RES-1:0] alloc_mask_act = res_complete & res_en_act;
-  wire [N_RES-1:0] alloc_mask_cfg = res_complete & cfg_res_en[N_RES-1:0];
+  wire [N_RES-1:0] alloc_mask_cfg = res_complete & cfg_res_en_q;
 
   wire slots_ok_act = {{(SLOT_CNT_W - COUNT5_W) {1'b0}}, count_ones(alloc_mask_act)} <= free_slots;
   wire slots_ok_cfg = {{(SLOT_CNT_W - COUNT5_W) {1'b0}}, count_ones(alloc_mask_cfg)} <= free_slots;
@@ -236,7 +252,7 @@ module ovf_decimator #(
     end
   end
 
-  assign nrq_ready = dec_live_q & (sample_in ? sample_ok : mark_ok);
+  assign nrq_ready = dec_live_q & cfg_settled & (sample_in ? sample_ok : mark_ok);
 
   wire nrq_take = nrq_valid & nrq_ready;
   wire sample_take = nrq_take & sample_in;
@@ -311,7 +327,7 @@ module ovf_decimator #(
     end else begin
       if (nrq_take && epoch_change) begin
         act_epoch  <= nrq_epoch;
-        res_en_act <= cfg_res_en[N_RES-1:0];
+        res_en_act <= cfg_res_en_q;
       end
 
       if (nrq_take) need_blank <= round_mark_take ? eff_need_blank & ~round_jobs : eff_need_blank;
