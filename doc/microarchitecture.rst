@@ -106,6 +106,8 @@ Job interface
 
 The decimator owns a job slot from allocation until it queues the job. It writes the job's samples into the engine's job buffer and then queues the job's descriptor. The engine releases slots in queue order with one ``eng_slot_free`` pulse per slot, once level 0 of that job is done. A job with no beams uses no slot.
 
+The decimator checks its slot and tag credits against both the active and the pending resolution enables, and it decodes the pending ones from a registered copy of ``cfg_res_en`` to keep them off the input-to-ready path. A beat that changes the epoch waits while that copy differs from the port. The pending copies are stable from a commit until the epoch marker arrives, so in the block this wait does not occur.
+
 =================  ==========  ===================================================================
 Signal             Width       Meaning
 =================  ==========  ===================================================================
