@@ -191,9 +191,12 @@ module ovf_mf_stats #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire        [       LIM_W-1:0] st_limit_s15;
   wire signed [       CMP_W-1:0] st_limit_pos_s15;
-  wire signed [       CMP_W-1:0] st_limit_neg_s15;
+  wire        [      DIFF_W-1:0] st_limit_neg_s15;
   wire signed [       CMP_W-1:0] st_diff_ext_s15;
+  wire signed [         CMP_W:0] st_diff_lift_s15;
   reg signed  [      DIFF_W-1:0] st_clipped_s16;
+  reg         [      DIFF_W-1:0] st_diff_abs_s15;
+  reg         [      DIFF_W-1:0] st_magnitude_s16;
 
   ovf_mf_mult #(
       .N_BEAM      (N_BEAM),
@@ -212,18 +215,33 @@ module ovf_mf_stats #(
 
   assign st_limit_s15 = st_limit_prod_s15[SIG_W+CLIP_W-1:4];
   assign st_limit_pos_s15 = $signed({{(CMP_W - LIM_W) {1'b0}}, st_limit_s15});
-  assign st_limit_neg_s15 = -st_limit_pos_s15;
+  assign st_limit_neg_s15 = -st_limit_s15[DIFF_W-1:0];
   assign st_diff_ext_s15 = $signed(
       {{(CMP_W - DIFF_W) {st_diff_pipe[S_LIMIT][DIFF_W-1]}}, st_diff_pipe[S_LIMIT]}
   );
 
+  // |D| is taken a stage early and |D'| is registered beside D', so the
+  // square starts from a flop instead of behind a negation.
+  always @(posedge clk) begin
+    st_diff_abs_s15 <= st_diff_pipe[S_LIMIT-1][DIFF_W-1] ? -st_diff_pipe[S_LIMIT-1] :
+        st_diff_pipe[S_LIMIT-1];
+  end
+
+  // D < -L is tested as D + L < 0, so the negation of L stays off the
+  // compare path.
+  assign st_diff_lift_s15 = {st_diff_ext_s15[CMP_W-1], st_diff_ext_s15} +
+      {st_limit_pos_s15[CMP_W-1], st_limit_pos_s15};
+
   always @(posedge clk) begin
     if (st_diff_ext_s15 > st_limit_pos_s15) begin
-      st_clipped_s16 <= st_limit_pos_s15[DIFF_W-1:0];
-    end else if (st_diff_ext_s15 < st_limit_neg_s15) begin
-      st_clipped_s16 <= st_limit_neg_s15[DIFF_W-1:0];
+      st_clipped_s16   <= st_limit_pos_s15[DIFF_W-1:0];
+      st_magnitude_s16 <= st_limit_pos_s15[DIFF_W-1:0];
+    end else if (st_diff_lift_s15[CMP_W]) begin
+      st_clipped_s16   <= st_limit_neg_s15;
+      st_magnitude_s16 <= st_limit_pos_s15[DIFF_W-1:0];
     end else begin
-      st_clipped_s16 <= st_diff_pipe[S_LIMIT];
+      st_clipped_s16   <= st_diff_pipe[S_LIMIT];
+      st_magnitude_s16 <= st_diff_abs_s15;
     end
   end
 
@@ -271,7 +289,6 @@ module ovf_mf_stats #(
   // ==========================================================================
   // At the chip size D' x D' can pass 2^40, so V' also saturates at
   // 2^32 - 1 instead of wrapping.
-  wire        [  DIFF_W-1:0] st_magnitude_s16;
   // The square is taken >> 8 and drops its low byte.
   /* verilator lint_off UNUSEDSIGNAL */
   wire        [    SQ_W-1:0] st_square_s19;
@@ -284,8 +301,6 @@ module ovf_mf_stats #(
   wire        [EXCESS_W-1:0] st_var_ext_s20;
   wire        [EXCESS_W-1:0] st_var_max_ext;
   wire        [EXCESS_W-1:0] st_var_min_ext;
-
-  assign st_magnitude_s16 = st_clipped_s16[DIFF_W-1] ? -st_clipped_s16 : st_clipped_s16;
 
   ovf_mf_mult #(
       .N_BEAM      (N_BEAM),

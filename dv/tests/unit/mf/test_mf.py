@@ -585,7 +585,7 @@ def test_mf():
         test_module="test_mf",
         build_name="detect/mf",
         parameters=BUILD_SIZE,
-        extra_sources=[REPO / "dv/sva/ovf_mf_chk.sv"],
+        extra_sources=[REPO / "dv/sva/ovf_mf_chk.sv", REPO / "dv/sva/ovf_mf_ram_chk.sv"],
         testcase=TEST_SIZE_TESTS,
         test_dir=HERE,
     )
@@ -599,7 +599,7 @@ def test_mf_chip_size():
         test_module="test_mf",
         build_name="detect/mf_chip",
         parameters={"N_BEAM": 4, "N_CHAN": 1024, "N_DM": 1024, "STREAM_WORDS": 331776},
-        extra_sources=[REPO / "dv/sva/ovf_mf_chk.sv"],
+        extra_sources=[REPO / "dv/sva/ovf_mf_chk.sv", REPO / "dv/sva/ovf_mf_ram_chk.sv"],
         testcase=["mf_chip_smoke", "mf_var_saturation"],
         test_dir=HERE,
         extra_env={"OVF_MF_SIZE": "chip"},
