@@ -189,6 +189,24 @@ module ovf_state_mem_chk #(
     end
   endgenerate
 
+  // ==========================================================================
+  // Return slots
+  // ==========================================================================
+  // A lane and slot pair names one read in flight, so no two banks return
+  // to the same slot in one cycle.
+  genvar other;
+  generate
+    for (bank = 0; bank < BANKS; bank++) begin : g_slot_chk
+      for (other = bank + 1; other < BANKS; other++) begin : g_other
+        a_return_slot_once :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            g_bank[bank].u_bank.smb_ret_valid_sr && g_bank[other].u_bank.smb_ret_valid_sr |->
+            {g_bank[bank].u_bank.smb_ret_lane_sr, g_bank[bank].u_bank.smb_ret_slot_sr} !=
+            {g_bank[other].u_bank.smb_ret_lane_sr, g_bank[other].u_bank.smb_ret_slot_sr});
+      end
+    end
+  endgenerate
+
 endmodule
 
 bind ovf_state_mem ovf_state_mem_chk #(

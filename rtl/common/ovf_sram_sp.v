@@ -5,7 +5,8 @@ module ovf_sram_sp #(
     parameter integer WIDTH      = 32,
     parameter integer DEPTH      = 256,
     parameter integer IN_STAGES  = 0,
-    parameter integer OUT_STAGES = 0
+    parameter integer OUT_STAGES = 0,
+    parameter integer FLOP_BITS  = 4096
 ) (
     clk,
     sleep,
@@ -21,7 +22,6 @@ module ovf_sram_sp #(
   // ==========================================================================
   localparam integer ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam integer BITS = WIDTH * DEPTH;
-  localparam integer FLOP_LIMIT = 4096;
   localparam integer MACRO_COUNT = 9;
 
   // One register copy drives at most GROUP_PINS macros, and one copy of an
@@ -148,8 +148,10 @@ module ovf_sram_sp #(
   // ==========================================================================
   // Flop storage
   // ==========================================================================
+  // The flow refuses flop memories over 4,096 bits, so FLOP_BITS may only
+  // lower the default.
   generate
-    if (BITS <= FLOP_LIMIT || USE_MACROS == 0) begin : g_array
+    if (BITS <= FLOP_BITS || USE_MACROS == 0) begin : g_array
       reg  [ WIDTH-1:0] mem         [0:DEPTH-1];
       reg  [ WIDTH-1:0] rdata_reg;
       wire [ REQ_W-1:0] request;

@@ -66,6 +66,10 @@ module ovf_rfi #(
   localparam integer OUT_DEPTH = 4;
   localparam integer OUT_CNT_W = $clog2(OUT_DEPTH + 1);
 
+  // At the chip size each flag RAM holds 4,096 bits and goes to a macro, which
+  // is smaller than a flop array with its read mux and quicker to synthesize.
+  localparam integer FLAG_FLOP_BITS = 1024;
+
   localparam integer CHAN_MAX = N_CHAN - 1;
   localparam integer WORD_MAX = WORD_CHANS - 1;
   localparam integer PAIR_MAX = BUF_PAIRS - 1;
@@ -185,7 +189,7 @@ module ovf_rfi #(
 
   // The buffer occupancy is kept as two running totals, so that the late
   // take strobes only enable an increment and never feed an adder.
-  assign buf_used = buf_in_total - buf_out_total;
+  assign buf_used  = buf_in_total - buf_out_total;
 
   // The ready outputs take this flop instead of the synchronized reset, so
   // the reset net drives flop reset pins only and never a data path.
@@ -392,8 +396,9 @@ module ovf_rfi #(
       assign flag_rd_here = flag_rd & (flag_rd_bank == bank);
 
       ovf_sram_sp #(
-          .WIDTH(WORD_CHANS),
-          .DEPTH(MASK_WORDS)
+          .WIDTH    (WORD_CHANS),
+          .DEPTH    (MASK_WORDS),
+          .FLOP_BITS(FLAG_FLOP_BITS)
       ) u_flag_ram (
           .clk  (clk),
           .sleep(1'b0),

@@ -66,6 +66,10 @@ module ovf_rfi_front #(
   localparam integer SPEC_VMIN_W = 16;
   localparam integer PIPE_STAGES = 6;
 
+  // At the chip size each mask RAM holds 4,096 bits and goes to a macro, which
+  // is smaller than a flop array with its read mux and quicker to synthesize.
+  localparam integer MASK_FLOP_BITS = 1024;
+
   localparam [2:0] WIN_SEL_MASK = 3'd1;
   localparam [15:0] MASK_WORDS_16 = MASK_WORDS[15:0];
   localparam [BLK_W-1:0] BLK_ONE = 1;
@@ -233,8 +237,9 @@ module ovf_rfi_front #(
       assign mask_written[copy] = mask_written_q;
 
       ovf_sram_sp #(
-          .WIDTH(32),
-          .DEPTH(MASK_WORDS)
+          .WIDTH    (32),
+          .DEPTH    (MASK_WORDS),
+          .FLOP_BITS(MASK_FLOP_BITS)
       ) u_mask_ram (
           .clk  (clk),
           .sleep(1'b0),

@@ -115,6 +115,9 @@ module ovf_state_bank #(
   wire [           WB_AW:0] older_count_s1;
   reg                       fwd_hit_s1;
   reg  [       STATE_W-1:0] fwd_data_s1;
+  reg  [      WB_DEPTH-1:0] fwd_match;
+  reg  [      WB_DEPTH-1:0] fwd_by_age;
+  reg  [         WB_AW-1:0] fwd_age;
   reg  [         WB_AW-1:0] fwd_index;
   reg  [   RAM_LATENCY-1:0] ret_valid;
   reg  [        LANE_W-1:0] ret_lane       [0:RAM_LATENCY-1];
@@ -203,21 +206,33 @@ module ovf_state_bank #(
   assign drain_data_s1  = wb_data[wb_head[WB_AW-1:0]];
   assign ram_addr_s1    = rd_issue_s1 ? head_row_s1 : drain_row_s1;
 
-  // youngest older write to the word
   assign older_count_s1 = head_bound_s1 - wb_head;
 
+  // Every entry is compared in place, and the youngest older match is found
+  // on the match vector in age order. Rotating each entry's index by the
+  // offset instead would put a full data mux behind every compare.
   always @* begin : b_forward
-    integer offset;
-    fwd_hit_s1  = 1'b0;
-    fwd_data_s1 = wb_data[wb_head[WB_AW-1:0]];
-    for (offset = 0; offset < WB_DEPTH; offset = offset + 1) begin
-      fwd_index = wb_head[WB_AW-1:0] + offset[WB_AW-1:0];
-      if ((offset[WB_AW:0] < older_count_s1) && (wb_row[fwd_index] == head_row_s1) &&
-          (wb_beam[fwd_index] == head_beam_s1)) begin
-        fwd_hit_s1  = 1'b1;
-        fwd_data_s1 = wb_data[fwd_index];
+    integer entry;
+    integer age;
+    for (entry = 0; entry < WB_DEPTH; entry = entry + 1) begin
+      fwd_match[entry] = ({1'b0, entry[WB_AW-1:0] - wb_head[WB_AW-1:0]} < older_count_s1) &&
+          (wb_row[entry] == head_row_s1) && (wb_beam[entry] == head_beam_s1);
+    end
+
+    for (age = 0; age < WB_DEPTH; age = age + 1) begin
+      fwd_by_age[age] = fwd_match[wb_head[WB_AW-1:0]+age[WB_AW-1:0]];
+    end
+
+    fwd_age = {WB_AW{1'b0}};
+    for (age = 0; age < WB_DEPTH; age = age + 1) begin
+      if (fwd_by_age[age]) begin
+        fwd_age = age[WB_AW-1:0];
       end
     end
+
+    fwd_hit_s1  = |fwd_match;
+    fwd_index   = wb_head[WB_AW-1:0] + fwd_age;
+    fwd_data_s1 = wb_data[fwd_index];
   end
 
   // ==========================================================================

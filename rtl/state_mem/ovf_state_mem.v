@@ -72,29 +72,29 @@ module ovf_state_mem #(
   // ==========================================================================
   // Signals
   // ==========================================================================
-  wire [         LANES-1:0] sm_rd_acc_s0;
-  wire [         LANES-1:0] sm_wr_acc_s0;
-  wire [  LANES*HASH_W-1:0] sm_rd_bank_s0;
-  wire [   LANES*ROW_W-1:0] sm_rd_row_s0;
-  wire [  LANES*HASH_W-1:0] sm_wr_bank_s0;
-  wire [   LANES*ROW_W-1:0] sm_wr_row_s0;
+  wire [              LANES-1:0] sm_rd_acc_s0;
+  wire [              LANES-1:0] sm_wr_acc_s0;
+  wire [       LANES*HASH_W-1:0] sm_rd_bank_s0;
+  wire [        LANES*ROW_W-1:0] sm_rd_row_s0;
+  wire [       LANES*HASH_W-1:0] sm_wr_bank_s0;
+  wire [        LANES*ROW_W-1:0] sm_wr_row_s0;
 
-  reg                       sm_wr_ready_q;
-  reg  [N_BEAM*SLEEP_W-1:0] sm_sleep_age;
-  reg  [        N_BEAM-1:0] sm_ram_sleep;
-  reg  [        TICK_W-1:0] sm_tick;
+  reg                            sm_wr_ready_q;
+  reg  [     N_BEAM*SLEEP_W-1:0] sm_sleep_age;
+  reg  [             N_BEAM-1:0] sm_ram_sleep;
+  reg  [             TICK_W-1:0] sm_tick;
 
-  wire [         BANKS-1:0] smb_ret_valid_sr;
-  wire [  BANKS*LANE_W-1:0] smb_ret_lane_sr;
-  wire [  BANKS*TICK_W-1:0] smb_ret_slot_sr;
-  wire [ BANKS*STATE_W-1:0] smb_ret_data_sr;
-  wire [         BANKS-1:0] smb_rd_risk;
-  wire [         BANKS-1:0] smb_wr_risk;
+  wire [              BANKS-1:0] smb_ret_valid_sr;
+  wire [       BANKS*LANE_W-1:0] smb_ret_lane_sr;
+  wire [       BANKS*TICK_W-1:0] smb_ret_slot_sr;
+  wire [      BANKS*STATE_W-1:0] smb_ret_data_sr;
+  wire [              BANKS-1:0] smb_rd_risk;
+  wire [              BANKS-1:0] smb_wr_risk;
 
-  reg  [       STATE_W-1:0] sm_ret_ram       [0:LANES*TICKS-1];
-  reg  [    LANES*PEND-1:0] sm_rd_pend;
-  reg  [ LANES*STATE_W-1:0] sm_ret_pick;
-  wire [        TICK_W-1:0] sm_ret_slot;
+  reg  [LANES*TICKS*STATE_W-1:0] sm_ret_slots;
+  reg  [         LANES*PEND-1:0] sm_rd_pend;
+  reg  [      LANES*STATE_W-1:0] sm_ret_pick;
+  wire [             TICK_W-1:0] sm_ret_slot;
 
   // ==========================================================================
   // Acceptance and address hash
@@ -242,13 +242,19 @@ module ovf_state_mem #(
   // the data arrives, and the slot is read out on the cycle before the data
   // is due. A lane and slot pair names one read in flight, so no two banks
   // write the same slot in one cycle.
-  always @(posedge clk) begin : b_ret_ram
+  // The slots are a flat register rather than an array, so that synthesis
+  // decodes each slot's write directly instead of building a memory with
+  // one write port per bank.
+  always @(posedge clk) begin : b_ret_slots
     integer bank;
-    for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      if (smb_ret_valid_sr[bank]) begin
-        sm_ret_ram[{
-          smb_ret_lane_sr[bank*LANE_W+:LANE_W], smb_ret_slot_sr[bank*TICK_W+:TICK_W]
-        }] <= smb_ret_data_sr[bank*STATE_W+:STATE_W];
+    integer slot;
+    for (slot = 0; slot < LANES * TICKS; slot = slot + 1) begin
+      for (bank = 0; bank < BANKS; bank = bank + 1) begin
+        if (smb_ret_valid_sr[bank] &&
+            ({smb_ret_lane_sr[bank*LANE_W+:LANE_W], smb_ret_slot_sr[bank*TICK_W+:TICK_W]} ==
+             slot[LANE_W+TICK_W-1:0])) begin
+          sm_ret_slots[slot*STATE_W+:STATE_W] <= smb_ret_data_sr[bank*STATE_W+:STATE_W];
+        end
       end
     end
   end
@@ -273,10 +279,15 @@ module ovf_state_mem #(
   // slot write is bypassed.
   always @* begin : b_ret_pick
     integer lane;
+    integer slot;
     integer bank;
     sm_ret_pick = {(LANES * STATE_W) {1'b0}};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      sm_ret_pick[lane*STATE_W+:STATE_W] = sm_ret_ram[{lane[LANE_W-1:0], sm_ret_slot}];
+      for (slot = 0; slot < TICKS; slot = slot + 1) begin
+        if (sm_ret_slot == slot[TICK_W-1:0]) begin
+          sm_ret_pick[lane*STATE_W+:STATE_W] = sm_ret_slots[(lane*TICKS+slot)*STATE_W+:STATE_W];
+        end
+      end
       for (bank = 0; bank < BANKS; bank = bank + 1) begin
         if (smb_ret_valid_sr[bank] &&
             (smb_ret_lane_sr[bank*LANE_W+:LANE_W] == lane[LANE_W-1:0]) &&
