@@ -224,8 +224,10 @@ module ovf_dma #(
       m_axi_awvalid <= 1'b0;
       m_axi_awaddr  <= {AXI_ADDR_W{1'b0}};
     end else if (launch) begin
+      // DMA_BASE is aligned to the ring, so the slot offset is ORed in
+      // rather than added, which keeps a 64-bit carry chain off this path.
       m_axi_awvalid <= 1'b1;
-      m_axi_awaddr  <= reg_dma_base +
+      m_axi_awaddr  <= reg_dma_base |
           {{(AXI_ADDR_W - IDX_W - REC_SHIFT) {1'b0}}, (dma_issue_ptr & dma_slot_mask),
            {REC_SHIFT{1'b0}}};
     end else if (aw_done) begin

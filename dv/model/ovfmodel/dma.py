@@ -47,7 +47,7 @@ class DmaModel:
         return self.enabled and not self.err and self.drain == 0 and not self.ring_full()
 
     def address(self, slot):
-        return self.base + RECORD_BYTES * (slot % self.size)
+        return self.base | RECORD_BYTES * (slot % self.size)
 
     def burst(self, words):
         """A burst address was sent for this record; return the address it must carry."""
