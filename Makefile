@@ -171,36 +171,61 @@ pnr-synth-%:
 # ============================================================================
 # The full-rate pulse test runs with a SAIF dump of its first POWER_CYCLES,
 # about 700 rounds, so that the first pulses reach the trigger and the DMA.
-# Each laid-out unit then reads its own instance of the dump.
-POWER_HOME   = $(CURDIR)/$(BUILD)/power
-POWER_CYCLES ?= 1620000
+# Each unit of POWER_UNITS then reads its own instance of the dump on its
+# layout in POWER_PNR_HOME, which may be another checkout's layout folder.
+# Nothing is written there, because the flow's work folders are moved to
+# POWER_HOME.
+POWER_HOME     = $(CURDIR)/$(BUILD)/power
+POWER_CYCLES  ?= 1620000
+POWER_UNITS   ?= $(PNR_UNITS)
+POWER_PNR_HOME ?= $(PNR_HOME)
 
-power:
-	$(PYTHON) scripts/power.py activity $(POWER_HOME) $(POWER_CYCLES)
+.PHONY: power-activity power-summary
+
+power: power-activity
 	@failed=""; \
-	for unit in $(PNR_UNITS); do \
+	for unit in $(POWER_UNITS); do \
 	  $(MAKE) power-$$unit || failed="$$failed $$unit"; \
 	done; \
-	$(PYTHON) scripts/power.py summary $(POWER_HOME) $(PNR_UNITS); \
+	$(PYTHON) scripts/power.py summary $(POWER_HOME) $(POWER_UNITS) || failed="$$failed summary"; \
 	if [ -n "$$failed" ]; then echo "power: FAIL ($$failed )"; exit 1; fi
+	@echo "power: passed ($(POWER_UNITS))"
+
+power-activity:
+	$(PYTHON) scripts/power.py activity $(POWER_HOME) $(POWER_CYCLES)
+
+power-summary:
+	$(PYTHON) scripts/power.py summary $(POWER_HOME) $(POWER_UNITS)
 
 power-%:
 	@test -n "$(UNIT_LIST_$*)" || { echo "error: no file list for unit $*"; exit 1; }
+	@test -f $(POWER_PNR_HOME)/results/asap7/$*_test/base/6_final.odb || \
+	  { echo "error: $* has no layout in $(POWER_PNR_HOME)"; exit 1; }
+	@test -f $(POWER_HOME)/top/u_$(*:ovf_%=%).act || \
+	  { echo "error: no activity of u_$(*:ovf_%=%), run make power-activity"; exit 1; }
 	rm -f $(POWER_HOME)/$*.rpt $(POWER_HOME)/$*.rpt.json
 	OVF_SAIF=$(POWER_HOME)/top/activity.saif OVF_SCOPE=ovf_top/u_$(*:ovf_%=%) \
-	  OVF_POWER_REPORT=$(POWER_HOME)/$*.rpt \
-	  $(UNIT_FLOW) run RUN_SCRIPT=$(CURDIR)/scripts/power_report.tcl
+	  OVF_ACTIVITY=$(POWER_HOME)/top/u_$(*:ovf_%=%).act OVF_POWER_REPORT=$(POWER_HOME)/$*.rpt \
+	  $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk OVF_TOP=$* \
+	  OVF_FILELIST=$(UNIT_LIST_$*) OVF_SIZE=test WORK_HOME=$(POWER_HOME)/flow \
+	  RESULTS_DIR=$(POWER_PNR_HOME)/results/asap7/$*_test/base \
+	  run RUN_SCRIPT=$(CURDIR)/scripts/power_report.tcl
 
 # ============================================================================
 # Gate-level test
 # ============================================================================
-# ovf_top is synthesized at the test size and simulated from X in Icarus with
-# the platform's cell models and the macro models.
+# ovf_top is synthesized at the test size with its hierarchy kept, so that
+# synth_stat.txt gives the cells of every module. scripts/run_gls.py checks
+# its lean cell models against the platform's models, rewrites the netlist
+# onto them and runs dv/gls/test_gls.py from X in Icarus.
 GLS_HOME = $(CURDIR)/$(BUILD)/gls
 
 gls: check-filelist
 	@test -d $(FLOW_HOME) || { echo "error: FLOW_HOME $(FLOW_HOME) not found"; exit 1; }
-	OVF_DATA_PINS_ONLY=1 $(ORFS) WORK_HOME=$(GLS_HOME) OVF_SIZE=test synth
+	@for tool in iverilog vvp; do \
+	  command -v $$tool > /dev/null || { echo "error: $$tool not found"; exit 1; }; \
+	done
+	OVF_DATA_PINS_ONLY=1 $(ORFS) WORK_HOME=$(GLS_HOME) OVF_SIZE=test SYNTH_HIERARCHICAL=1 synth
 	$(PYTHON) scripts/run_gls.py $(GLS_HOME)/results/asap7/$(TOP)_test/base/1_2_yosys.v \
 	  $(FLOW_HOME)/platforms/asap7/verilog/stdcell $(GLS_HOME)/sim
 

@@ -66,11 +66,13 @@ Power
 
 ``make power`` measures power from the switching activity of the top-level test. The full-rate pulse scenario (test_pulses_full_rate: four beams, five resolutions, random DMA backpressure) runs in Verilator with a SAIF dump from time zero to the end of its first 1,620,000 cycles (2.70 ms, about 700 rounds), so that the first pulses reach the trigger and the DMA. The simulation ends with the dump, so the test itself is cut off and its verdict is not used.
 
-Each laid-out unit reads its own instance of the dump (for example ``ovf_top/u_dd_engine``) with its routed parasitics, and ``report_power`` runs at the slow corner. Nets that the dump names directly, which are the unit's ports and the flops kept under their RTL names, take their activity from it. The flow propagates activity to the rest. The top-level glue outside the units (the reset synchronizer and the round-time queue) is not counted.
+Each laid-out unit reads its own instance of the dump (for example ``ovf_top/u_dd_engine``) with its routed parasitics, and ``report_power`` runs at the slow corner. Synthesis flattens each unit, so ``read_saif`` finds only its ports. Register outputs are therefore annotated from the dump by flop instance name, macro outputs from the read data of their wrapper, and nets that keep an RTL name at their driver. ``report_power`` propagates activity to the rest. The RAM wrappers are simulated with the macro mapping used in synthesis (``OVF_SRAM_MACROS``), so their names match. ``POWER_PNR_HOME`` names the layout folder and ``POWER_UNITS`` the units. The top-level glue outside the units (the reset synchronizer and the round-time queue) is not counted.
 
 Gate-level test
 ===============
 
 ``make gls`` synthesizes ``ovf_top`` at the test size and runs a cocotb test of its own (``dv/gls/test_gls.py``) on the netlist in Icarus Verilog, with the platform's cell models and the macro models in ``dv/gls/fakeram7_models.v``. The top-level testbench cannot run on the netlist, because it watches internal observation points that synthesis removes.
+
+The netlist keeps its hierarchy, so the synthesis report gives the cells of every module. Icarus needs about 11 kB of elaboration memory for every instance of the platform's cell models, which puts the test-size netlist near 10 GB. ``scripts/gls_netlist.py`` therefore simulates each combinational cell output as a user-defined primitive holding that cell's four-state table, and places the primitives of every flop and latch directly in the netlist with 1 ps from clock to output, so that gated clocks and the macro models do not race their data in a zero-delay simulation. Nets with more than 32 loads get buffer trees. Before every run a bench compares these primitives with the platform's models, X values included, and the run stops on any mismatch.
 
 Every flop and macro starts from X. The test holds reset for eight cycles and checks, four cycles after its release, that every control output is known: ``trig_valid``, ``irq``, ``pready``, ``pslverr``, ``s_axis_tready``, ``m_axi_awvalid``, ``m_axi_wvalid`` and ``m_axi_bready``. It then checks them on every further cycle, while it reads the identification and reset values, takes PSLVERR on a read-only and an unmapped address, loads a plan, commits a configuration and sends four rounds of spectra on all beams, after which CNT_SPECTRA must count every spectrum and CNT_DISABLED none. The test drives the stream from the falling edge, because the top-level bench's source, which drives just after the rising edge, loses beats of back-to-back packets in Icarus.

@@ -16,6 +16,8 @@ from ovfmodel.top import spectrum_beats
 
 CONTROL_OUTPUTS = ("trig_valid", "irq", "pready", "pslverr", "s_axis_tready",
                    "m_axi_awvalid", "m_axi_wvalid", "m_axi_bready")
+RESET_CYCLES = 8
+SETTLE_CYCLES = 4
 ROUNDS = 4
 ROUND_CYCLES = 2289
 COMMIT_POLLS = 64
@@ -27,6 +29,14 @@ def reg(name):
 
 def unknown_controls(dut):
     return [name for name in CONTROL_OUTPUTS if not getattr(dut, name).value.is_resolvable]
+
+
+def note_known(dut, index, known_since):
+    for name in CONTROL_OUTPUTS:
+        if getattr(dut, name).value.is_resolvable:
+            known_since.setdefault(name, index)
+        else:
+            known_since.pop(name, None)
 
 
 async def send_packet(dut, beats):
@@ -69,11 +79,19 @@ async def test_gate_level(dut):
     Clock(dut.clk, CLOCK_PS, unit="ps", period_high=CLOCK_PS // 2 + 1).start()
 
     # Reset release from X
-    await wait_cycles(8)
+    # Cycle 0 is the first cycle after rst_n rises, and the outputs are
+    # sampled at every falling edge.
+    known_since = {}
+    for index in range(-RESET_CYCLES, 0):
+        await FallingEdge(dut.clk)
+        note_known(dut, index, known_since)
     await RisingEdge(dut.clk)
     dut.rst_n.value = 1
-    for _ in range(4):
-        await RisingEdge(dut.clk)
+    for index in range(SETTLE_CYCLES):
+        await FallingEdge(dut.clk)
+        note_known(dut, index, known_since)
+    for name in CONTROL_OUTPUTS:
+        dut._log.info("%-14s known from cycle %s", name, known_since.get(name, "never"))
     bad = unknown_controls(dut)
     assert not bad, f"control outputs unknown after reset: {bad}"
     dut._log.info("every control output known after reset")
