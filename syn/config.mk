@@ -62,6 +62,24 @@ export PLACE_DENSITY        ?= 0.55
 export MACRO_PLACE_HALO     = 2 2
 
 # ============================================================================
+# Per-unit layout settings
+# ============================================================================
+# At the defaults the router ended its first pass on ovf_ingest with 6,067
+# violations, most of them M2 end-of-line keep-outs at cell pins, and needed
+# 9.4 GB. Units whose small memories and FIFOs are flop arrays with read
+# muxes (ovf_ingest, and ovf_norm_stats with 2,669 such flops) therefore get
+# a larger core, a lower placement density and one free site on each side of
+# every cell.
+OVF_FLOP_MEMORY_UNITS = ovf_ingest ovf_norm_stats
+
+ifneq ($(filter $(OVF_TOP),$(OVF_FLOP_MEMORY_UNITS)),)
+export CORE_UTILIZATION                   = 30
+export PLACE_DENSITY                      = 0.45
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
+endif
+
+# ============================================================================
 # Sign-off report
 # ============================================================================
 # make pnr reads per-corner slack, routing and port clocks from this report.
