@@ -74,8 +74,8 @@ Every figure below names the make target or test that measured it. Targets are t
 |---|---|---|---|
 | lint at both sizes | clean | clean | `make lint` |
 | elaboration | no unintended latch, loop, undriven or multiply driven net | 13 latches, all in clock gates, 0 problems | `make elab` |
-| tests | pass | 77 passed and 5 expected failures (known issues 2 to 6), 1,165 s on 8 cores | `make test` |
-| CI run time on 8 cores | about half an hour | 2,141 s: lint 32, test 1,165, elab 10, coverage 567, formal 35, mutants 328 | `.ci/run` on a fresh clone |
+| tests | pass | 110 passed and 5 expected failures (known issues 2 to 6), 1,315 s on 8 cores | `make test` |
+| CI run time on 8 cores | about half an hour | 3,006 s: tools 4, lint 34, test 1,315, elab 13, coverage 1,023, formal 81, mutants 536, with chip synthesis, layout and power runs sharing the machine | `.ci/run` on a fresh clone |
 | top-level simulation speed | 50,000 cycles per second (aim) | 19,400 cycles per CPU second at full rate (4,650 with the runner's defaults) | test_top.test_sim_speed |
 | spectra dropped, four beams at full rate, random AW, W and B backpressure | none | none (input stall, late, bad-packet and gap counters zero) | test_top.test_pulses_full_rate |
 | trigger latency after the spectrum completing the pulse at its widest box | 64 spectra | largest 18.9 rounds over 15 pulses; in the sensitivity grid one pulse of 38 has no matching trigger in time | test_top.test_pulses_full_rate; test_top_detect.test_sensitivity_grid |
@@ -86,33 +86,62 @@ Every figure below names the make target or test that measured it. Targets are t
 | trials equal to the model | every warm trial | equal in every scenario run | test_engine; top-level observation point |
 | plan path-delay error, largest and mean | reduce from 1.35 samples | 0.99 and 0.28 samples at the test size, 1.49 and 0.35 at the chip size | dv/model/tests/test_plan.py |
 | engine load from the compiled plan | within a round | 26,046 of 36,621 cycles (71%) at the chip size, 1,757 of 2,289 (77%) at the test size | plan compiler (doc/model.rst) |
-| coverage of the RTL | 90% of lines and of branches, every cover point hit | 99.1% of lines (3,220 of 3,248), 94.4% of branches (10,450 of 11,072), 15 of 15 cover points, 20 exclusions with reasons | `make coverage` |
-| formal proofs | pass, depth stated | 11 tasks pass in 35 s: FIFO (4 depths), DMA ring and drop count, level FIFO count, state-memory flow and bank unbounded; level FIFO order and hazard scoreboard bounded at 8 cycles, state-memory end to end at 13 cycles | `make formal` |
+| coverage of the RTL | 90% of lines and of branches, every cover point hit | 99.2% of lines (3,272 of 3,300), 94.5% of branches (10,602 of 11,224), 15 of 15 cover points, 20 exclusions with reasons | `make coverage` |
+| formal proofs | pass, depth stated | 11 tasks pass in 81 s: FIFO (4 depths), DMA ring and drop count, level FIFO count, state-memory flow and bank unbounded; level FIFO order and hazard scoreboard bounded at 8 cycles, state-memory end to end at 13 cycles | `make formal` |
 | mutants | every mutant killed or proved equivalent | 27 killed, 1 proved equivalent by eqy, 2 waived with reasons (dv/mutants/waivers.tsv) | `make mutants` |
-| unit timing at 1,667 ps, slow corner, chip size | no negative slack | see the table below | per-unit `make synth` |
-| whole-chip synthesis | no negative slack | 810,445 cells, 11.79 mm^2 with macros, worst slack -43,258 ps, on the RTL before the macro pipelining (known issue 12) | `make synth` |
-| layout at the test size | every unit routed, clean | ovf_trigger and ovf_peak routed with 0 DRC, setup and hold met at WC and BC; ovf_regs routed with 0 DRC, setup 316 ps and hold 21 ps at WC; ovf_ingest and ovf_dma ran out of memory in detailed routing; eight units not run | `make pnr` |
-| power, WC, activity of test_pulses_full_rate from 0 to 2,700.5 us | reported | ovf_trigger 0.086 mW, ovf_peak 0.187 mW; other units not laid out | `make power` |
-| gate-level test from X | control outputs known after reset | not run on the netlist: the 870,175-cell test-size netlist exhausted Icarus's memory; the test passes on the RTL in Icarus | `make gls` |
+| unit timing at 1,667 ps, slow corner, chip size | no negative slack | every unit meets, tightest ovf_state_mem with 46 ps (table below) | `make synth TOP=<unit> FILELIST=<its file list>` |
+| whole-chip synthesis | no negative slack | 1,122,069 cells, 11.84 mm^2 with 3,809 macros, worst slack -374.57 ps from u_regs.reg_dma_ctrl[10] to u_dma.m_axi_awaddr[63], total -1,676,074 ps, on the RTL before the DMA address and the decimator, matched-filter, state-memory and RFI timing fixes (known issue 10) | `make synth` |
+| layout at the test size | every unit routed, clean | 5 of 13 units routed with 0 DRC, setup and hold met at WC and BC (table below); the other eight did not finish detailed routing or were not run (known issue 11) | `make pnr-<unit>` |
+| power, WC, activity of test_pulses_full_rate from 0 to 2,700.5 us | reported | ovf_peak 0.191 mW, ovf_trigger 0.086 mW, ovf_regs 1.743 mW, ovf_norm_requant 2.973 mW, ovf_norm_stats 7.468 mW, sum 12.461 mW (table below); other units not laid out | `make power POWER_UNITS="<units>"` |
+| gate-level test from X | control outputs known after reset | the 1,070,426-cell hierarchical test-size netlist builds in Icarus in 85 s and 4.4 GB, and started from X all eight control outputs are known from the first cycle of reset; the rest of the test (about 20,000 cycles at about 4 cycles per second) did not finish (known issue 13) | `make gls` |
 | macro memory at the chip size | reported | 278.4 Mbit in 3,809 fakeram macros, of which 3,321 fakeram7_2048x39 | `make synth` |
 
-Unit synthesis at the chip size gave the following (before placement, data pins only, macros included in the area). Units whose RTL did not change since the figures were taken keep them.
+Unit synthesis at the chip size gave the following (`make synth TOP=<unit> FILELIST=<its file list>`, before placement, slow corner, data pins only, macros included in the area), every unit on the RTL of this release.
 
-| Unit | Cells | Area (um^2) | Worst slack (ps) | State |
+| Unit | Cells | Area (um^2) | Macros | Worst slack (ps) |
 |---|---|---|---|---|
-| ovf_ingest | 8,778 | 3,912 | 142 | unchanged RTL |
-| ovf_norm_stats | 23,138 | 16,576 | 148 | unchanged RTL |
-| ovf_norm_requant | 10,359 | 4,063 | 126 | unchanged RTL |
-| ovf_rfi | 144,805 | 85,426 | 160 | before the split; the split has not finished synthesis |
-| ovf_decimator | 20,022 | 9,511 | 2 | unchanged RTL |
-| ovf_dd_engine | 79,717 | 139,435 | 87 | unchanged RTL |
-| ovf_state_bank (one of 16 banks) | 19,784 | 686,805 | 154 | after macro pipelining; the whole state memory has not finished synthesis |
-| ovf_mf | 345,678 | 572,231 | -224 | after macro pipelining, before two further path fixes |
-| ovf_peak | 1,138 | 158 | 572 | unchanged RTL |
-| ovf_cluster | 81,535 | 11,045 | 133 | after the split and the estimate rule |
-| ovf_trigger | 432 | 64 | 947 | unchanged RTL |
-| ovf_dma | 47,253 | 6,342 | 325 | unchanged RTL |
-| ovf_regs | 8,725 | 1,250 | 484 | unchanged RTL |
+| ovf_ingest | 8,909 | 3,930 | 8 | 215 |
+| ovf_norm_stats | 23,487 | 16,606 | 4 | 86 |
+| ovf_norm_requant | 10,519 | 4,100 | 8 | 281 |
+| ovf_rfi | 38,993 | 70,930 | 25 | 158 |
+| ovf_decimator | 20,007 | 9,508 | 2 | 68 |
+| ovf_dd_engine | 78,838 | 139,459 | 96 | 91 |
+| ovf_state_mem | 331,805 | 10,990,266 | 3,264 | 46 |
+| ovf_mf | 347,021 | 572,384 | 408 | 123 |
+| ovf_peak | 1,138 | 158 | 0 | 566 |
+| ovf_cluster | 81,535 | 11,045 | 0 | 133 |
+| ovf_trigger | 432 | 64 | 0 | 887 |
+| ovf_dma | 47,452 | 6,372 | 0 | 338 |
+| ovf_regs | 8,725 | 1,250 | 0 | 424 |
+
+Layout at the test size gave the following (`make pnr-<unit>`, 1,667 ps, slack in ps, cell counts after layout, or after synthesis where the layout did not finish). Detailed routing takes about 0.36 MB per cell on this flow, which limits a unit laid out alone on a 24 GiB machine to about 60,000 cells.
+
+| Unit | Cells | Cell area (um^2) | WC setup / hold | BC setup / hold | DRC | State |
+|---|---|---|---|---|---|---|
+| ovf_trigger | 715 | 80 | 724.3 / 15.1 | 924.8 / 38.2 | 0 | clean |
+| ovf_peak | 1,129 | 152 | 472.4 / 9.7 | 549.2 / 36.9 | 0 | clean |
+| ovf_regs | 11,371 | 1,410 | 315.7 / 21.4 | 716.4 / 28.4 | 0 | clean |
+| ovf_norm_requant | 15,788 | 2,313 | 225.9 / 35.0 | 537.3 / 29.8 | 0 | clean |
+| ovf_norm_stats | 22,646 | 3,881 | 65.4 / 34.6 | 402.0 / 3.0 | 0 | clean |
+| ovf_ingest | 25,404 | | | | | global routing only (setup 123, hold 29), detailed routing not run |
+| ovf_rfi | 45,479 | | | | | not run |
+| ovf_dma | 47,599 | | | | | not run this release (earlier attempt out of memory at 7 GB) |
+| ovf_decimator | 48,248 | | | | | not run |
+| ovf_cluster | 78,446 | | | | | not run, needs more memory than the machine |
+| ovf_state_mem | 105,381 | | | | | not run, needs more memory than the machine |
+| ovf_dd_engine | 200,054 | | | | | not run, needs more memory than the machine |
+| ovf_mf | 368,042 | | | | | not run, needs more memory than the machine |
+
+Power at the slow corner with the switching activity of test_pulses_full_rate from 0 to 2,700.5 us (`make power POWER_UNITS="<units>"`) is given below for the units laid out. The last column gives the share of cell outputs and input ports that take their activity from the dump, the rest being propagated by report_power, clocks and tie cells.
+
+| Unit | Internal (mW) | Switching (mW) | Leakage (mW) | Total (mW) | Drivers from the dump |
+|---|---|---|---|---|---|
+| ovf_peak | 0.147 | 0.042 | 0.003 | 0.191 | 28% (every flop) |
+| ovf_trigger | 0.067 | 0.017 | 0.001 | 0.086 | 37% (every flop) |
+| ovf_regs | 1.408 | 0.315 | 0.020 | 1.743 | 20% (every flop) |
+| ovf_norm_requant | 2.310 | 0.624 | 0.039 | 2.973 | 17% (all flops but one) |
+| ovf_norm_stats | 6.239 | 0.918 | 0.311 | 7.468 | 14% (96% of flops, every macro) |
+| sum of the five | 10.170 | 1.916 | 0.374 | 12.461 | |
 
 The state memory uses 36% of its macro bits, because 14-bit words sit in fakeram7_2048x39 macros, and the flow's macro set forces this. Of the nine ASAP7 fakeram7 macros only the 2048x39 is deep. The 64-word and 256-word macros that waste fewer bits would need 103,680 or 25,920 instances instead of 3,264, each with its halo. Packing two words into one row would make every write a read-modify-write, because the macros have no write mask. A 2048x14 macro at the platform's 0.042 um^2 per bit would take 1,204 um^2 instead of 3,354 um^2, saving 7.0 of the 11.0 mm^2 of state-memory macros (64%). The fakeram Liberty files give every macro the same 128.9 uW of leakage whatever its size, so the model puts the state memory at 420.7 mW in either case. A real array, whose leakage follows its bit count, would save the same 64%.
 
@@ -125,19 +154,19 @@ Each line gives an issue and its reason. Top-level scenarios that fail on a dete
 3. test_dm0_burst_on_pulse: two of eight pulses are reported 1.06 trials off in DM. The scenario enables x1 only, so the estimate has no coarser resolution to move to.
 4. test_decimation_boundary: a width-96 pulse is missed, and the others reach 0.46 to 0.84 of the optimum.
 5. test_dma_ring_and_errors: two of 20 pulses are 1.2 samples of delay off in DM. The ring-full, four-outstanding, error and error-clear checks pass.
-6. test_repeat_pulse: the second width-8 pulse of beam 1 gives no record, and the width-16 pulses are reported three trials and three samples off at x1. The RTL equals the model, so the cause lies in the specified behaviour, and it has not been traced. The matched filter alone keeps the second pulse within 2% of the first (test_mf.mf_repeat_pulse).
-7. Where a plan's trials are closer than one sample of delay (the 31-sample plan of the shorter scenarios), the accuracy check takes one sample of delay as the trial, because no plan resolves DM more finely than its sample.
-8. The estimate rule (coarsest member within a quarter of the peak S/N, with the peak's S/N) and the matched-filter hold-off changed the architecture in this release and have not been through a design review.
+6. test_repeat_pulse: the first width-8 pulse and both width-16 pulses are reported 2 to 3 trials off in DM at x1, the only resolution the scenario enables. The RTL equals the model. The pulses of a pair end 96 spectra apart, because at 64 their threshold crossings came within LINK_T rounds and the specified clustering merged them into one event (next issue).
+7. The clustering cannot separate two bursts at one DM whose threshold crossings come within LINK_T rounds of each other. With a low candidate threshold that means bursts about N_DM + LINK_T rounds apart at x1. Two cases against the estimate rule are also open (design review LC-3 and LC-4): a passed-over coarser member is forgotten when the peak rises, and a cluster linking two events reports one event's position with the other's S/N.
+8. Where a plan's trials are closer than one sample of delay (the 31-sample plan of the shorter scenarios), the accuracy check takes one sample of delay as the trial, because no plan resolves DM more finely than its sample.
 9. The top level simulates at 19,400 cycles per CPU second, short of the 50,000 aim. The state memory and the RAM models take 26% of the model's time and Verilator's evaluation loop 24%.
-10. ovf_mf misses 1,667 ps by 224 ps at the chip size. The two worst paths (the trial input side pipeline and the live flag) are fixed in the RTL but not yet synthesized, and three multiplier first stages miss by 6 ps or less.
-11. The chip-size synthesis of the whole state memory and of the split ovf_rfi did not finish in the session. One state-memory bank alone meets 1,667 ps with 154 ps to spare.
-12. The whole chip was synthesized once (`make synth`, 810,445 cells, 11.79 mm^2 with 3,809 macros), from the RTL as it stood before the macro pipelining of the state memory and matched filter. Its worst slack is -43,258 ps, from the reset synchronizer (u_reset_sync.rst_n_out) through the net that every unit derives from the synchronized reset to hold its ready outputs low (7,647 loads, unbuffered before placement) to u_decimator.u_job_fifo.fifo_full. With paths from the synchronizer left out, the worst slack is -9,231 ps, from u_state_mem.g_bank[3].u_bank.wb_head[0] through a 211-load macro enable net to the read-row register of a state-memory macro group, which is the fault the macro pipelining removes. The chip has not been synthesized again since, and the reset-derived net needs a registered copy per unit or a buffer tree that placement must build.
-13. `make pnr` does not pass: ovf_trigger and ovf_peak are laid out clean; ovf_regs is laid out clean (11,371 cells, setup 316 and hold 21 ps at WC, 716 and 28 ps at BC, 0 DRC). ovf_ingest and ovf_dma ran out of memory in detailed routing under a 7 GB limit, while other jobs shared the machine, and a second attempt at ovf_ingest with 14 GB had not finished detailed routing when the session closed. ovf_decimator, ovf_norm_requant, ovf_norm_stats, ovf_rfi, ovf_mf, ovf_cluster, ovf_state_mem and ovf_dd_engine were not run. The port constraints now refer to a virtual clock with 60 ps of source latency, which survives clock-tree synthesis, and ovf_trigger no longer stops in hold repair.
-14. Power with top-level activity is reported for ovf_trigger and ovf_peak only, and only 5% to 9% of their pins take their activity from the dump directly, because nets inside flattened submodules do not match the dump's hierarchy.
-15. The gate-level test has not run on the netlist, because Icarus ran out of memory compiling the 870,175-cell test-size netlist.
+10. The whole chip misses 1,667 ps before placement (`make synth`, second attempt, figures above). Its worst path, a 64-bit carry chain from DMA_CTRL.LOG2 to m_axi_awaddr (-374.57 ps), is removed in the RTL by ORing the slot offset into the aligned base, which the chip has not been synthesized with. The next paths, each from a state register of ovf_cluster (-273 ps, about 3,000 endpoints in the clusters' slots) and of the engine's issue queue (-251 ps), run through chains of fan-out buffers that whole-chip synthesis built for nets of about 250 loads, where unit synthesis meets with 133 ps and 91 ps. They need registered copies of the decoded state per beam, or the buffer trees that placement builds.
+11. `make pnr` does not pass. Five of 13 units are laid out clean at WC and BC. Detailed routing needs about 0.36 MB per cell on this flow, so ovf_ingest, ovf_norm_stats and every larger unit need 8 to 10 GB each and must run one at a time, and ovf_cluster, ovf_state_mem, ovf_dd_engine and ovf_mf (78,000 to 368,000 cells at the test size) need more than 24 GiB. ovf_ingest passed global routing and was not detail-routed, and ovf_rfi, ovf_dma and ovf_decimator were not run in this release. Most test-size cells of the large units are flop arrays of up to 4,096 bits in ovf_sram_sp and ovf_fifo (610,451 of the 1,070,426 cells of the test-size top). The requirements allow reduced sizes past 40,000 cells, and per-unit parameters for `make pnr`, or a lower FLOP_BITS at the test size, are the next step. This is the second attempt at the layouts.
+12. Power with top-level activity is reported for the five laid-out units only (ovf_peak, ovf_trigger, ovf_regs, ovf_norm_requant, ovf_norm_stats). In these units the flop outputs take their activity from the dump (all but one flop of ovf_norm_requant and 4% of ovf_norm_stats' flops, which synthesis renamed), and report_power propagates activity to the remaining 49% to 83% of drivers.
+13. The gate-level test simulates about 4 cycles per second, so `make gls` takes about 3.5 hours (1.6 hours of synthesis and about 1.5 hours for the 20,000 cycles of the test). Its X check at reset passed on the netlist, but no full run has finished: the runs started were stopped with their session before the end of the plan load. The netlist was synthesized from the RTL of the reset-flag commit, before the later timing fixes.
+14. Before placement the state memory meets 1,667 ps with 46 ps to spare, on the input path from eng_sm_wr_addr to sm_rd_stall, and ovf_rfi's buffer RAM address net drives 17 macros with a 1.18 ns slew, which will likely need a request stage after placement. Hold at the fast corner before clock-tree synthesis shows -12.28 ps from the macro enable copies to the macros' ce pins (the macros' 50 ps hold time), which hold repair after the clock tree must fix.
+15. The decimator's worst path (68 ps of slack) is an input-to-output path from nrq_epoch through nrq_ready to rtq_ready. A registered ready or a skid buffer would remove it.
 16. The end-to-end state-memory proof is bounded at 13 cycles, which covers three of the eight tick values. Its justified depth of 24 was not reached in an hour. The flow proof runs at a read delay of 8 instead of 10. The level FIFO order and hazard scoreboard proofs are bounded at 8 cycles, and their properties are checked without a bound in simulation.
 17. The state memory uses 36% of its macro bits (see above).
 18. The XOR hash spreads 2^k strides without conflict, but 3 x 2^k strides on all four lanes stall 11% to 15% of cycles in the state-memory test.
 19. The DMA record FIFO is held in flops (8 Kbit).
-20. The model's plan decoder does not reject ring length codes above 2^10, so test_engine.long_ring_code compares against a plan with those rings moved out of the region, which the specification treats the same way.
-21. `.ci/run` takes 36 minutes on eight cores, over the half-hour aim, because `make coverage` runs the unit and top-level tests a second time with coverage on.
+20. The X check of test_reset_release cannot fire in Verilator, which is two-state; the gate-level test in Icarus checks the control outputs from X. The new assertion a_return_slot_once of the state-memory checker has not been shown to fire on a planted fault.
+21. `.ci/run` took 50 minutes on eight cores shared with a whole-chip synthesis and a layout, over the half-hour aim. `make coverage` runs the unit and top-level tests a second time with coverage on, and is a third of the time.
