@@ -153,6 +153,7 @@ LC-4   A cluster that links two events reports the position of one   low       O
 LC-5   Seven units held their ready outputs low with the             high      Each of them gates its ready outputs with its own             test_ingest.test_reset_mid_packet;
        synchronized reset itself, so the reset net (7,647 loads)               out-of-reset flag, a flop cleared by the reset and set by     test_rfi.test_reset_mid_block (refused in the first
        fed data paths, and the whole-chip make synth timed it into             the first clock edge after it, so the reset net reaches       cycle, taken in the second); test_top.test_reset_release;
-       u_decimator.u_job_fifo.fifo_full at a worst slack of -43,258            reset pins only. The gated inputs then accept from the        test_top.test_reset_in_traffic; make synth not yet run
-       ps before placement                                                     second cycle after the internal reset ends                    again
+       u_decimator.u_job_fifo.fifo_full at a worst slack of -43,258            reset pins only. The gated inputs then accept from the        test_top.test_reset_in_traffic; make synth of ten
+       ps before placement                                                     second cycle after the internal reset ends                    units finds no path from rst_n to a data pin, and none
+                                                                                                                                             of the whole chip's 3,000 worst paths starts at the reset
 =====  ============================================================  ========  ============================================================  ====================================================
