@@ -90,7 +90,7 @@ Every figure below names the make target or test that measured it. Targets are t
 | formal proofs | pass, depth stated | 11 tasks pass in 81 s: FIFO (4 depths), DMA ring and drop count, level FIFO count, state-memory flow and bank unbounded; level FIFO order and hazard scoreboard bounded at 8 cycles, state-memory end to end at 13 cycles | `make formal` |
 | mutants | every mutant killed or proved equivalent | 27 killed, 1 proved equivalent by eqy, 2 waived with reasons (dv/mutants/waivers.tsv) | `make mutants` |
 | unit timing at 1,667 ps, slow corner, chip size | no negative slack | every unit meets, tightest ovf_state_mem with 46 ps (table below) | `make synth TOP=<unit> FILELIST=<its file list>` |
-| whole-chip synthesis | no negative slack | 1,122,069 cells, 11.84 mm^2 with 3,809 macros, worst slack -374.57 ps from u_regs.reg_dma_ctrl[10] to u_dma.m_axi_awaddr[63], total -1,676,074 ps, on the RTL before the DMA address and the decimator, matched-filter, state-memory and RFI timing fixes (known issue 10) | `make synth` |
+| whole-chip synthesis | no negative slack | two runs, both before the DMA address fix (known issue 10): on the RTL before the decimator, matched-filter, state-memory and RFI fixes 1,122,069 cells, 11.84 mm^2 with 3,809 macros, worst slack -374.57 ps from u_regs.reg_dma_ctrl[10] to u_dma.m_axi_awaddr[63], total -1,676,074 ps; with those fixes 999,707 cells, 11.83 mm^2 with 3,815 macros, worst slack -536.72 ps on the same DMA path, total -2,625,235 ps | `make synth` |
 | layout at the test size | every unit routed, clean | 5 of 13 units routed with 0 DRC, setup and hold met at WC and BC (table below); the other eight did not finish detailed routing or were not run (known issue 11) | `make pnr-<unit>` |
 | power, WC, activity of test_pulses_full_rate from 0 to 2,700.5 us | reported | ovf_peak 0.191 mW, ovf_trigger 0.086 mW, ovf_regs 1.743 mW, ovf_norm_requant 2.973 mW, ovf_norm_stats 7.468 mW, sum 12.461 mW (table below); other units not laid out | `make power POWER_UNITS="<units>"` |
 | gate-level test from X | control outputs known after reset | the 1,070,426-cell hierarchical test-size netlist builds in Icarus in 85 s and 4.4 GB, and started from X all eight control outputs are known from the first cycle of reset; the rest of the test (about 20,000 cycles at about 4 cycles per second) did not finish (known issue 13) | `make gls` |
@@ -158,7 +158,7 @@ Each line gives an issue and its reason. Top-level scenarios that fail on a dete
 7. The clustering cannot separate two bursts at one DM whose threshold crossings come within LINK_T rounds of each other. With a low candidate threshold that means bursts about N_DM + LINK_T rounds apart at x1. Two cases against the estimate rule are also open (design review LC-3 and LC-4): a passed-over coarser member is forgotten when the peak rises, and a cluster linking two events reports one event's position with the other's S/N.
 8. Where a plan's trials are closer than one sample of delay (the 31-sample plan of the shorter scenarios), the accuracy check takes one sample of delay as the trial, because no plan resolves DM more finely than its sample.
 9. The top level simulates at 19,400 cycles per CPU second, short of the 50,000 aim. The state memory and the RAM models take 26% of the model's time and Verilator's evaluation loop 24%.
-10. The whole chip misses 1,667 ps before placement (`make synth`, second attempt, figures above). Its worst path, a 64-bit carry chain from DMA_CTRL.LOG2 to m_axi_awaddr (-374.57 ps), is removed in the RTL by ORing the slot offset into the aligned base, which the chip has not been synthesized with. The next paths, each from a state register of ovf_cluster (-273 ps, about 3,000 endpoints in the clusters' slots) and of the engine's issue queue (-251 ps), run through chains of fan-out buffers that whole-chip synthesis built for nets of about 250 loads, where unit synthesis meets with 133 ps and 91 ps. They need registered copies of the decoded state per beam, or the buffer trees that placement builds.
+10. The whole chip misses 1,667 ps before placement (`make synth`, two runs, figures above). In both runs the worst path is a 64-bit carry chain from DMA_CTRL.LOG2 to m_axi_awaddr (-374.57 and -536.72 ps), which is removed in the RTL by ORing the slot offset into the aligned base, which the chip has not been synthesized with. In the first run the next paths, each from a state register of ovf_cluster (-273 ps, about 3,000 endpoints in the clusters' slots) and of the engine's issue queue (-251 ps), run through chains of fan-out buffers that whole-chip synthesis built for nets of about 250 loads, where unit synthesis meets with 133 ps and 91 ps. They need registered copies of the decoded state per beam, or the buffer trees that placement builds.
 11. `make pnr` does not pass. Five of 13 units are laid out clean at WC and BC. Detailed routing needs about 0.36 MB per cell on this flow, so ovf_ingest, ovf_norm_stats and every larger unit need 8 to 10 GB each and must run one at a time, and ovf_cluster, ovf_state_mem, ovf_dd_engine and ovf_mf (78,000 to 368,000 cells at the test size) need more than 24 GiB. ovf_ingest passed global routing and was not detail-routed, and ovf_rfi, ovf_dma and ovf_decimator were not run in this release. Most test-size cells of the large units are flop arrays of up to 4,096 bits in ovf_sram_sp and ovf_fifo (610,451 of the 1,070,426 cells of the test-size top). The requirements allow reduced sizes past 40,000 cells, and per-unit parameters for `make pnr`, or a lower FLOP_BITS at the test size, are the next step. This is the second attempt at the layouts.
 12. Power with top-level activity is reported for the five laid-out units only (ovf_peak, ovf_trigger, ovf_regs, ovf_norm_requant, ovf_norm_stats). In these units the flop outputs take their activity from the dump (all but one flop of ovf_norm_requant and 4% of ovf_norm_stats' flops, which synthesis renamed), and report_power propagates activity to the remaining 49% to 83% of drivers.
 13. The gate-level test simulates about 4 cycles per second, so `make gls` takes about 3.5 hours (1.6 hours of synthesis and about 1.5 hours for the 20,000 cycles of the test). Its X check at reset passed on the netlist, but no full run has finished: the runs started were stopped with their session before the end of the plan load. The netlist was synthesized from the RTL of the reset-flag commit, before the later timing fixes.
