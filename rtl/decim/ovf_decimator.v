@@ -240,17 +240,14 @@ module ovf_decimator #(
   wire sample_ok = round_open | (epoch_change ? slots_ok_cfg : slots_ok_act);
   wire mark_ok = ~rec_busy & (round_mark_in ? rtq_valid & tags_ok_round : tags_ok_one);
 
-  // The ready output takes this flop instead of the synchronized reset, so
-  // the reset net drives flop reset pins only and never a data path.
-  reg dec_live_q;
+  // Out-of-reset flag
+  wire dec_live_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dec_live_q <= 1'b0;
-    end else begin
-      dec_live_q <= 1'b1;
-    end
-  end
+  ovf_live_flag u_live (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .live (dec_live_q)
+  );
 
   assign nrq_ready = dec_live_q & cfg_settled & (sample_in ? sample_ok : mark_ok);
 

@@ -175,17 +175,14 @@ module ovf_ingest_parse #(
   // ==========================================================================
   // Parser
   // ==========================================================================
-  // The ready output takes this flop instead of the synchronized reset, so
-  // the reset net drives flop reset pins only and never a data path.
-  reg ps_live_q;
+  // Out-of-reset flag
+  wire ps_live_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ps_live_q <= 1'b0;
-    end else begin
-      ps_live_q <= 1'b1;
-    end
-  end
+  ovf_live_flag u_live (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .live (ps_live_q)
+  );
 
   assign s_axis_tready = ps_live_q & ((ps_state_s0 == P_HDR) | (ps_state_s0 == P_DATA) |
                                       (ps_state_s0 == P_DROP));

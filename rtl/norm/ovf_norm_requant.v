@@ -111,17 +111,14 @@ module ovf_norm_requant #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire                  epoch_change = rfi_epoch != act_epoch;
 
-  // The ready outputs take this flop instead of the synchronized reset, so
-  // the reset net drives flop reset pins only and never a data path.
-  reg nrq_live_q;
+  // Out-of-reset flag
+  wire                  nrq_live_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      nrq_live_q <= 1'b0;
-    end else begin
-      nrq_live_q <= 1'b1;
-    end
-  end
+  ovf_live_flag u_live (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .live (nrq_live_q)
+  );
 
   assign rfi_ready = nrq_live_q & item_in_ready & (rfi_mark | ~bank_full[fill_bank]);
 

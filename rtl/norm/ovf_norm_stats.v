@@ -129,17 +129,14 @@ module ovf_norm_stats #(
   wire                 pipe_busy = pipe_in_flight != {FLIGHT_W{1'b0}};
   wire                 out_room = out_credit_used < OUT_FULL;
 
-  // The ready outputs take this flop instead of the synchronized reset, so
-  // the reset net drives flop reset pins only and never a data path.
-  reg nst_live_q;
+  // Out-of-reset flag
+  wire                 nst_live_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      nst_live_q <= 1'b0;
-    end else begin
-      nst_live_q <= 1'b1;
-    end
-  end
+  ovf_live_flag u_live (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .live (nst_live_q)
+  );
 
   // A new epoch waits until the pipeline is empty, so the stages that read the
   // active clip and floor never mix two configurations.

@@ -191,17 +191,14 @@ module ovf_rfi #(
   // take strobes only enable an increment and never feed an adder.
   assign buf_used  = buf_in_total - buf_out_total;
 
-  // The ready outputs take this flop instead of the synchronized reset, so
-  // the reset net drives flop reset pins only and never a data path.
-  reg rfi_live_q;
+  // Out-of-reset flag
+  wire rfi_live_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rfi_live_q <= 1'b0;
-    end else begin
-      rfi_live_q <= 1'b1;
-    end
-  end
+  ovf_live_flag u_live (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .live (rfi_live_q)
+  );
 
   assign nst_ready = rfi_live_q
                    & (buf_used < SAMPLES_FULL)
