@@ -97,14 +97,15 @@ no spectrum dropped                                                             
 trigger within 64 spectra of the completing spectrum       test_pulses_full_rate, test_dm0_burst_on_pulse,       15 of 16 at full
                                                            test_decimation_boundary                              rate, largest
                                                                                                                  18.9 rounds
-arrival time to one sample and DM to one trial at the      Bench.check_accuracy in every scenario with pulses    failing, 1 of 16
-resolution of the reported point                                                                                 at full rate,
-                                                                                                                 RTL equals model
+arrival time to one sample and DM to one trial at the      Bench.check_accuracy in every scenario with pulses    failing in four
+resolution of the reported point                                                                                 scenarios, 1 of 16
+                                                                                                                 at full rate
 sensitivity grid, mean 90% and floor 75% of the optimum    test_sensitivity_grid                                 failing, mean
                                                                                                                  0.914, one of 38
                                                                                                                  at 0.714
-bright wide and low-DM wide pulses at 75%                  test_sensitivity_grid                                 written, fails in
-                                                                                                                 the model (5.1)
+bright wide and low-DM wide pulses at 75%                  test_sensitivity_grid                                 failing, one
+                                                                                                                 low-DM pulse of
+                                                                                                                 width 16 at 0.714
 false events on Gaussian noise within a factor of two      test_false_alarm_rate                                 passing, 129
                                                                                                                  events against
                                                                                                                  100 expected
@@ -132,9 +133,13 @@ reset alone and in mid-traffic, outputs low and known in   test_reset_release, t
 reset, ready from the second cycle after it, APB access                                                          can show only in
 in the first cycle after it                                                                                      a four-state
                                                                                                                  simulator
-DMA ring nearly full, four bursts outstanding, error       test_dma_ring_and_errors                              passing, four
-response in mid-stream, random backpressure                                                                      outstanding, ring
-                                                                                                                 full, error clear
+DMA ring nearly full, four bursts outstanding, error       test_dma_ring_and_errors                              ring checks
+response in mid-stream, random backpressure                                                                      passing (four
+                                                                                                                 outstanding, ring
+                                                                                                                 full, error
+                                                                                                                 clear), 2 of 20
+                                                                                                                 pulses 1.2 samples
+                                                                                                                 off in DM
 every trial above the candidate threshold                  test_every_trial_crosses                              passing
 lost packet, long-silent beam, sequence restart at 0       test_gaps_and_restart                                 passing
 =========================================================  ====================================================  ==================
@@ -151,9 +156,10 @@ DR-1   test_gaps_and_restart, restart at 0                         passing
 DR-2   test_gaps_and_restart, lost packet and silent beam          passing
 DR-3   test_frontend.py test_normalizer_follows_level_step         passing (model)
 DR-4   test_beam_sleep_and_wake                                    passing
-DR-5   test_sensitivity_grid, bright wide pulses                   written, fails in the model (5.1)
-DR-6   test_sensitivity_grid low-DM wide pulses,                   written, fails in the model
-       test_false_alarm_rate by DM range                           (5.1, 5.3)
+DR-5   test_sensitivity_grid, bright wide pulses                   above 0.75, the grid's one miss is a
+                                                                   low-DM pulse
+DR-6   test_sensitivity_grid low-DM wide pulses,                   failing, one low-DM pulse at 0.714,
+       test_false_alarm_rate by DM range                           every DM range within a factor of two
 DR-7   test_dma_ring_and_errors                                    passing, four outstanding reached
 DR-8   test_commit_rules                                           passing
 DR-9   test_commit_rules                                           passing
@@ -172,10 +178,12 @@ SR-6   unit test of the DMA                                        outside this 
 Findings of the model runs
 ==========================
 
+These runs used the plan compiler before it corrected the rounding of its children at every merge, when the largest path delay error was 1.35 samples. The plan tests now give 0.99 samples (largest) and 0.28 samples (mean) at the test size. The figures of the RTL on the current plan are in the Checks table.
+
 Sensitivity
 -----------
 
-The grid of ``test_sensitivity_grid`` run through the model gives a mean ratio of about 0.78 of the float64 optimum, with about ten of forty pulses below 0.75. Narrow pulses lose 15 to 25% to the plan's integer path delays (the largest path delay error is 1.35 samples) and to 4-bit requantization. Wide pulses lose more when an earlier pulse of the same beam has passed through the matched filter's history less than about 2^MF_SHIFT steps before, because its clipped values raise the trial variance and shift the mean near its DM. Low-DM wide pulses keep only the edges of the pulse after zero-DM subtraction, which a boxcar matches poorly. The straddling pulses of ``test_decimation_boundary`` reach 0.72 to 0.80 when narrow and 0.48 to 0.80 when wide.
+The grid of ``test_sensitivity_grid`` run through the model gives a mean ratio of about 0.78 of the float64 optimum, with about ten of forty pulses below 0.75. Narrow pulses lose 15 to 25% to the plan's integer path delays (the largest path delay error was 1.35 samples) and to 4-bit requantization. Wide pulses lose more when an earlier pulse of the same beam has passed through the matched filter's history less than about 2^MF_SHIFT steps before, because its clipped values raise the trial variance and shift the mean near its DM. Low-DM wide pulses keep only the edges of the pulse after zero-DM subtraction, which a boxcar matches poorly. The straddling pulses of ``test_decimation_boundary`` reach 0.72 to 0.80 when narrow and 0.48 to 0.80 when wide.
 
 Accuracy
 --------
@@ -195,23 +203,23 @@ Coverage
 Figures
 -------
 
-The table below gives the figures of ``make coverage`` over every unit test folder, with the exclusions below applied. The short top-level tests were started in the same run but had not finished, so they are not merged into these figures.
+The table below gives the figures of ``make coverage`` in a ``.ci/run`` on a fresh clone, over every unit test folder and the short top-level tests (48 data files), with the 20 exclusions below applied. The rows are the folders of ``rtl/``. All 15 cover points of the table further down were hit in the same run.
 
-=========  ===================  ===================
-Unit       Lines                Branches
-=========  ===================  ===================
-common     99.5% (201/202)      85.4% (1452/1700)
-decim      100.0% (235/235)     100.0% (128/128)
-detect     99.7% (699/701)      98.8% (825/835)
-engine     98.6% (689/699)      95.2% (438/460)
-ingest     100.0% (279/279)     99.0% (103/104)
-norm       96.6% (422/437)      98.8% (166/168)
-output     97.7% (86/88)        96.2% (25/26)
-regs       100.0% (121/121)     100.0% (76/76)
-rfi        100.0% (394/394)     100.0% (218/218)
-state_mem  100.0% (139/139)     100.0% (336/336)
-total      99.1% (3265/3295)    93.0% (3767/4051)
-=========  ===================  ===================
+=========  =======================  =========================
+Unit       Lines                    Branches
+=========  =======================  =========================
+common     100.0% (209 of 209)      84.9% (2,376 of 2,800)
+decim      100.0% (245 of 245)      100.0% (632 of 632)
+detect     99.7% (654 of 656)       98.9% (1,971 of 1,993)
+engine     98.7% (695 of 704)       96.5% (1,847 of 1,914)
+ingest     100.0% (284 of 284)      97.2% (671 of 690)
+norm       96.6% (432 of 447)       93.4% (1,003 of 1,074)
+output     97.8% (89 of 91)         96.7% (203 of 210)
+regs       100.0% (121 of 121)      97.8% (313 of 320)
+rfi        100.0% (399 of 399)      99.5% (1,031 of 1,036)
+state_mem  100.0% (144 of 144)      100.0% (555 of 555)
+total      99.2% (3,272 of 3,300)   94.5% (10,602 of 11,224)
+=========  =======================  =========================
 
 Exclusions
 ----------
@@ -221,7 +229,7 @@ A line leaves the figures only through a row of ``dv/coverage/exclusions.txt``, 
 Cover points
 ------------
 
-The cover points are ``cover property`` statements of the bound checkers, so they are counted wherever the checker is bound. The top-level build binds no checker, so they are hit by the unit tests. The longest TREADY stall, the most bursts outstanding and the resolution of every reported peak are also logged by the top-level tests. Every cover point of the table below was hit in the run of the figures above.
+The cover points are ``cover property`` statements of the bound checkers, so they are counted wherever the checker is bound. The top-level build compiles every checker as well, so the unit tests and the top-level tests both count toward them. The longest TREADY stall, the most bursts outstanding and the resolution of every reported peak are also logged by the top-level tests. Every cover point of the table below was hit in the run of the figures above.
 
 =======================  ===============  =============================================================
 Cover point              Checker          Event
@@ -246,21 +254,27 @@ Cover point              Checker          Event
 Formal proofs
 =============
 
-SymbiYosys proves the units below at small sizes. ``make formal`` runs each job in ``dv/formal`` as one sby call, three jobs at a time with up to two tasks of a job at once, and passes only when the status file of every task reads PASS, so a failed, undecided, timed-out or missing proof fails the target. Each property is also written as a concurrent assertion in the unit's bound checker, which runs in every Verilator test of that unit. The table below gives each task with its size, engine and depth, and its run time within one ``make formal`` run on an eight-core machine shared with other jobs (load average about 60), where the whole target took about six and a half minutes.
+SymbiYosys proves the units below at small sizes. ``make formal`` runs each job in ``dv/formal`` as one sby call, three jobs at a time with up to two tasks of a job at once, and passes only when the status file of every task reads PASS, so a failed, undecided, timed-out or missing proof fails the target. Each property is also written as a concurrent assertion in the unit's bound checker, which runs in every Verilator test of that unit. The table below gives each task with its size, engine and depth, and its run time in the ``make formal`` step of the ``.ci/run`` that gave the coverage figures, on an eight-core machine shared with other jobs, where the whole target took 81 s.
 
 ======================  ====================================  =============  ======================  ========
 Task                    Unit and size                         Engine         Depth                   Time
 ======================  ====================================  =============  ======================  ========
-fifo depth1 to depth5   ``ovf_fifo`` at depths 1, 2, 4 and    abc pdr        unbounded               7 to 30 s
+fifo depth1 to depth5   ``ovf_fifo`` at depths 1, 2, 4 and    abc pdr        unbounded               1 to 4 s
                         5, 4-bit words
-dma                     ``ovf_dma`` at its fixed sizes,       smtbmc yices   unbounded, k-induction  72 s
+dma                     ``ovf_dma`` at its fixed sizes,       smtbmc yices   unbounded, k-induction  11 s
                         rings of 1, 2 and 4 slots                            of depth 8
-dd_level_fifo count     ``ovf_dd_bank_fifo``, 16 words of 2   smtbmc yices   unbounded, k-induction  36 s
+dd_level_fifo count     ``ovf_dd_bank_fifo``, 16 words of 2   smtbmc yices   unbounded, k-induction  5 s
                         bits                                                 of depth 8
-dd_level_fifo order     ``ovf_dd_bank_fifo``, 16 words of 2   abc bmc3       bounded, 8 cycles from  100 s
+dd_level_fifo order     ``ovf_dd_bank_fifo``, 16 words of 2   abc bmc3       bounded, 8 cycles from  16 s
                         bits                                                 reset
-dd_issue                ``ovf_dd_issue``, 2 beams, 64         abc bmc3       bounded, 8 cycles from  121 s
+dd_issue                ``ovf_dd_issue``, 2 beams, 64         abc bmc3       bounded, 8 cycles from  22 s
                         channels, 8 trials                                   reset
+state_mem flow          ``ovf_state_mem``, 2 lanes, 4 banks,  abc pdr        unbounded               30 s
+                        read delay 8
+state_mem bank          ``ovf_state_bank``, 2 lanes, read     smtbmc yices   unbounded, k-induction  61 s
+                        delay 10                                             of depth 3
+state_mem data          ``ovf_state_mem`` as in flow, data    abc bmc3       bounded, 13 cycles      31 s
+                        of the tracked read                                  from reset
 ======================  ====================================  =============  ======================  ========
 
 The properties and the checker assertions that carry them in simulation are listed below.
@@ -306,3 +320,18 @@ The drop count of the DMA is proved with a bound on the drop debt, the pending d
 The state-memory proofs use two lanes, four banks, two beams and two words per stream, with the chip's one request stage and one read data stage in every RAM. The flow and data tasks take the whole ``ovf_state_mem`` at read delay 8, so a bank's read queue holds up to four reads. The bank task takes one ``ovf_state_bank`` at the chip's read delay of 10, rebuilds the top level's admission, tick and sleep delay around it, and leaves the stall and ready of the other banks free. Its helper invariants follow the tracked read through the read queue, the request stage, the RAM read register, the read data stage and the return tags, and give the tracked word's value as the RAM, the request stage and the write buffer hold it. The proof therefore covers forwarding from the write buffer and the order of reads and writes across the added RAM stages. The data task adds the return slots and the output register to what the bank task proves. A slot holds a read's data only from its return to the cycle before it is due, inside one read delay, so the outcome for a read depends only on the tick at its acceptance and on the cycles up to its delay, while the flow and bank tasks cover every queue and buffer state without bound. A depth of 24 cycles would cover a read accepted at each of the eight tick values, after the two cycles of reset and stall, with its whole delay of 8 cycles and six cycles to spare. The task is run at 13 cycles, which checks reads accepted at the first three tick values only, because abc bmc3 and smtbmc did not complete the fourteenth cycle within 60 minutes on the shared machine, and an abc pdr run did not converge within 50 minutes.
 
 Two proofs are bounded at 8 cycles from reset, because their unbounded versions did not finish within ten minutes. The order proof of the level FIFO (k-induction over a shadow copy of every stored value was tried) carries values through the staging slots, the banks and the prefetch buffer, but wrap-around of the bank and prefetch pointers is not shown to be reached. The scoreboard proof (abc pdr and k-induction over the queue contents were tried) covers groups entering the queue, their issue at stage 1 and the release of their writes, and a copy of the unit without the scoreboard check fails it at step 4. Both rules are checked without a bound in simulation, by ``a_level_head`` and ``a_level_hazard``. The scoreboard proof turns undefined values of the netlist into free inputs (``setundef -anyseq``), which can only widen the behaviours it checks.
+
+Mutants
+=======
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to its own copy of the tree and runs the row's unit test there. A row gives the file, the line, the old text, the new text and the test. The rows were drawn across the units with shuf, half of them in control logic. A row leaves the table only when it does not build or its line is gone, and later draws only add rows. A row applies to the line nearest its line number that holds its old text, so edits above a drawn line do not lose it. A row whose test fails is killed. A row that does not build, whose text is gone or whose test runs past the time limit is undecided and fails the target. Rows listed in ``dv/mutants/equivalent.tsv`` are checked with eqy against the unmutated module at the test size instead, and at most two rows may be waived with a reason in ``dv/mutants/waivers.tsv``.
+
+The table below gives the outcome of ``make mutants`` in the same ``.ci/run`` as the coverage and formal figures.
+
+========================  ====  ============
+Outcome                   Rows  Mutants
+========================  ====  ============
+killed by the unit test   27
+proved equivalent by eqy  1     M005
+waived with a reason      2     M018, M026
+========================  ====  ============
