@@ -78,7 +78,7 @@ module ovf_dma_formal #(
   assign ctrl = ({31'd0, enable} << DMA_EN) | ({28'd0, log2} << DMA_LOG2_LSB);
 
   // Record data only reaches WDATA, which no property reads, so it is tied
-  // off to keep the record FIFO out of the proof.
+  // off to keep the record data out of the proof.
   ovf_dma #(
       .N_BEAM      (N_BEAM),
       .N_CHAN      (N_CHAN),
@@ -226,6 +226,9 @@ module ovf_dma_formal #(
   wire [OPEN_W-1:0] out_left = out_now - {{(OPEN_W - 1) {1'b0}}, b_done};
   wire [IDX_W-1:0] head_index = queue[queue_head[QUEUE_AW-1:0]];
   wire [5:0] fifo_count = u_dma.fifo_count;
+  wire [5:0] ram_count = u_dma.u_record_fifo.ram_count;
+  wire read_pending = u_dma.u_record_fifo.read_pending;
+  wire [1:0] head_count = u_dma.u_record_fifo.head_count;
   wire [ BALANCE_W-1:0] in_flight = {{(BALANCE_W - 6) {1'b0}}, fifo_count} +
       {{(BALANCE_W - 3) {1'b0}}, u_dma.dma_outstanding} -
       {{(BALANCE_W - 1) {1'b0}}, u_dma.dma_w_active} +
@@ -405,11 +408,15 @@ module ovf_dma_formal #(
           assert (balance == in_flight);
           assert (debt_bound <= DEBT_BOUND);
           assert (fifo_count <= RECORD_FIFO_DEPTH);
-          assert (u_dma.g_record_word[0].u_record_fifo.fifo_full == (fifo_count == RECORD_FIFO_DEPTH));
-          assert (u_dma.g_record_word[0].u_record_fifo.fifo_nonempty == (fifo_count != 6'd0));
+          assert (u_dma.u_record_fifo.fifo_full == (fifo_count == RECORD_FIFO_DEPTH));
+          assert (u_dma.u_record_fifo.head_valid == (head_count != 2'd0));
+          assert (fifo_count == ram_count + {5'd0, read_pending} + {4'd0, head_count});
+          assert ({1'b0, head_count} + {2'd0, read_pending} <= 3'd3);
+          assert (read_pending == u_dma.u_record_fifo.read_pipe[0]);
+          assert (ram_count <= fifo_count);
           assert (u_dma.dma_outstanding <= DMA_OUTSTANDING);
           assert (!u_dma.dma_w_active || (u_dma.dma_outstanding != 0));
-          assert (!u_dma.dma_w_active || (fifo_count != 6'd0));
+          assert (!u_dma.dma_w_active || u_dma.u_record_fifo.head_valid);
           assert (u_dma.dma_reload == halted);
           assert (!ref_err || (ref_drain == {OPEN_W{1'b0}}));
           assert (u_dma.dma_err == ref_err);

@@ -56,8 +56,9 @@ module ovf_dma #(
   localparam integer REC_SHIFT = $clog2(RECORD_W / 8);
   localparam integer OUT_W = $clog2(DMA_OUTSTANDING + 1);
   localparam integer FCOUNT_W = $clog2(RECORD_FIFO_DEPTH + 1);
-  localparam integer RECORD_WORDS = RECORD_W / AXI_DATA_W;
   localparam integer DEBT_W = 6;
+  localparam integer FIFO_IN_STAGES = 0;
+  localparam integer FIFO_OUT_STAGES = 0;
 
   localparam integer LEN_VALUE = BEATS - 1;
   localparam [7:0] AXI_LEN = LEN_VALUE[7:0];
@@ -175,38 +176,24 @@ module ovf_dma #(
       (!dma_enable || dma_halted || dma_ring_full);
   assign fifo_out_ready = head_drop || (w_load && (dma_beat == BEAT_LAST));
 
-  // One FIFO per record word, pushed and popped together, so that no single
-  // storage array passes the flow's 4,096-bit limit for inferred memories.
-  // The word FIFOs move together, so only word 0's flags and count are used.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [RECORD_WORDS-1:0] word_in_ready;
-  wire [RECORD_WORDS-1:0] word_out_valid;
-  wire [    FCOUNT_W-1:0] word_count     [0:RECORD_WORDS-1];
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  genvar word;
-  generate
-    for (word = 0; word < RECORD_WORDS; word = word + 1) begin : g_record_word
-      ovf_fifo #(
-          .WIDTH(AXI_DATA_W),
-          .DEPTH(RECORD_FIFO_DEPTH)
-      ) u_record_fifo (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .in_valid (fifo_in_valid),
-          .in_ready (word_in_ready[word]),
-          .in_data  (clu_rec_data[word*AXI_DATA_W+:AXI_DATA_W]),
-          .out_valid(word_out_valid[word]),
-          .out_ready(fifo_out_ready),
-          .out_data (fifo_out_data[word*AXI_DATA_W+:AXI_DATA_W]),
-          .count    (word_count[word])
-      );
-    end
-  endgenerate
-
-  assign fifo_in_ready = word_in_ready[0];
-  assign fifo_out_valid = word_out_valid[0];
-  assign fifo_count = word_count[0];
+  // The FIFO RAM is a macro in synthesis. Its head sits in flops, so the
+  // beat select below reads registers, not the macro outputs.
+  ovf_ram_fifo #(
+      .WIDTH     (RECORD_W),
+      .DEPTH     (RECORD_FIFO_DEPTH),
+      .IN_STAGES (FIFO_IN_STAGES),
+      .OUT_STAGES(FIFO_OUT_STAGES)
+  ) u_record_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fifo_in_valid),
+      .in_ready (fifo_in_ready),
+      .in_data  (clu_rec_data),
+      .out_valid(fifo_out_valid),
+      .out_ready(fifo_out_ready),
+      .out_data (fifo_out_data),
+      .count    (fifo_count)
+  );
 
   // ==========================================================================
   // Launch
@@ -271,17 +258,13 @@ module ovf_dma #(
     end
   end
 
-  // The ready outputs take this flop instead of the synchronized reset, so
-  // the reset net drives flop reset pins only and never a data path.
-  reg dma_live_q;
+  wire dma_live_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dma_live_q <= 1'b0;
-    end else begin
-      dma_live_q <= 1'b1;
-    end
-  end
+  ovf_live_flag u_live (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .live (dma_live_q)
+  );
 
   // ==========================================================================
   // Responses and indices

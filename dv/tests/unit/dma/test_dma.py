@@ -559,6 +559,60 @@ async def reset_mid_burst(dut):
     assert len(bench.published) == 1
 
 
+@cocotb.test()
+async def back_to_back_stalls(dut):
+    """Runs of back-to-back records while the host stalls AW, W and B at
+    random. Order, content and accounting are checked, and records pass the
+    FIFO's RAM as well as its head."""
+    rng = random.Random(32)
+    slave = WriteSlave(rng, aw_rate=0.5, w_rate=0.5, delay=(1, 30))
+    bench = Bench(dut, seed=32, log2=6, slave=slave)
+    await bench.start()
+    peak = 0
+    for _ in range(40):
+        slave.aw_rate = rng.choice((0.1, 0.5, 0.9))
+        slave.w_rate = rng.choice((0.2, 0.6, 1.0))
+        for _ in range(rng.randint(2, 20)):
+            await bench.step(send=True)
+            peak = max(peak, int(dut.fifo_count.value))
+        for _ in range(rng.randint(20, 120)):
+            await bench.step()
+            peak = max(peak, int(dut.fifo_count.value))
+    await bench.quiesce()
+    bench.account()
+    dut._log.info("FIFO peak %d records", peak)
+    assert peak > 8, "the FIFO never held more than its head"
+    assert len(bench.published) > len(bench.arrivals) // 2
+
+
+@cocotb.test()
+async def fifo_runs_full(dut):
+    """AWREADY low: one record launches, the FIFO fills to exactly
+    RECORD_FIFO_DEPTH behind it and every later record is dropped. With the
+    FIFO full, AW opens while records keep arriving back to back, and the
+    FIFO refills as each record leaves."""
+    slave = WriteSlave(random.Random(33), aw_rate=0.0, w_rate=1.0, delay=(1, 8))
+    bench = Bench(dut, seed=33, log2=7, slave=slave)
+    await bench.start()
+    extra = 7
+    for _ in range(FIFO_DEPTH + 1 + extra):
+        await bench.step(send=True)
+    await bench.run(10)
+    assert int(dut.fifo_count.value) == FIFO_DEPTH, "the FIFO did not fill"
+    assert bench.count["drop"] == extra, f"{bench.count['drop']} drops, expected {extra}"
+    full_cycles = 0
+    slave.aw_rate = 0.7
+    slave.w_rate = 0.7
+    for _ in range(300):
+        await bench.step(send=True)
+        full_cycles += int(dut.fifo_count.value) == FIFO_DEPTH
+    assert full_cycles > 200, "the FIFO did not stay full under back-to-back records"
+    await bench.quiesce()
+    bench.account()
+    assert bench.published[:FIFO_DEPTH + 1] == bench.arrivals[:FIFO_DEPTH + 1], \
+        "the records queued behind the stall were not written first and in order"
+
+
 # ============================================================================
 # Trigger
 # ============================================================================
@@ -605,7 +659,7 @@ async def trigger_port(dut):
 # ============================================================================
 DMA_TESTS = ["random_backpressure", "random_errors", "ring_nearly_full", "error_mid_stream",
              "clear_with_outstanding", "clear_with_new_error", "fifo_overflow",
-             "disabled_drops", "reset_mid_burst"]
+             "disabled_drops", "reset_mid_burst", "back_to_back_stalls", "fifo_runs_full"]
 
 
 def test_dma():
@@ -616,7 +670,8 @@ def test_dma():
         test_module="test_dma",
         build_name="output/dma",
         parameters=TEST_SIZE,
-        extra_sources=[REPO / "dv/sva/ovf_dma_chk.sv"],
+        extra_sources=[REPO / "dv/sva/ovf_dma_chk.sv", REPO / "dv/sva/ovf_ram_fifo_chk.sv",
+                       REPO / "dv/sva/ovf_sram_sp_chk.sv"],
         testcase=DMA_TESTS,
         test_dir=HERE,
     )
