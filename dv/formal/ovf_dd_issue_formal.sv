@@ -243,6 +243,46 @@ module ovf_dd_issue_formal #(
   end
 
   // ==========================================================================
+  // Head window reference
+  // ==========================================================================
+  localparam integer QE_MARK = OP_W;
+  localparam integer QE_FIRST = OP_W + 1;
+  localparam integer QE_REL = OP_W + 2;
+  localparam integer QE_BEAM = OP_W + 3;
+  localparam integer QE_SLOT = QE_BEAM + BEAM_W + RES_W;
+  localparam integer QE_SAME = QE_SLOT + SLOT_W + STEP_W;
+  localparam integer QE_W = QE_SAME + 1;
+  localparam integer KEY_W = SLOT_W + BEAM_W + CHAN_W - 4;
+  localparam integer HW_W = 9 + BEAM_W + KEY_W;
+
+  function [HW_W-1:0] window_fields;
+    input [QE_W-1:0] entry;
+    reg mark;
+    reg add;
+    reg [1:0] dst;
+    begin
+      mark = entry[QE_MARK];
+      add = entry[PE_KIND] == PE_KIND_ADD;
+      dst = entry[PE_DST_LSB+:2];
+      window_fields = {
+        entry[QE_SLOT+:SLOT_W],
+        entry[QE_BEAM+:BEAM_W],
+        entry[PE_RD_BASE_LSB+4+:CHAN_W-4],
+        entry[QE_BEAM+:BEAM_W],
+        entry[QE_SAME],
+        entry[QE_REL],
+        entry[QE_FIRST],
+        !mark && !add,
+        mark || (dst == PE_DST_TRIAL),
+        !mark && (dst == PE_DST_RING),
+        !mark && ((dst == PE_DST_FIFO) || (dst == PE_DST_RING)),
+        !mark && add && entry[PE_POP],
+        mark
+      };
+    end
+  endfunction
+
+  // ==========================================================================
   // Properties
   // ==========================================================================
   reg     [    SHADOW_AW-1:0] check_index;
@@ -294,7 +334,16 @@ module ovf_dd_issue_formal #(
         end
       end
       for (lane_3 = 0; lane_3 < N_BEAM; lane_3 = lane_3 + 1) begin
-        assert (u_issue.iq_sb[lane_3] == open_writes[lane_3] + seen_count[lane_3*LCNT_W+:LCNT_W]);
+        assert (u_issue.iq_sb[lane_3] == open_writes[lane_3]);
+        assert (u_issue.iq_sb_new[lane_3] == seen_count[lane_3*LCNT_W+:LCNT_W]);
+      end
+
+      // the head window holds the fields of the entries at the pointer
+      for (lane_3 = 0; lane_3 < LANES; lane_3 = lane_3 + 1) begin
+        check_index = u_issue.iq_rp[SHADOW_AW-1:0] + lane_3[SHADOW_AW-1:0];
+        if (lane_3 < u_issue.iq_occ) begin
+          assert (u_issue.iq_win[lane_3] == window_fields(u_issue.iq_mem[check_index]));
+        end
       end
     end
   end

@@ -122,13 +122,95 @@ module ovf_dd_engine_chk #(
   generate
     for (genvar beam_g = 0; beam_g < N_BEAM; beam_g = beam_g + 1) begin : g_sb
       a_scoreboard :
-      assert property (ovf_dd_engine.u_issue.iq_sb[beam_g] < 8'd192);
+      assert property (ovf_dd_engine.u_issue.iq_sb[beam_g] +
+                       ovf_dd_engine.u_issue.iq_sb_new[beam_g] < 9'd192);
     end
   endgenerate
 
   // a pop never takes more than the prefetch holds
   a_pop_avail :
   assert property (ovf_dd_engine.u_issue.lf_pop <= ovf_dd_engine.u_level_fifo.avail);
+
+  // ==========================================================================
+  // Head window
+  // ==========================================================================
+  // The registered issue fields of every occupied window slot equal those of
+  // the queue entry at that position.
+  localparam integer QE_MARK = 62;
+  localparam integer QE_FIRST = QE_MARK + 1;
+  localparam integer QE_REL = QE_MARK + 2;
+  localparam integer QE_BEAM = QE_MARK + 3;
+  localparam integer QE_SLOT = QE_BEAM + BEAM_W + RES_W;
+  localparam integer QE_SAME = QE_SLOT + SLOT_W + STEP_W;
+  localparam integer KEY_W = SLOT_W + BEAM_W + CHAN_W - 4;
+  localparam integer HW_MOVE = 5;
+  localparam integer HW_SAME = 8;
+  localparam integer HW_KEY = 9 + BEAM_W;
+  localparam integer HW_W = HW_KEY + KEY_W;
+
+  function automatic logic [HW_W-1:0] window_fields(logic [QE_SAME:0] entry);
+    logic       mark;
+    logic       add;
+    logic [1:0] dst;
+    mark = entry[QE_MARK];
+    add  = entry[PE_KIND] == PE_KIND_ADD;
+    dst  = entry[PE_DST_LSB+:2];
+    return {
+      entry[QE_SLOT+:SLOT_W],
+      entry[QE_BEAM+:BEAM_W],
+      entry[PE_RD_BASE_LSB+4+:CHAN_W-4],
+      entry[QE_BEAM+:BEAM_W],
+      entry[QE_SAME],
+      entry[QE_REL],
+      entry[QE_FIRST],
+      !mark && !add,
+      mark || dst == PE_DST_TRIAL,
+      !mark && dst == PE_DST_RING,
+      !mark && (dst == PE_DST_FIFO || dst == PE_DST_RING),
+      !mark && add && entry[PE_POP],
+      mark
+    };
+  endfunction
+
+  wire [4:0] win_rp = ovf_dd_engine.u_issue.iq_rp;
+  wire [4:0] win_occ = ovf_dd_engine.u_issue.iq_occ;
+
+  generate
+    for (genvar win_g = 0; win_g < LANES; win_g = win_g + 1) begin : g_window
+      wire [3:0] win_index = win_rp[3:0] + 4'(win_g);
+      a_head_window :
+      assert property (win_g < win_occ |-> ovf_dd_engine.u_issue.iq_win[win_g] == window_fields(
+          ovf_dd_engine.u_issue.iq_mem[win_index][QE_SAME:0]
+      ));
+    end
+  endgenerate
+
+  // A move's same-word flag matches its key against the nearest move ahead
+  // of it in the window.
+  logic [LANES-1:0] win_same_bad;
+
+  always_comb begin
+    logic [HW_W-1:0] fields;
+    logic [KEY_W-1:0] ahead_key;
+    logic ahead_move;
+    win_same_bad = '0;
+    ahead_key = '0;
+    ahead_move = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      fields = ovf_dd_engine.u_issue.iq_win[lane];
+      if (lane < int'(win_occ) && fields[HW_MOVE] && ahead_move &&
+          fields[HW_SAME] != (fields[HW_KEY+:KEY_W] == ahead_key)) begin
+        win_same_bad[lane] = 1'b1;
+      end
+      if (fields[HW_MOVE]) begin
+        ahead_move = 1'b1;
+        ahead_key  = fields[HW_KEY+:KEY_W];
+      end
+    end
+  end
+
+  a_move_word :
+  assert property (win_same_bad == '0);
 
   // ==========================================================================
   // Slots

@@ -291,17 +291,14 @@ module ovf_dd_engine #(
       .count(jq_count)
   );
 
-  // The ready outputs take this flop instead of the synchronized reset, so
-  // the reset net drives flop reset pins only and never a data path.
-  reg eng_live_q;
+  // Out-of-reset flag
+  wire eng_live_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eng_live_q <= 1'b0;
-    end else begin
-      eng_live_q <= 1'b1;
-    end
-  end
+  ovf_live_flag u_live (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .live (eng_live_q)
+  );
 
   assign dec_job_ready = jq_in_ready & eng_live_q;
 

@@ -77,7 +77,23 @@ module ovf_dd_issue #(
   localparam integer QE_RES = QE_BEAM + BEAM_W;
   localparam integer QE_SLOT = QE_RES + RES_W;
   localparam integer QE_STEP = QE_SLOT + SLOT_W;
-  localparam integer QE_W = QE_STEP + STEP_W;
+  localparam integer QE_SAME = QE_STEP + STEP_W;
+  localparam integer QE_W = QE_SAME + 1;
+
+  // head window layout
+  localparam integer KEY_W = SLOT_W + BEAM_W + WORD_W;
+  localparam integer HW_MARK = 0;
+  localparam integer HW_POP = 1;
+  localparam integer HW_WRITER = 2;
+  localparam integer HW_RING = 3;
+  localparam integer HW_TRIAL = 4;
+  localparam integer HW_MOVE = 5;
+  localparam integer HW_FIRST = 6;
+  localparam integer HW_REL = 7;
+  localparam integer HW_SAME = 8;
+  localparam integer HW_BEAM = 9;
+  localparam integer HW_KEY = HW_BEAM + BEAM_W;
+  localparam integer HW_W = HW_KEY + KEY_W;
 
   // ==========================================================================
   // Ports
@@ -123,68 +139,119 @@ module ovf_dd_issue #(
   // ==========================================================================
   // Signals
   // ==========================================================================
-  reg     [                QE_W-1:0] iq_mem          [0:Q_DEPTH-1];
-  reg     [                  QP_W:0] iq_wp;
-  reg     [                  QP_W:0] iq_rp;
-  wire    [                  QP_W:0] iq_occ;
+  reg     [         QE_W-1:0] iq_mem          [0:Q_DEPTH-1];
+  reg     [           QP_W:0] iq_wp;
+  reg     [           QP_W:0] iq_rp;
+  wire    [           QP_W:0] iq_occ;
 
-  reg     [                QE_W-1:0] iq_cand         [  0:LANES-1];
-  reg     [               LANES-1:0] iq_issue;
-  reg     [               LANES-1:0] iq_cur_err;
-  reg     [             STATE_W-1:0] iq_cur          [  0:LANES-1];
-  reg     [              LCNT_W-1:0] iq_n;
-  reg     [              LCNT_W-1:0] iq_ops;
-  reg     [              LCNT_W-1:0] iq_pops;
-  reg     [              LCNT_W-1:0] iq_trials;
-  reg                                iq_ring;
-  reg                                iq_rel;
-  reg                                iq_move;
-  reg     [SLOT_W+BEAM_W+WORD_W-1:0] iq_move_key;
-  reg     [              N_BEAM-1:0] iq_writer_beams;
-  reg     [       N_BEAM*LCNT_W-1:0] iq_sb_inc;
-  reg     [             STATE_W-1:0] iq_last_next;
-  reg                                iq_rel_s1       [  0:LANES-1];
+  reg     [         QE_W-1:0] iq_cand         [  0:LANES-1];
+  reg     [        LANES-1:0] iq_issue;
+  reg     [        LANES-1:0] iq_cur_err;
+  reg     [      STATE_W-1:0] iq_cur          [  0:LANES-1];
+  reg     [       LCNT_W-1:0] iq_n;
+  reg     [       LCNT_W-1:0] iq_ops;
+  reg     [       LCNT_W-1:0] iq_pops;
+  reg     [       LCNT_W-1:0] iq_trials;
+  reg                         iq_ring;
+  reg                         iq_move;
+  reg     [N_BEAM*LCNT_W-1:0] iq_sb_inc;
+  reg     [      STATE_W-1:0] iq_last_next;
+  reg                         iq_rel_s1       [  0:LANES-1];
 
-  reg     [             STATE_W-1:0] iq_last;
-  reg     [           TR_CRED_W-1:0] iq_tr_credit;
-  reg     [          ROW_CRED_W-1:0] iq_row_credit;
-  reg     [                SB_W-1:0] iq_sb           [ 0:N_BEAM-1];
+  // entries ahead of a lane in the window
+  reg     [       LCNT_W-1:0] iq_pops_ahead;
+  reg     [       LCNT_W-1:0] iq_trials_ahead;
+  reg                         iq_rel_ahead;
+  reg                         iq_move_ahead;
+  reg     [        KEY_W-1:0] iq_key_ahead;
+  reg     [       N_BEAM-1:0] iq_writes_ahead;
+  reg     [      STATE_W-1:0] iq_last_ahead;
+
+  reg     [      STATE_W-1:0] iq_last;
+  reg     [    TR_CRED_W-1:0] iq_tr_credit;
+  reg     [   ROW_CRED_W-1:0] iq_row_credit;
+  reg     [         SB_W-1:0] iq_sb           [ 0:N_BEAM-1];
+  reg     [       LCNT_W-1:0] iq_sb_new       [ 0:N_BEAM-1];
+  reg     [       N_BEAM-1:0] iq_sb_busy;
+
+  // head window
+  reg     [         HW_W-1:0] iq_win          [  0:LANES-1];
+  reg     [         HW_W-1:0] iq_win_src      [0:2*LANES-1];
+  reg     [           QP_W:0] iq_src_off;
+  reg     [         QE_W-1:0] iq_grp_entry    [  0:LANES-1];
+  reg     [         OP_W-1:0] iq_grp_op;
+  reg     [        KEY_W-1:0] iq_grp_key;
+  reg     [        KEY_W-1:0] iq_prev_key;
+  reg     [        KEY_W-1:0] iq_tail_key;
 
   // candidate fields
-  reg                                c_mark;
-  reg                                c_add;
-  reg                                c_pop;
-  reg     [                     1:0] c_dst;
-  reg                                c_writer;
-  reg                                c_ring;
-  reg                                c_trial;
-  reg                                c_move;
-  reg                                c_first;
-  reg                                c_rel;
-  reg     [              BEAM_W-1:0] c_beam;
-  reg     [SLOT_W+BEAM_W+WORD_W-1:0] c_key;
-  reg                                c_ok;
-  reg                                iq_go;
-  reg     [             STATE_W-1:0] c_popval;
+  reg                         c_mark;
+  reg                         c_pop;
+  reg                         c_writer;
+  reg                         c_ring;
+  reg                         c_trial;
+  reg                         c_move;
+  reg                         c_first;
+  reg                         c_rel;
+  reg                         c_same;
+  reg     [       BEAM_W-1:0] c_beam;
+  reg     [        KEY_W-1:0] c_key;
+  reg                         c_held;
+  reg                         c_ok;
+  reg                         iq_go;
+  reg     [      STATE_W-1:0] c_popval;
 
-  reg     [                QP_W-1:0] iq_off;
-  reg     [              LANE_W-1:0] iq_way;
-  reg     [             Q_DEPTH-1:0] iq_wr_en;
-  reg     [                QE_W-1:0] iq_wr_data      [0:Q_DEPTH-1];
-  reg     [                QP_W-1:0] iq_head;
+  reg     [         QP_W-1:0] iq_off;
+  reg     [       LANE_W-1:0] iq_way;
+  reg     [      Q_DEPTH-1:0] iq_wr_en;
+  reg     [         QE_W-1:0] iq_wr_data      [0:Q_DEPTH-1];
+  reg     [         QP_W-1:0] iq_head;
 
-  wire                               iq_adv;
-  integer                            lane;
-  integer                            slot;
-  integer                            beam;
-  integer                            slot_2;
-  integer                            lane_2;
-  integer                            lane_3;
+  wire                        iq_adv;
+  integer                     lane;
+  integer                     slot;
+  integer                     beam;
+  integer                     slot_2;
+  integer                     lane_2;
+  integer                     lane_3;
+  integer                     lane_4;
+  integer                     lane_5;
+  integer                     beam_2;
+  integer                     offset;
+  integer                     source;
 
   assign iq_adv  = ~sm_rd_stall;
   assign iq_occ  = iq_wp - iq_rp;
   assign q_free  = Q_DEPTH[QFREE_W-1:0] - iq_occ;
   assign q_empty = (iq_occ == {(QP_W + 1) {1'b0}});
+
+  // issue fields of a queue entry
+  function [HW_W-1:0] head_fields;
+    input [QE_W-1:0] entry;
+    reg mark;
+    reg add;
+    reg [1:0] dst;
+    begin
+      mark = entry[QE_MARK];
+      add = entry[PE_KIND] == PE_KIND_ADD;
+      dst = entry[PE_DST_LSB+:2];
+      head_fields = {
+        entry[QE_SLOT+:SLOT_W],
+        entry[QE_BEAM+:BEAM_W],
+        entry[PE_RD_BASE_LSB+4+:WORD_W],
+        entry[QE_BEAM+:BEAM_W],
+        entry[QE_SAME],
+        entry[QE_REL],
+        entry[QE_FIRST],
+        !mark && !add,
+        mark || (dst == PE_DST_TRIAL),
+        !mark && (dst == PE_DST_RING),
+        !mark && ((dst == PE_DST_FIFO) || (dst == PE_DST_RING)),
+        !mark && add && entry[PE_POP],
+        mark
+      };
+    end
+  endfunction
 
   // ==========================================================================
   // Issue decision
@@ -194,6 +261,16 @@ module ovf_dd_issue #(
   // for a beam whose earlier writes are not all accepted, when a level FIFO
   // value it pops is still on its way into the prefetch buffer, or when it
   // needs a second job-buffer word in the cycle.
+  //
+  // Lanes issue as a prefix, so a lane is judged against every entry ahead
+  // of it in the window, issued or not. This keeps the lanes' checks in
+  // parallel instead of chained through the issue of the lanes before.
+  always @* begin
+    for (beam_2 = 0; beam_2 < N_BEAM; beam_2 = beam_2 + 1) begin
+      iq_sb_busy[beam_2] = (iq_sb[beam_2] != {SB_W{1'b0}}) || (iq_sb_new[beam_2] != {LCNT_W{1'b0}});
+    end
+  end
+
   always @* begin
     iq_issue        = {LANES{1'b0}};
     iq_cur_err      = {LANES{1'b0}};
@@ -202,68 +279,69 @@ module ovf_dd_issue #(
     iq_pops         = {LCNT_W{1'b0}};
     iq_trials       = {LCNT_W{1'b0}};
     iq_ring         = 1'b0;
-    iq_rel          = 1'b0;
     iq_move         = 1'b0;
-    iq_move_key     = {(SLOT_W + BEAM_W + WORD_W) {1'b0}};
-    iq_writer_beams = {N_BEAM{1'b0}};
     iq_sb_inc       = {(N_BEAM * LCNT_W) {1'b0}};
     iq_last_next    = iq_last;
+    iq_pops_ahead   = {LCNT_W{1'b0}};
+    iq_trials_ahead = {LCNT_W{1'b0}};
+    iq_rel_ahead    = 1'b0;
+    iq_move_ahead   = 1'b0;
+    iq_key_ahead    = {KEY_W{1'b0}};
+    iq_writes_ahead = {N_BEAM{1'b0}};
+    iq_last_ahead   = iq_last;
     iq_go           = 1'b1;
-    iq_head         = {QP_W{1'b0}};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      iq_head = iq_rp[QP_W-1:0] + lane[QP_W-1:0];
-      iq_cand[lane] = iq_mem[iq_head];
-      c_mark = iq_cand[lane][QE_MARK];
-      c_add = iq_cand[lane][PE_KIND] == PE_KIND_ADD;
-      c_pop = !c_mark && c_add && iq_cand[lane][PE_POP];
-      c_dst = iq_cand[lane][PE_DST_LSB+:2];
-      c_writer = !c_mark && ((c_dst == PE_DST_FIFO) || (c_dst == PE_DST_RING));
-      c_ring = !c_mark && (c_dst == PE_DST_RING);
-      c_trial = c_mark || (c_dst == PE_DST_TRIAL);
-      c_move = !c_mark && !c_add;
-      c_first = iq_cand[lane][QE_FIRST];
-      c_rel = iq_cand[lane][QE_REL];
-      c_beam = iq_cand[lane][QE_BEAM+:BEAM_W];
-      c_key = {iq_cand[lane][QE_SLOT+:SLOT_W], c_beam, iq_cand[lane][PE_RD_BASE_LSB+4+:WORD_W]};
+      c_mark   = iq_win[lane][HW_MARK];
+      c_pop    = iq_win[lane][HW_POP];
+      c_writer = iq_win[lane][HW_WRITER];
+      c_ring   = iq_win[lane][HW_RING];
+      c_trial  = iq_win[lane][HW_TRIAL];
+      c_move   = iq_win[lane][HW_MOVE];
+      c_first  = iq_win[lane][HW_FIRST];
+      c_rel    = iq_win[lane][HW_REL];
+      c_same   = iq_win[lane][HW_SAME];
+      c_beam   = iq_win[lane][HW_BEAM+:BEAM_W];
+      c_key    = iq_win[lane][HW_KEY+:KEY_W];
+      c_held   = {{(LF_PF_W + 1 - LCNT_W) {1'b0}}, iq_pops_ahead} < lf_avail;
 
       // level FIFO value, zero when the FIFO is empty
-      if ({{(LF_PF_W + 1 - LCNT_W) {1'b0}}, iq_pops} < lf_avail) begin
-        c_popval = lf_head[iq_pops[LANE_W-1:0]*STATE_W+:STATE_W];
+      if (c_held) begin
+        c_popval = lf_head[iq_pops_ahead[LANE_W-1:0]*STATE_W+:STATE_W];
       end else begin
         c_popval = {STATE_W{1'b0}};
       end
 
-      c_ok = iq_go && ({{(32 - QP_W - 1) {1'b0}}, iq_occ} > lane);
-      if (c_pop && !(({{(LF_PF_W + 1 - LCNT_W) {1'b0}}, iq_pops} < lf_avail) ||
-                     (lf_total == {{(LF_CNT_W - LF_PF_W - 1) {1'b0}}, lf_avail}))) begin
+      c_ok = ({{(32 - QP_W - 1) {1'b0}}, iq_occ} > lane);
+      if (c_pop && !(c_held || (lf_total == {{(LF_CNT_W - LF_PF_W - 1) {1'b0}}, lf_avail}))) begin
         c_ok = 1'b0;
       end
-      if (c_trial && ({{(TR_CRED_W - LCNT_W) {1'b0}}, iq_trials} >= iq_tr_credit)) begin
+      if (c_trial && ({{(TR_CRED_W - LCNT_W) {1'b0}}, iq_trials_ahead} >= iq_tr_credit)) begin
         c_ok = 1'b0;
       end
       if (c_ring && (iq_row_credit == {ROW_CRED_W{1'b0}})) begin
         c_ok = 1'b0;
       end
-      if (c_rel && iq_rel) begin
+      if (c_rel && iq_rel_ahead) begin
         c_ok = 1'b0;
       end
-      if (c_move && iq_move && (c_key != iq_move_key)) begin
+      if (c_move && iq_move_ahead && !c_same) begin
         c_ok = 1'b0;
       end
-      if (c_first && ((iq_sb[c_beam] != {SB_W{1'b0}}) || iq_writer_beams[c_beam])) begin
+      if (c_first && (iq_sb_busy[c_beam] || iq_writes_ahead[c_beam])) begin
         c_ok = 1'b0;
       end
+      iq_go = iq_go && c_ok;
 
       // current operand
       if (c_pop) begin
         iq_cur[lane] = c_popval;
       end else begin
-        iq_cur[lane] = iq_last_next;
+        iq_cur[lane] = iq_last_ahead;
       end
 
-      if (c_ok) begin
+      if (iq_go) begin
         iq_issue[lane]   = 1'b1;
-        iq_cur_err[lane] = c_pop && !({{(LF_PF_W + 1 - LCNT_W) {1'b0}}, iq_pops} < lf_avail);
+        iq_cur_err[lane] = c_pop && !c_held;
         iq_n             = iq_n + 1'b1;
         if (!c_mark) begin
           iq_ops = iq_ops + 1'b1;
@@ -278,19 +356,32 @@ module ovf_dd_issue #(
         if (c_ring) begin
           iq_ring = 1'b1;
         end
-        if (c_rel) begin
-          iq_rel = 1'b1;
-        end
-        if (c_move && !iq_move) begin
-          iq_move     = 1'b1;
-          iq_move_key = c_key;
+        if (c_move) begin
+          iq_move = 1'b1;
         end
         if (c_writer) begin
-          iq_writer_beams[c_beam] = 1'b1;
           iq_sb_inc[c_beam*LCNT_W+:LCNT_W] = iq_sb_inc[c_beam*LCNT_W+:LCNT_W] + 1'b1;
         end
       end
-      iq_go = c_ok;
+
+      // entries ahead of the next lane
+      if (c_pop) begin
+        iq_pops_ahead = iq_pops_ahead + 1'b1;
+        iq_last_ahead = c_popval;
+      end
+      if (c_trial) begin
+        iq_trials_ahead = iq_trials_ahead + 1'b1;
+      end
+      if (c_rel) begin
+        iq_rel_ahead = 1'b1;
+      end
+      if (c_move && !iq_move_ahead) begin
+        iq_move_ahead = 1'b1;
+        iq_key_ahead  = c_key;
+      end
+      if (c_writer) begin
+        iq_writes_ahead[c_beam] = 1'b1;
+      end
     end
 
     // The stall arrives late in the cycle, so the lanes are chosen as if the
@@ -304,7 +395,6 @@ module ovf_dd_issue #(
       iq_trials    = {LCNT_W{1'b0}};
       iq_ring      = 1'b0;
       iq_move      = 1'b0;
-      iq_move_key  = {(SLOT_W + BEAM_W + WORD_W) {1'b0}};
       iq_sb_inc    = {(N_BEAM * LCNT_W) {1'b0}};
       iq_last_next = iq_last;
     end
@@ -313,9 +403,11 @@ module ovf_dd_issue #(
   // ==========================================================================
   // Job-buffer read and level FIFO pop
   // ==========================================================================
+  // The key is the window's first move, which is the first move issued
+  // whenever a move issues. The job buffer ignores it without a read.
   always @* begin
     jb_rd_valid = iq_move;
-    {jb_rd_slot, jb_rd_beam, jb_rd_word} = iq_move_key;
+    {jb_rd_slot, jb_rd_beam, jb_rd_word} = iq_key_ahead;
     if ({{(LF_PF_W + 1 - LCNT_W) {1'b0}}, iq_pops} > lf_avail) begin
       lf_pop = lf_avail[LCNT_W-1:0];
     end else begin
@@ -326,21 +418,39 @@ module ovf_dd_issue #(
   // ==========================================================================
   // Queue
   // ==========================================================================
+  // Entries of the incoming group, by offset from the write pointer. Each
+  // entry records whether its job-buffer word equals that of the move before
+  // it in the queue. A move behind a mismatch waits anyway, so this one
+  // comparison decides whether a move can share the cycle's word.
   always @* begin
-    for (slot = 0; slot < Q_DEPTH; slot = slot + 1) begin
-      iq_off = slot[QP_W-1:0] - iq_wp[QP_W-1:0];
-      iq_way = grp_lo + iq_off[LANE_W-1:0];
-      iq_wr_en[slot] = grp_valid && ({1'b0, iq_off} < {{(QP_W + 1 - LCNT_W) {1'b0}}, grp_cnt});
-      iq_wr_data[slot] = {
+    iq_prev_key = iq_tail_key;
+    for (offset = 0; offset < LANES; offset = offset + 1) begin
+      iq_way = grp_lo + offset[LANE_W-1:0];
+      iq_grp_op = grp_marker ? {OP_W{1'b0}} : fetch_data[iq_way*PLAN_ENTRY_W+:OP_W];
+      iq_grp_key = {grp_slot, grp_beam, iq_grp_op[PE_RD_BASE_LSB+4+:WORD_W]};
+      iq_grp_entry[offset] = {
+        iq_grp_key == iq_prev_key,
         grp_step,
         grp_slot,
         grp_res,
         grp_beam,
-        grp_release && ({1'b0, iq_off} == {{(QP_W + 1 - LCNT_W) {1'b0}}, grp_cnt} - 1'b1),
-        grp_first && (iq_off == {QP_W{1'b0}}),
+        grp_release && ({1'b0, offset[LANE_W-1:0]} == grp_cnt - 1'b1),
+        grp_first && (offset == 0),
         grp_marker,
-        grp_marker ? {OP_W{1'b0}} : fetch_data[iq_way*PLAN_ENTRY_W+:OP_W]
+        iq_grp_op
       };
+      if (!grp_marker && (iq_grp_op[PE_KIND] == PE_KIND_MOVE) &&
+          ({1'b0, offset[LANE_W-1:0]} < grp_cnt)) begin
+        iq_prev_key = iq_grp_key;
+      end
+    end
+  end
+
+  always @* begin
+    for (slot = 0; slot < Q_DEPTH; slot = slot + 1) begin
+      iq_off = slot[QP_W-1:0] - iq_wp[QP_W-1:0];
+      iq_wr_en[slot] = grp_valid && ({1'b0, iq_off} < {{(QP_W + 1 - LCNT_W) {1'b0}}, grp_cnt});
+      iq_wr_data[slot] = iq_grp_entry[iq_off[LANE_W-1:0]];
     end
   end
 
@@ -352,19 +462,72 @@ module ovf_dd_issue #(
     end
   end
 
+  // payload of the lanes, read at the pointer
+  always @* begin
+    iq_head = {QP_W{1'b0}};
+    for (lane_5 = 0; lane_5 < LANES; lane_5 = lane_5 + 1) begin
+      iq_head = iq_rp[QP_W-1:0] + lane_5[QP_W-1:0];
+      iq_cand[lane_5] = iq_mem[iq_head];
+    end
+  end
+
+  // ==========================================================================
+  // Head window
+  // ==========================================================================
+  // The issue fields of the LANES oldest entries are held in registers, so
+  // the decision never waits on the read-pointer multiplexers. The window
+  // moves on by the lanes issued and refills from the entries behind it or
+  // from a group written in the same cycle. Slots at or past the occupancy
+  // hold stale fields, which the occupancy check masks.
+  always @* begin
+    for (source = 0; source < 2 * LANES; source = source + 1) begin
+      // an occupied position wraps to an offset past any group
+      iq_src_off = source[QP_W:0] - iq_occ;
+      if (grp_valid && (iq_src_off < {{(QP_W + 1 - LCNT_W) {1'b0}}, grp_cnt})) begin
+        iq_win_src[source] = head_fields(iq_grp_entry[iq_src_off[LANE_W-1:0]]);
+      end else if (source < LANES) begin
+        iq_win_src[source] = iq_win[source];
+      end else begin
+        iq_win_src[source] = head_fields(iq_mem[iq_rp[QP_W-1:0]+source[QP_W-1:0]]);
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (lane_4 = 0; lane_4 < LANES; lane_4 = lane_4 + 1) begin
+        iq_win[lane_4] <= {HW_W{1'b0}};
+      end
+    end else begin
+      for (lane_4 = 0; lane_4 < LANES; lane_4 = lane_4 + 1) begin
+        iq_win[lane_4] <= iq_win_src[lane_4[LCNT_W-1:0]+iq_n];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Pointers, credits and scoreboard
+  // ==========================================================================
+  // Writes issued in a cycle are held in iq_sb_new for one cycle before they
+  // join the count, which keeps the adder off the issue path. The level check
+  // reads both. No write is released in the cycle after its issue, so iq_sb
+  // never goes below zero.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       iq_wp         <= {(QP_W + 1) {1'b0}};
       iq_rp         <= {(QP_W + 1) {1'b0}};
       iq_last       <= {STATE_W{1'b0}};
+      iq_tail_key   <= {KEY_W{1'b0}};
       iq_tr_credit  <= TR_DEPTH[TR_CRED_W-1:0];
       iq_row_credit <= ROW_SLOTS[ROW_CRED_W-1:0];
       for (beam = 0; beam < N_BEAM; beam = beam + 1) begin
-        iq_sb[beam] <= {SB_W{1'b0}};
+        iq_sb[beam]     <= {SB_W{1'b0}};
+        iq_sb_new[beam] <= {LCNT_W{1'b0}};
       end
     end else begin
       if (grp_valid) begin
-        iq_wp <= iq_wp + {{(QP_W + 1 - LCNT_W) {1'b0}}, grp_cnt};
+        iq_wp       <= iq_wp + {{(QP_W + 1 - LCNT_W) {1'b0}}, grp_cnt};
+        iq_tail_key <= iq_prev_key;
       end
       iq_rp <= iq_rp + {{(QP_W + 1 - LCNT_W) {1'b0}}, iq_n};
       iq_last <= iq_last_next;
@@ -373,7 +536,8 @@ module ovf_dd_issue #(
       iq_row_credit <= iq_row_credit - {{(ROW_CRED_W - 1) {1'b0}}, iq_ring} +
           {{(ROW_CRED_W - 2) {1'b0}}, row_credit_ret};
       for (beam = 0; beam < N_BEAM; beam = beam + 1) begin
-        iq_sb[beam] <= iq_sb[beam] + {{(SB_W - LCNT_W) {1'b0}}, iq_sb_inc[beam*LCNT_W+:LCNT_W]} -
+        iq_sb_new[beam] <= iq_sb_inc[beam*LCNT_W+:LCNT_W];
+        iq_sb[beam] <= iq_sb[beam] + {{(SB_W - LCNT_W) {1'b0}}, iq_sb_new[beam]} -
             {{(SB_W - SB_DEC_W) {1'b0}}, sb_dec[beam*SB_DEC_W+:SB_DEC_W]};
       end
     end
