@@ -32,12 +32,38 @@ module ovf_cluster_chk #(
     clu_sel_beam,
     clu_valid,
     clu_beam_en_act,
-    cfg_beam_en
+    cfg_beam_en,
+    it_beam,
+    clu_scan_beam,
+    sc_pick,
+    sc_pick_hold,
+    sc_needs,
+    clu_trig_act,
+    v_slots,
+    v_trig,
+    se_pick,
+    mg_victim_slot,
+    mg_target_slot,
+    mg_early,
+    mg_any_hit,
+    clu_pop_slot,
+    clu_sel_onehot,
+    clu_view,
+    em_select,
+    em_trg_fire,
+    em_rec_fire,
+    wb_write_strobe,
+    wb_young_strobe,
+    wb_trig_strobe
 );
 
   `include "ovf_params.vh"
 
   localparam integer SLOTS = CLUSTER_SLOTS;
+  localparam integer SLOT_IDX_W = $clog2(SLOTS);
+  localparam integer NS = N_BEAM * SLOTS;
+  localparam integer FLAT_W = BEAM_W + SLOT_IDX_W;
+  localparam [3:0] ST_IDLE = 4'd0;
   localparam [3:0] ST_COMPARE = 4'd1;
   localparam [3:0] ST_SELECT = 4'd2;
   localparam [3:0] ST_MERGE = 4'd3;
@@ -77,6 +103,28 @@ module ovf_cluster_chk #(
   input logic [N_BEAM*SLOTS-1:0] clu_valid;
   input logic [N_BEAM-1:0] clu_beam_en_act;
   input logic [31:0] cfg_beam_en;
+  input logic [BEAM_W-1:0] it_beam;
+  input logic [BEAM_W:0] clu_scan_beam;
+  input logic [FLAT_W-1:0] sc_pick;
+  input logic sc_pick_hold;
+  input logic [NS-1:0] sc_needs;
+  input logic [SN_W-1:0] clu_trig_act;
+  input logic [SLOTS*CE_W-1:0] v_slots;
+  input logic [SLOTS-1:0] v_trig;
+  input logic [SLOTS-1:0] se_pick;
+  input logic [SLOT_IDX_W-1:0] mg_victim_slot;
+  input logic [SLOT_IDX_W-1:0] mg_target_slot;
+  input logic mg_early;
+  input logic mg_any_hit;
+  input logic clu_pop_slot;
+  input logic [N_BEAM-1:0] clu_sel_onehot;
+  input logic [NS-1:0] clu_view;
+  input logic [NS-1:0] em_select;
+  input logic em_trg_fire;
+  input logic em_rec_fire;
+  input logic [NS-1:0] wb_write_strobe;
+  input logic [NS-1:0] wb_young_strobe;
+  input logic [NS-1:0] wb_trig_strobe;
 
   // Checks start at the first reset, because random initial state can hold
   // any value before it.
@@ -163,6 +211,60 @@ module ovf_cluster_chk #(
       (|clu_valid[clu_sel_beam*SLOTS+:SLOTS]));
 
   // ==========================================================================
+  // Registered selects and strobes
+  // ==========================================================================
+  // Each registered select and strobe equals the decode of the current state
+  // that it replaces. The beam select is free in IDLE, where the item
+  // register may not yet hold a point.
+  logic [    BEAM_W-1:0] ref_sel_beam;
+  logic [SLOT_IDX_W-1:0] ref_em_index;
+  logic [      SN_W-1:0] ref_victim_snr;
+  logic                  ref_victim_trig;
+  logic                  ref_trg_fire;
+  logic                  ref_rec_fire;
+  logic                  ref_pop_slot;
+  logic [        NS-1:0] ref_em_select;
+  logic [        NS-1:0] ref_write_strobe;
+  logic [        NS-1:0] ref_young_strobe;
+  logic [        NS-1:0] ref_trig_strobe;
+  logic                  emit_state;
+
+  assign emit_state = (clu_state == ST_SCAN_EMIT) || (clu_state == ST_SCAN_RECORD);
+  assign ref_sel_beam = (clu_state == ST_SCAN_MASK) ? clu_scan_beam[BEAM_W-1:0] :
+      (emit_state ? sc_pick[FLAT_W-1:SLOT_IDX_W] : it_beam);
+  assign ref_em_index = (clu_state == ST_MERGE || clu_state == ST_WRITE) ? mg_victim_slot :
+      sc_pick[SLOT_IDX_W-1:0];
+  assign ref_victim_snr = v_slots[mg_victim_slot*CE_W+CE_SNR+:SN_W];
+  assign ref_victim_trig = !v_trig[mg_victim_slot] && (|se_pick) &&
+      (ref_victim_snr >= clu_trig_act);
+  assign ref_trg_fire = (clu_state == ST_MERGE && mg_early && ref_victim_trig) ||
+      (clu_state == ST_SCAN_EMIT && (sc_pick_hold || sc_needs[sc_pick]));
+  assign ref_rec_fire = (clu_state == ST_WRITE && mg_early) ||
+      (clu_state == ST_SCAN_EMIT && !sc_pick_hold && !sc_needs[sc_pick]) ||
+      (clu_state == ST_SCAN_RECORD);
+  assign ref_pop_slot = (clu_state == ST_IDLE) || (clu_state == ST_WRITE) ||
+      (clu_state == ST_RETIRE);
+  assign ref_em_select = NS'(1) << {ref_sel_beam, ref_em_index};
+  assign ref_write_strobe = wb_write ? (NS'(1) << {it_beam, mg_target_slot}) : '0;
+  assign ref_young_strobe = (wb_write && !mg_any_hit) ? ref_write_strobe : '0;
+  assign ref_trig_strobe = ref_trg_fire ? ref_em_select : '0;
+
+  assert property (@(posedge clk) disable iff (!armed)
+      clu_state != ST_IDLE |-> clu_sel_beam == ref_sel_beam);
+  assert property (@(posedge clk) disable iff (!armed)
+      clu_sel_onehot == (N_BEAM'(1) << clu_sel_beam));
+  assert property (@(posedge clk) disable iff (!armed)
+      clu_view == (clu_valid & (NS'({SLOTS{1'b1}}) << (clu_sel_beam * SLOTS))));
+  assert property (@(posedge clk) disable iff (!armed) clu_pop_slot == ref_pop_slot);
+  assert property (@(posedge clk) disable iff (!armed) em_trg_fire == ref_trg_fire);
+  assert property (@(posedge clk) disable iff (!armed) em_rec_fire == ref_rec_fire);
+  assert property (@(posedge clk) disable iff (!armed)
+      em_trg_fire || em_rec_fire |-> em_select == ref_em_select);
+  assert property (@(posedge clk) disable iff (!armed) wb_write_strobe == ref_write_strobe);
+  assert property (@(posedge clk) disable iff (!armed) wb_young_strobe == ref_young_strobe);
+  assert property (@(posedge clk) disable iff (!armed) wb_trig_strobe == ref_trig_strobe);
+
+  // ==========================================================================
   // Estimate point
   // ==========================================================================
   // The merge takes the peak's own fields from the estimate of the cluster
@@ -216,5 +318,27 @@ bind ovf_cluster ovf_cluster_chk #(
     .clu_sel_beam   (clu_sel_beam),
     .clu_valid      (clu_valid),
     .clu_beam_en_act(clu_beam_en_act),
-    .cfg_beam_en    (cfg_beam_en)
+    .cfg_beam_en    (cfg_beam_en),
+    .it_beam        (it_beam),
+    .clu_scan_beam  (clu_scan_beam),
+    .sc_pick        (sc_pick),
+    .sc_pick_hold   (sc_pick_hold),
+    .sc_needs       (sc_needs),
+    .clu_trig_act   (clu_trig_act),
+    .v_slots        (v_slots),
+    .v_trig         (v_trig),
+    .se_pick        (u_merge.se_pick),
+    .mg_victim_slot (mg_victim_slot),
+    .mg_target_slot (mg_target_slot),
+    .mg_early       (mg_early),
+    .mg_any_hit     (mg_any_hit),
+    .clu_pop_slot   (clu_pop_slot),
+    .clu_sel_onehot (clu_sel_onehot),
+    .clu_view       (clu_view),
+    .em_select      (em_select),
+    .em_trg_fire    (em_trg_fire),
+    .em_rec_fire    (em_rec_fire),
+    .wb_write_strobe(wb_write_strobe),
+    .wb_young_strobe(wb_young_strobe),
+    .wb_trig_strobe (wb_trig_strobe)
 );

@@ -179,7 +179,7 @@ module ovf_cluster #(
   reg  [  TAG_W-1:0] it_tag;
   reg  [EPOCH_W-1:0] it_epoch;
   reg                it_gap;
-  wire               clu_pop_slot;
+  reg                clu_pop_slot;
   wire               f_mark;
   wire [ BEAM_W-1:0] f_beam;
   wire [  RES_W-1:0] f_res;
@@ -192,7 +192,6 @@ module ovf_cluster #(
   wire               f_gap;
 
   assign {f_mark, f_beam, f_res, f_trial, f_box, f_snr, f_rnd, f_tag, f_epoch, f_gap} = clu_fifo_item;
-  assign clu_pop_slot = (clu_state == ST_IDLE) | (clu_state == ST_WRITE) | (clu_state == ST_RETIRE);
   assign clu_pop = clu_pop_slot & clu_fifo_valid;
 
   always @(posedge clk) begin
@@ -258,44 +257,41 @@ module ovf_cluster #(
   wire [         NS-1:0] clu_valid_next;
   wire [      SLOTS-1:0] clu_valid_set;
   wire [      SLOTS-1:0] clu_valid_clear;
-  wire [ SLOTS*CE_W-1:0] clu_beam_slots  [0:N_BEAM-1];
+  wire [ SLOTS*CE_W-1:0] clu_beam_slots     [0:N_BEAM-1];
   wire [         NS-1:0] clu_trig_all;
   reg  [SCAN_BEAM_W-1:0] clu_scan_beam;
   reg  [     FLAT_W-1:0] sc_pick;
   wire [      NS*NS-1:0] clu_older;
-  wire [     BEAM_W-1:0] clu_sel_beam;
-  wire                   clu_scanning;
-  wire [ SLOTS*CE_W-1:0] v_slots;
-  wire [      SLOTS-1:0] v_valid;
-  wire [      SLOTS-1:0] v_trig;
+  reg  [     BEAM_W-1:0] clu_sel_beam;
+  reg  [     N_BEAM-1:0] clu_sel_onehot;
+  reg  [         NS-1:0] clu_view;
+  reg  [ SLOTS*CE_W-1:0] v_slots;
+  reg  [      SLOTS-1:0] v_valid;
+  reg  [      SLOTS-1:0] v_trig;
   wire [SLOTS*SLOTS-1:0] v_older;
 
   // write-back controls, decided below
   wire                   wb_write;
-  wire [ SLOT_IDX_W-1:0] wb_slot;
-  wire                   wb_young;
-  wire                   wb_trig_set;
-  wire [ SLOT_IDX_W-1:0] wb_trig_slot;
+  reg  [         NS-1:0] wb_write_strobe;
+  reg  [         NS-1:0] wb_young_strobe;
+  reg  [         NS-1:0] wb_trig_strobe;
   wire [      SLOTS-1:0] mg_hit;
   wire                   mg_any_hit;
   wire [      SLOTS-1:0] mg_target;
   wire [ SLOT_IDX_W-1:0] mg_target_slot;
   wire [ SLOT_IDX_W-1:0] mg_victim_slot;
+  wire [ SLOT_IDX_W-1:0] mg_victim_slot_now;
   wire                   mg_early;
-  wire                   mg_victim_trig;
+  wire                   mg_early_trig_now;
   wire [       CE_W-1:0] mg_entry;
   wire                   mg_entry_trig;
-
-  assign clu_scanning = (clu_state == ST_SCAN_EMIT) | (clu_state == ST_SCAN_RECORD);
-  assign clu_sel_beam = (clu_state == ST_SCAN_MASK) ? clu_scan_beam[BEAM_W-1:0] :
-      (clu_scanning ? sc_pick[FLAT_W-1:SLOT_IDX_W] : it_beam);
 
   genvar beam;
   generate
     for (beam = 0; beam < N_BEAM; beam = beam + 1) begin : g_beam
       wire clu_here;
 
-      assign clu_here = (clu_sel_beam == beam);
+      assign clu_here = clu_sel_onehot[beam];
       assign clu_valid_next[beam*SLOTS+:SLOTS] = clu_here ?
           (clu_valid_set | (clu_valid[beam*SLOTS+:SLOTS] & ~clu_valid_clear)) :
           clu_valid[beam*SLOTS+:SLOTS];
@@ -311,35 +307,49 @@ module ovf_cluster #(
           .rst_n(rst_n),
           .test_en(test_en),
           .sl_gate_en(clu_beam_en_act[beam] | cfg_beam_en[beam] | (|clu_valid[beam*SLOTS+:SLOTS])),
-          .sl_write(wb_write & clu_here),
-          .sl_write_slot(wb_slot),
+          .sl_write(wb_write_strobe[beam*SLOTS+:SLOTS]),
           .sl_write_data(mg_entry),
           .sl_write_trig(mg_entry_trig),
-          .sl_trig_set(wb_trig_set & clu_here),
-          .sl_trig_slot(wb_trig_slot),
+          .sl_trig_set(wb_trig_strobe[beam*SLOTS+:SLOTS]),
           .sl_slots(clu_beam_slots[beam]),
           .sl_triggered(clu_trig_all[beam*SLOTS+:SLOTS])
       );
     end
   endgenerate
 
-  assign v_slots = clu_beam_slots[clu_sel_beam];
-  assign v_valid = clu_valid[clu_sel_beam*SLOTS+:SLOTS];
-  assign v_trig  = clu_trig_all[clu_sel_beam*SLOTS+:SLOTS];
+  // Selected beam's view. Each slot has its own registered select, which
+  // also carries the slot's valid bit, to split the select fan-out by slot.
+  // An invalid slot therefore reads as zero, and no consumer of the view
+  // uses the fields of an invalid slot.
+  integer view_beam;
+  integer view_slot;
+
+  always @(*) begin
+    v_slots = {(SLOTS * CE_W) {1'b0}};
+    v_valid = {SLOTS{1'b0}};
+    v_trig  = {SLOTS{1'b0}};
+    for (view_beam = 0; view_beam < N_BEAM; view_beam = view_beam + 1) begin
+      for (view_slot = 0; view_slot < SLOTS; view_slot = view_slot + 1) begin
+        v_slots[view_slot*CE_W+:CE_W] = v_slots[view_slot*CE_W+:CE_W] |
+            ({CE_W{clu_view[view_beam*SLOTS+view_slot]}} &
+            clu_beam_slots[view_beam][view_slot*CE_W+:CE_W]);
+      end
+      v_valid = v_valid | clu_view[view_beam*SLOTS+:SLOTS];
+      v_trig  = v_trig | (clu_view[view_beam*SLOTS+:SLOTS] & clu_trig_all[view_beam*SLOTS+:SLOTS]);
+    end
+  end
 
   // per-slot fields of the view
-  wire [ CE_W-1:0] v_entry[0:SLOTS-1];
-  wire [RND_W-1:0] v_last [0:SLOTS-1];
-  wire [ SN_W-1:0] v_snr  [0:SLOTS-1];
-  wire [RND_W-1:0] v_prnd [0:SLOTS-1];
+  wire [RND_W-1:0] v_last[0:SLOTS-1];
+  wire [ SN_W-1:0] v_snr [0:SLOTS-1];
+  wire [RND_W-1:0] v_prnd[0:SLOTS-1];
 
   genvar slot;
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_view
-      assign v_entry[slot] = v_slots[slot*CE_W+:CE_W];
-      assign v_last[slot]  = v_slots[slot*CE_W+CE_LAST+:RND_W];
-      assign v_snr[slot]   = v_slots[slot*CE_W+CE_SNR+:SN_W];
-      assign v_prnd[slot]  = v_slots[slot*CE_W+CE_PRND+:RND_W];
+      assign v_last[slot] = v_slots[slot*CE_W+CE_LAST+:RND_W];
+      assign v_snr[slot]  = v_slots[slot*CE_W+CE_SNR+:SN_W];
+      assign v_prnd[slot] = v_slots[slot*CE_W+CE_PRND+:RND_W];
     end
   endgenerate
 
@@ -352,13 +362,12 @@ module ovf_cluster #(
       .N_DM        (N_DM),
       .STREAM_WORDS(STREAM_WORDS)
   ) u_order (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .or_young     (wb_young),
-      .or_young_slot({it_beam, wb_slot}),
-      .or_sel_beam  (clu_sel_beam),
-      .or_older     (clu_older),
-      .or_view      (v_older)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .or_young   (wb_young_strobe),
+      .or_sel_beam(clu_sel_beam),
+      .or_older   (clu_older),
+      .or_view    (v_older)
   );
 
   // ==========================================================================
@@ -370,42 +379,41 @@ module ovf_cluster #(
       .N_DM        (N_DM),
       .STREAM_WORDS(STREAM_WORDS)
   ) u_merge (
-      .clk           (clk),
-      .mg_compare    (clu_state == ST_COMPARE),
-      .mg_select     (clu_state == ST_SELECT),
-      .mg_merge      (clu_state == ST_MERGE),
-      .it_res        (it_res),
-      .it_trial      (it_trial),
-      .it_box        (it_box),
-      .it_snr        (it_snr),
-      .it_rnd        (it_rnd),
-      .it_epoch      (it_epoch),
-      .it_gap        (it_gap),
-      .dec_time      (dec_time),
-      .clu_link_t_act(clu_link_t_act),
-      .clu_link_d_act(clu_link_d_act),
-      .clu_trig_act  (clu_trig_act),
-      .v_slots       (v_slots),
-      .v_valid       (v_valid),
-      .v_trig        (v_trig),
-      .v_older       (v_older),
-      .mg_hit        (mg_hit),
-      .mg_any_hit    (mg_any_hit),
-      .mg_target     (mg_target),
-      .mg_target_slot(mg_target_slot),
-      .mg_victim_slot(mg_victim_slot),
-      .mg_early      (mg_early),
-      .mg_victim_trig(mg_victim_trig),
-      .mg_entry      (mg_entry),
-      .mg_entry_trig (mg_entry_trig)
+      .clk               (clk),
+      .mg_compare        (clu_state == ST_COMPARE),
+      .mg_select         (clu_state == ST_SELECT),
+      .mg_merge          (clu_state == ST_MERGE),
+      .it_res            (it_res),
+      .it_trial          (it_trial),
+      .it_box            (it_box),
+      .it_snr            (it_snr),
+      .it_rnd            (it_rnd),
+      .it_epoch          (it_epoch),
+      .it_gap            (it_gap),
+      .dec_time          (dec_time),
+      .clu_link_t_act    (clu_link_t_act),
+      .clu_link_d_act    (clu_link_d_act),
+      .clu_trig_act      (clu_trig_act),
+      .v_slots           (v_slots),
+      .v_valid           (v_valid),
+      .v_trig            (v_trig),
+      .v_older           (v_older),
+      .mg_hit            (mg_hit),
+      .mg_any_hit        (mg_any_hit),
+      .mg_target         (mg_target),
+      .mg_target_slot    (mg_target_slot),
+      .mg_victim_slot    (mg_victim_slot),
+      .mg_victim_slot_now(mg_victim_slot_now),
+      .mg_early          (mg_early),
+      .mg_early_trig_now (mg_early_trig_now),
+      .mg_entry          (mg_entry),
+      .mg_entry_trig     (mg_entry_trig)
   );
 
   // ==========================================================================
   // Write-back
   // ==========================================================================
   assign wb_write = (clu_state == ST_WRITE);
-  assign wb_slot  = mg_target_slot;
-  assign wb_young = wb_write & ~mg_any_hit;
 
   // ==========================================================================
   // Close and hold scan at an end marker
@@ -471,25 +479,14 @@ module ovf_cluster #(
   // Emission selects
   // ==========================================================================
   // A point's early close uses the victim in its merge and write cycles, and
-  // the scan uses its pick in every other state.
-  wire [SLOT_IDX_W-1:0] em_index;
-  wire                  em_trg_fire;
-  wire                  em_rec_fire;
-  wire                  em_rec_early;
+  // the scan uses its pick in every other state. The select and both fire
+  // strobes are registered below.
+  reg  [NS-1:0] em_select;
+  reg           em_trg_fire;
+  reg           em_rec_fire;
+  wire          em_rec_early;
 
-  assign em_index = ((clu_state == ST_MERGE) | (clu_state == ST_WRITE)) ? mg_victim_slot :
-      sc_pick[SLOT_IDX_W-1:0];
-
-  assign em_trg_fire = ((clu_state == ST_MERGE) & mg_early & mg_victim_trig) |
-      ((clu_state == ST_SCAN_EMIT) & (sc_pick_hold | sc_pick_needs_trig));
-
-  assign em_rec_fire = ((clu_state == ST_WRITE) & mg_early) |
-      ((clu_state == ST_SCAN_EMIT) & ~sc_pick_hold & ~sc_pick_needs_trig) |
-      (clu_state == ST_SCAN_RECORD);
   assign em_rec_early = (clu_state == ST_WRITE);
-
-  assign wb_trig_set = em_trg_fire;
-  assign wb_trig_slot = em_index;
 
   // ==========================================================================
   // Control state machine
@@ -565,6 +562,83 @@ module ovf_cluster #(
   end
 
   // ==========================================================================
+  // Registered selects and strobes
+  // ==========================================================================
+  // The beam view, the emission select and every strobe into the slots are
+  // decoded one cycle early and registered, so that no decode of the state
+  // fans out to every beam's slots. Each register holds exactly the value
+  // that the decode of the state would give in the next cycle. MERGE and
+  // WRITE always follow SELECT and MERGE, so their strobes are decoded from
+  // the current state.
+  wire    [    BEAM_W-1:0] nx_scan_beam;
+  wire    [    FLAT_W-1:0] nx_pick;
+  wire                     nx_pick_needs;
+  wire    [    BEAM_W-1:0] nx_sel_beam;
+  wire    [SLOT_IDX_W-1:0] nx_em_index;
+  wire    [    FLAT_W-1:0] nx_em_flat;
+  wire    [    FLAT_W-1:0] nx_write_flat;
+  wire                     nx_write;
+  wire                     nx_scan_emit;
+  wire                     nx_trg_fire;
+  wire                     nx_rec_fire;
+  wire                     nx_pop_slot;
+  integer                  flat;
+
+  assign nx_scan_beam = (clu_state == ST_SCAN_MASK) ? clu_scan_beam[BEAM_W-1:0] + 1'b1 :
+      (clu_pop ? {BEAM_W{1'b0}} : clu_scan_beam[BEAM_W-1:0]);
+  assign nx_pick = (clu_state == ST_SCAN_PICK) ? sc_oldest_index : sc_pick;
+  assign nx_pick_needs = sc_needs[sc_oldest_index];
+
+  assign nx_sel_beam = (clu_state_next == ST_SCAN_MASK) ? nx_scan_beam :
+      (((clu_state_next == ST_SCAN_EMIT) | (clu_state_next == ST_SCAN_RECORD)) ?
+      nx_pick[FLAT_W-1:SLOT_IDX_W] : (clu_pop ? f_beam : it_beam));
+
+  assign nx_em_index = (clu_state == ST_SELECT) ? mg_victim_slot_now :
+      ((clu_state == ST_MERGE) ? mg_victim_slot : nx_pick[SLOT_IDX_W-1:0]);
+  assign nx_em_flat = {nx_sel_beam, nx_em_index};
+
+  assign nx_write = (clu_state == ST_MERGE);
+  assign nx_write_flat = {it_beam, mg_target_slot};
+
+  assign nx_scan_emit = (clu_state_next == ST_SCAN_EMIT);
+  assign nx_trg_fire = ((clu_state == ST_SELECT) & mg_early_trig_now) |
+      (nx_scan_emit & ((|sc_hold) | nx_pick_needs));
+  assign nx_rec_fire = (nx_write & mg_early) | (nx_scan_emit & ~(|sc_hold) & ~nx_pick_needs) |
+      (clu_state_next == ST_SCAN_RECORD);
+  assign nx_pop_slot = (clu_state_next == ST_IDLE) | (clu_state_next == ST_WRITE) |
+      (clu_state_next == ST_RETIRE);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clu_pop_slot    <= 1'b1;
+      clu_sel_beam    <= {BEAM_W{1'b0}};
+      clu_sel_onehot  <= {{(N_BEAM - 1) {1'b0}}, 1'b1};
+      clu_view        <= {NS{1'b0}};
+      em_select       <= {NS{1'b0}};
+      em_trg_fire     <= 1'b0;
+      em_rec_fire     <= 1'b0;
+      wb_write_strobe <= {NS{1'b0}};
+      wb_young_strobe <= {NS{1'b0}};
+      wb_trig_strobe  <= {NS{1'b0}};
+    end else begin
+      clu_pop_slot <= nx_pop_slot;
+      clu_sel_beam <= nx_sel_beam;
+      em_trg_fire  <= nx_trg_fire;
+      em_rec_fire  <= nx_rec_fire;
+      for (flat = 0; flat < N_BEAM; flat = flat + 1) begin
+        clu_sel_onehot[flat] <= (nx_sel_beam == flat[BEAM_W-1:0]);
+      end
+      for (flat = 0; flat < NS; flat = flat + 1) begin
+        clu_view[flat]        <= (nx_sel_beam == flat[FLAT_W-1:SLOT_IDX_W]) & clu_valid_next[flat];
+        em_select[flat]       <= (nx_em_flat == flat[FLAT_W-1:0]);
+        wb_write_strobe[flat] <= nx_write & (nx_write_flat == flat[FLAT_W-1:0]);
+        wb_young_strobe[flat] <= nx_write & ~mg_any_hit & (nx_write_flat == flat[FLAT_W-1:0]);
+        wb_trig_strobe[flat]  <= nx_trg_fire & (nx_em_flat == flat[FLAT_W-1:0]);
+      end
+    end
+  end
+
+  // ==========================================================================
   // Valid bits (outside the clock gates)
   // ==========================================================================
   assign clu_valid_set = {SLOTS{wb_write}} & mg_target;
@@ -582,30 +656,43 @@ module ovf_cluster #(
   // ==========================================================================
   // Trigger and record outputs
   // ==========================================================================
-  reg                 trg_valid;
-  reg  [  BEAM_W-1:0] trg_beam;
-  reg  [   RES_W-1:0] trg_res;
-  reg  [    DM_W-1:0] trg_trial;
-  reg  [ WIDTH_W-1:0] trg_width;
-  reg  [    SN_W-1:0] trg_snr;
-  reg  [  TIME_W-1:0] trg_time;
-  reg                 rec_valid;
-  reg  [RECORD_W-1:0] rec_data;
-  reg  [        15:0] rec_seq;
-  reg                 evt_point;
-  reg                 evt_closed;
-  reg                 evt_early;
-  reg                 tag_retire;
-  reg  [ EPOCH_W-1:0] epoch_done;
-  wire [    CE_W-1:0] em_slot;
-  wire                em_rec_trig;
-  wire [   RND_W-1:0] em_rec_first;
-  wire [   RND_W-1:0] em_rec_last;
-  wire [   RND_W-1:0] em_rec_est_rnd;
-  wire [         7:0] em_rec_flags;
+  reg                    trg_valid;
+  reg     [  BEAM_W-1:0] trg_beam;
+  reg     [   RES_W-1:0] trg_res;
+  reg     [    DM_W-1:0] trg_trial;
+  reg     [ WIDTH_W-1:0] trg_width;
+  reg     [    SN_W-1:0] trg_snr;
+  reg     [  TIME_W-1:0] trg_time;
+  reg                    rec_valid;
+  reg     [RECORD_W-1:0] rec_data;
+  reg     [        15:0] rec_seq;
+  reg                    evt_point;
+  reg                    evt_closed;
+  reg                    evt_early;
+  reg                    tag_retire;
+  reg     [ EPOCH_W-1:0] epoch_done;
+  reg     [    CE_W-1:0] em_slot;
+  wire                   em_rec_trig;
+  wire    [   RND_W-1:0] em_rec_first;
+  wire    [   RND_W-1:0] em_rec_last;
+  wire    [   RND_W-1:0] em_rec_est_rnd;
+  wire    [         7:0] em_rec_flags;
 
-  assign em_slot        = v_entry[em_index];
-  assign em_rec_trig    = v_trig[em_index];
+  // emitted slot, an AND-OR over the registered one-hot select
+  integer                em_beam;
+  integer                em_slot_index;
+
+  always @(*) begin
+    em_slot = {CE_W{1'b0}};
+    for (em_beam = 0; em_beam < N_BEAM; em_beam = em_beam + 1) begin
+      for (em_slot_index = 0; em_slot_index < SLOTS; em_slot_index = em_slot_index + 1) begin
+        em_slot = em_slot | ({CE_W{em_select[em_beam*SLOTS+em_slot_index]}} &
+            clu_beam_slots[em_beam][em_slot_index*CE_W+:CE_W]);
+      end
+    end
+  end
+
+  assign em_rec_trig    = |(em_select & clu_trig_all);
   assign em_rec_first   = em_slot[CE_FIRST+:RND_W];
   assign em_rec_last    = em_slot[CE_LAST+:RND_W];
   assign em_rec_est_rnd = em_slot[CE_EST_RND+:RND_W];

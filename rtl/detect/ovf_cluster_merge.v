@@ -31,8 +31,9 @@ module ovf_cluster_merge #(
     mg_target,
     mg_target_slot,
     mg_victim_slot,
+    mg_victim_slot_now,
     mg_early,
-    mg_victim_trig,
+    mg_early_trig_now,
     mg_entry,
     mg_entry_trig
 );
@@ -76,8 +77,9 @@ module ovf_cluster_merge #(
   output [SLOTS-1:0] mg_target;
   output [SLOT_IDX_W-1:0] mg_target_slot;
   output [SLOT_IDX_W-1:0] mg_victim_slot;
+  output [SLOT_IDX_W-1:0] mg_victim_slot_now;
   output mg_early;
-  output mg_victim_trig;
+  output mg_early_trig_now;
   output [CE_W-1:0] mg_entry;
   output mg_entry_trig;
 
@@ -275,11 +277,25 @@ module ovf_cluster_merge #(
       .ol_index (se_win_index)
   );
 
+  // An early close in MERGE triggers the victim when it crossed the trigger
+  // threshold and has not triggered yet. The test is made here, a cycle
+  // ahead, so that the slot's trigger strobe can be registered.
+  wire [SLOTS-1:0] se_victim_ready;
+  wire             se_early_now;
+
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_victim
+      assign se_victim_ready[slot] = ~v_trig[slot] & (v_snr[slot] >= clu_trig_act);
+    end
+  endgenerate
+
+  assign se_early_now = ~(|cm_hit) & (&v_valid);
+
   // A later point takes the peak only with strictly higher S/N. The estimate
   // floor is the merged peak's S/N less a quarter, rounded so that it never
   // exceeds that S/N.
   assign se_point_wins_now = ~(|cm_hit) | (it_snr > v_snr[se_win_index]);
-  assign se_peak_snr_now   = se_point_wins_now ? it_snr : v_snr[se_win_index];
+  assign se_peak_snr_now = se_point_wins_now ? it_snr : v_snr[se_win_index];
 
   always @(*) begin
     for (i = 0; i < SLOTS; i = i + 1) begin
@@ -424,12 +440,12 @@ module ovf_cluster_merge #(
   assign mg_hit = cm_hit;
   assign mg_any_hit = se_any_hit;
   assign mg_victim_slot = se_pick_slot;
+  assign mg_victim_slot_now = se_pick_index;
   assign mg_target_slot = (se_any_hit | se_full) ? se_pick_slot : index_of(se_free);
   assign mg_early = ~se_any_hit & se_full;
   assign mg_target = (se_any_hit | se_full) ? se_pick : se_free;
   assign mg_entry = {mg_gap, wb_members, mg_est, mg_peak, mg_dmax, mg_dmin, it_rnd, mg_first};
   assign mg_entry_trig = se_any_hit & mg_trig;
-  assign mg_victim_trig = ~v_trig[mg_pick_index] & (|se_pick) &
-      (v_snr[mg_pick_index] >= clu_trig_act);
+  assign mg_early_trig_now = se_early_now & (|se_pick_now) & se_victim_ready[se_pick_index];
 
 endmodule

@@ -10,7 +10,6 @@ module ovf_cluster_order #(
     clk,
     rst_n,
     or_young,
-    or_young_slot,
     or_sel_beam,
     or_older,
     or_view
@@ -22,14 +21,11 @@ module ovf_cluster_order #(
   // Sizes
   // ==========================================================================
   localparam integer SLOTS = CLUSTER_SLOTS;
-  localparam integer SLOT_IDX_W = $clog2(SLOTS);
   localparam integer NS = N_BEAM * SLOTS;
-  localparam integer FLAT_W = BEAM_W + SLOT_IDX_W;
 
   input clk;
   input rst_n;
-  input or_young;
-  input [FLAT_W-1:0] or_young_slot;
+  input [NS-1:0] or_young;
   input [BEAM_W-1:0] or_sel_beam;
   output [NS*NS-1:0] or_older;
   output [SLOTS*SLOTS-1:0] or_view;
@@ -43,11 +39,9 @@ module ovf_cluster_order #(
   // younger than every other slot, and a merge keeps the order of the slot
   // it keeps. The relation is exact between slots that are both open.
   // The bits sit outside the clock gates because a new cluster in one beam
-  // changes the bits of every beam.
-  wire [NS-1:0] or_young_onehot;
-
-  assign or_young_onehot = {{(NS - 1) {1'b0}}, or_young} << or_young_slot;
-
+  // changes the bits of every beam. or_young is a registered one-hot strobe
+  // and there is no common enable, so each strobe bit drives one row and
+  // one column only.
   genvar row;
   genvar col;
   generate
@@ -62,12 +56,10 @@ module ovf_cluster_order #(
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             or_upper <= {UPPER{1'b0}};
-          end else if (or_young) begin
-            if (or_young_onehot[row]) begin
-              or_upper <= {UPPER{1'b0}};
-            end else begin
-              or_upper <= or_upper | or_young_onehot[NS-1:row+1];
-            end
+          end else if (or_young[row]) begin
+            or_upper <= {UPPER{1'b0}};
+          end else begin
+            or_upper <= or_upper | or_young[NS-1:row+1];
           end
         end
 

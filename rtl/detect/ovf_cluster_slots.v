@@ -13,34 +13,28 @@ module ovf_cluster_slots #(
     test_en,
     sl_gate_en,
     sl_write,
-    sl_write_slot,
     sl_write_data,
     sl_write_trig,
     sl_trig_set,
-    sl_trig_slot,
     sl_slots,
     sl_triggered
 );
 
   `include "ovf_params.vh"
 
-  localparam integer SLOT_IDX_W = $clog2(CLUSTER_SLOTS);
-
   input clk;
   input rst_n;
   input test_en;
   input sl_gate_en;
-  input sl_write;
-  input [SLOT_IDX_W-1:0] sl_write_slot;
+  input [CLUSTER_SLOTS-1:0] sl_write;
   input [ENTRY_W-1:0] sl_write_data;
   input sl_write_trig;
-  input sl_trig_set;
-  input [SLOT_IDX_W-1:0] sl_trig_slot;
+  input [CLUSTER_SLOTS-1:0] sl_trig_set;
   output [CLUSTER_SLOTS*ENTRY_W-1:0] sl_slots;
   output [CLUSTER_SLOTS-1:0] sl_triggered;
 
   // ==========================================================================
-  // Clock gate
+  // Beam clock gate
   // ==========================================================================
   wire sl_clk;
 
@@ -54,40 +48,43 @@ module ovf_cluster_slots #(
   // ==========================================================================
   // Slot contents
   // ==========================================================================
-  reg [ENTRY_W-1:0] sl_data[0:CLUSTER_SLOTS-1];
+  // Each slot is clocked through its own gate, opened by the registered
+  // one-hot write strobe, so the write reaches the entry flops as a clock
+  // enable and no enable net fans out over the entry's bits.
+  genvar index;
+  generate
+    for (index = 0; index < CLUSTER_SLOTS; index = index + 1) begin : g_slot
+      wire               sl_slot_clk;
+      reg  [ENTRY_W-1:0] sl_data;
 
-  always @(posedge sl_clk) begin
-    if (sl_write) begin
-      sl_data[sl_write_slot] <= sl_write_data;
+      ovf_clock_gate u_gate (
+          .clk    (sl_clk),
+          .en     (sl_write[index]),
+          .test_en(test_en),
+          .gclk   (sl_slot_clk)
+      );
+
+      always @(posedge sl_slot_clk) begin
+        sl_data <= sl_write_data;
+      end
+
+      assign sl_slots[index*ENTRY_W+:ENTRY_W] = sl_data;
     end
-  end
+  endgenerate
 
   // ==========================================================================
   // Triggered flags
   // ==========================================================================
   reg [CLUSTER_SLOTS-1:0] sl_trig;
-  integer trig_slot;
 
   always @(posedge sl_clk or negedge rst_n) begin
     if (!rst_n) begin
       sl_trig <= {CLUSTER_SLOTS{1'b0}};
     end else begin
-      for (trig_slot = 0; trig_slot < CLUSTER_SLOTS; trig_slot = trig_slot + 1) begin
-        if (sl_write && (sl_write_slot == trig_slot[SLOT_IDX_W-1:0])) begin
-          sl_trig[trig_slot] <= sl_write_trig;
-        end else if (sl_trig_set && (sl_trig_slot == trig_slot[SLOT_IDX_W-1:0])) begin
-          sl_trig[trig_slot] <= 1'b1;
-        end
-      end
+      sl_trig <= (sl_write & {CLUSTER_SLOTS{sl_write_trig}}) |
+          (~sl_write & (sl_trig | sl_trig_set));
     end
   end
-
-  genvar index;
-  generate
-    for (index = 0; index < CLUSTER_SLOTS; index = index + 1) begin : g_out
-      assign sl_slots[index*ENTRY_W+:ENTRY_W] = sl_data[index];
-    end
-  endgenerate
 
   assign sl_triggered = sl_trig;
 
