@@ -66,10 +66,11 @@ ovf_sram_macro         rtl/common/ovf_sram_macro.v           one fakeram7 macro 
 ovf_clock_gate         rtl/common/ovf_clock_gate.v           latch-based clock gate with test enable
 ovf_reset_sync         rtl/common/ovf_reset_sync.v           reset release synchronizer
 ovf_fifo               rtl/common/ovf_fifo.v                 synchronous FIFO, flop storage
+ovf_ram_fifo           rtl/common/ovf_ram_fifo.v             synchronous FIFO, RAM storage, flop head
 ovf_rsqrt              rtl/common/ovf_rsqrt.v                pipelined reciprocal square root
 =====================  ====================================  ===========================================
 
-Every module except the generic ones (``ovf_sram_sp``, ``ovf_sram_macro``, ``ovf_clock_gate``, ``ovf_reset_sync``, ``ovf_fifo`` and ``ovf_oldest``) includes ``ovf_params.vh`` after its parameter list and takes the parameters N_BEAM, N_CHAN, N_DM and STREAM_WORDS, whether it uses them or not, so that one parameter set serves every instance. The generic modules take only their own parameters, if any. Modules that decode register fields also include ``ovf_regs.vh``.
+Every module except the generic ones (``ovf_sram_sp``, ``ovf_sram_macro``, ``ovf_clock_gate``, ``ovf_reset_sync``, ``ovf_fifo``, ``ovf_ram_fifo`` and ``ovf_oldest``) includes ``ovf_params.vh`` after its parameter list and takes the parameters N_BEAM, N_CHAN, N_DM and STREAM_WORDS, whether it uses them or not, so that one parameter set serves every instance. The generic modules take only their own parameters, if any. Modules that decode register fields also include ``ovf_regs.vh``.
 
 Buses
 =====
@@ -241,6 +242,30 @@ clu_time_tag       TAG_W       tag whose time is wanted
 dec_time           TIME_W      time of that tag (from the decimator)
 =================  ==========  =============================================================
 
+Dedispersion engine
+===================
+
+The sequencer breaks each job into groups of up to ENGINE_LANES plan operations of one beam and writes them into the 16-entry issue queue of ``ovf_dd_issue``. Each cycle the queue issues up to ENGINE_LANES operations in plan order, one per lane, and the lanes take them into stage 1 with their plan entry, beam, resolution, step and current operand. An operation that must wait stops every operation behind it in that cycle. The reasons to wait are listed below.
+
+===========================================================  =============================================
+Operation                                                    Waits until
+===========================================================  =============================================
+trial result or job marker, no trial credit left             the trial output returns a credit
+ring write, no row slot free                                 the row FIFO frees a slot
+first operation of a level, writes of its beam still open    every earlier write of its beam has completed
+pop of a level FIFO value not yet in the prefetch buffer     the value reaches the prefetch buffer
+move from a second job-buffer word in the cycle              the next cycle
+slot release behind another release in the cycle             the next cycle
+===========================================================  =============================================
+
+The issue fields of the four oldest entries (the operation flags, the beam and the job-buffer word of a move) are held in a registered head window. The window moves on by the number of lanes issued and refills from the queue entries behind it or from a group written in the same cycle. Lanes issue as a prefix, so each lane is checked against every entry ahead of it in the window, whether or not that entry issues. The four checks therefore run in parallel from registers, and the number issued is the length of the prefix that passes.
+
+Moves issued in one cycle must read the same job-buffer word. Each entry records, when it is written, whether its word equals that of the previous move in the queue. A move with another move ahead of it in the window waits when this flag shows a different word. A move behind a mismatch waits anyway, so the flag stands in for a comparison with the first move.
+
+The payload of the lanes is read from the queue at the read pointer and goes only to the stage 1 registers. The state-memory stall arrives late in the cycle, so the lanes are chosen as if the state memory accepts, and the stall only clears the issue.
+
+The level hazard scoreboard counts, per beam, the writes issued and not yet completed. A level FIFO push and a suppressed ring write complete at write-back, and a ring write when the state memory accepts it. The writes issued in a cycle are held in their own count for one cycle and then added to the scoreboard, which keeps the adder off the issue path, and the level check reads both counts. No write completes in the cycle after its issue, so the delayed add changes no decision.
+
 Matched filter
 ==============
 
@@ -292,11 +317,35 @@ MERGE    merged peak, estimate point, extents, flags and member counts
 WRITE    slot write, valid bits, creation order, record of an early close
 =======  ======================================================================================
 
-The slots of each beam sit in their own ``ovf_cluster_slots`` behind a clock gate, which runs while the beam is enabled in the active or pending configuration or holds an open cluster. Valid bits and the creation order sit outside the gates. The creation order is one bit per pair of the N_BEAM x CLUSTER_SLOTS slots, set when the lower-numbered slot was opened first, so the other half of the relation is its complement. Instances of ``ovf_oldest`` find the kept slot or the victim, the winning peak and the best estimate within a beam, each under its own order, and the next pick of the scan across every beam.
+The slots of each beam sit in their own ``ovf_cluster_slots`` behind a clock gate, which runs while the beam is enabled in the active or pending configuration or holds an open cluster. Inside it every slot has a second gate, opened for one cycle by the slot's write strobe, so the entry flops take the write as a gated clock and carry no enable. Valid bits and the creation order sit outside the gates. The creation order is one bit per pair of the N_BEAM x CLUSTER_SLOTS slots, set when the lower-numbered slot was opened first, so the other half of the relation is its complement. Instances of ``ovf_oldest`` find the kept slot or the victim, the winning peak and the best estimate within a beam, each under its own order, and the next pick of the scan across every beam.
+
+Every select and strobe that reaches the slots of all beams starts at a flop. The beam view, the emission select (one bit per slot of every beam), the trigger and record strobes, the point FIFO's pop slot and the per-slot write, trigger-set and creation-order strobes are decoded a cycle early from the next state and the inputs that decide it, and registered. Each register holds exactly the value that the decode of the current state would give, so the cycle behaviour at the ports is that of the decoded state. MERGE always follows SELECT and WRITE always follows MERGE, so the trigger of an early-close victim is decided in SELECT and the slot write in MERGE. The beam view has its own registered select for every slot of every beam, which also carries the slot's valid bit, so an invalid slot reads as zero in the view. No stage uses the fields of an invalid slot.
 
 Each slot holds an estimate point (S/N, resolution, trial, width, round, time and epoch) beside its peak. COMPARE ranks the estimates of the beam's slots pairwise, the coarser resolution first, then the higher S/N, then the earlier opening, and ranks each against the point, which loses a tie. SELECT registers the floor S - (S >> EST_SHIFT) of the merged peak's S/N and the peak's resolution. MERGE takes the best-ranked of the joined estimates and the point among those at or above the floor, and keeps it only when its resolution is coarser than the peak's. Otherwise the estimate is the peak. Neither an estimate nor the point can have a higher S/N than the merged peak, so the result equals that of the ordered rule in the interface specification. The trigger and the record take their position from the estimate and their S/N from the peak.
 
 The scan spends one cycle per beam marking the held peaks and the expired clusters. It then takes the marked clusters one at a time in creation order, held peaks first, with a pick cycle and an emit cycle each and one more cycle for a record after a trigger at close. The next item waits for the scan, so the longest scan is N_BEAM + 5 x N_BEAM x CLUSTER_SLOTS + 2 cycles.
+
+DMA
+===
+
+The DMA queues the clusterer's records in a record FIFO of RECORD_FIFO_DEPTH records and writes each one as a burst of four 64-bit beats. A launch takes the head record when the DMA is enabled, neither ERR nor DRAIN is set, the ring has room, fewer than DMA_OUTSTANDING bursts are outstanding, the previous burst has loaded its last beat and the AW register is free or being accepted. The launch loads the slot address into the AW register and starts the beat counter, so AW and W run independently. Beats are selected from the head record into the W register, and the head pops when its last beat is loaded. A head record that finds the DMA disabled, halted or the ring full while no burst is loading is popped and dropped, one per cycle. Drops from the input, the head and discarded responses can meet in one cycle, so they are kept as a debt that raises ``dma_evt_drop`` once per cycle.
+
+The record FIFO is ``ovf_ram_fifo``, which keeps its records in one ``ovf_sram_sp`` of RECORD_FIFO_DEPTH words of RECORD_W bits behind a head of flops. The wrapper's table maps the RAM to ten fakeram7_64x28 macros in synthesis. Its parts are given below for the DMA's settings of no request stage and no read data stage.
+
+==============  ================================  ==============================================
+Part            Size                              Job
+==============  ================================  ==============================================
+count           0 to RECORD_FIFO_DEPTH            ``in_ready``, the full test
+RAM             RECORD_FIFO_DEPTH x RECORD_W      records behind the head
+read pipeline   1 + IN_STAGES + OUT_STAGES (1)    RAM reads not yet in the head
+head            read latency + 2 (3 records)      ``out_data``, source of the beat select
+==============  ================================  ==============================================
+
+A record is written straight into the head when the RAM and the read pipeline are empty and the head has a free slot, so an empty FIFO shows a record in the next cycle and passes one per cycle. Any other record is written to the RAM. The RAM has one port, and a write always takes it, because the record input has no ready. A read is issued when the port is free, the RAM holds a record and the head will have a slot for the data once the reads in flight have returned. These decisions use registered state and the record valid only, never the pop, so the DMA's launch and drop logic stays off the macro pins. The head therefore holds one record more than the read latency needs, and the RAM supplies one pop per cycle.
+
+The count covers the RAM, the read pipeline and the head, and ``in_ready`` depends on the count alone. The FIFO therefore holds exactly RECORD_FIFO_DEPTH records and refuses a record in a cycle in which it is full, even if the head pops. A record that passes through the RAM costs a write and a read, so while records wait in the RAM the FIFO moves at most one record every two cycles. The AXI side takes at most one record every four cycles, so the limit matters only to the head drop, which pops one record per cycle. While records keep arriving, the drop can fall behind them, and the records it has not reached stay queued for the next launch or drop. Every record is still written or counted as dropped exactly once.
+
+The RAM's sleep input is tied low. ``m_axi_bready`` is gated by the unit's out-of-reset flag (``dma_live_q``, an ``ovf_live_flag``).
 
 Configuration distribution
 ==========================
