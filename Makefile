@@ -118,9 +118,9 @@ synth: check-filelist
 	OVF_DATA_PINS_ONLY=1 $(ORFS) WORK_HOME=$(CURDIR)/$(BUILD)/syn/chip OVF_SIZE=chip synth-report
 	$(PYTHON) scripts/synth_summary.py $(BUILD)/syn/chip/reports/asap7/$(TOP)_chip/base
 
-# make pnr lays out each unit alone at the test size, because the whole block
-# is past the flow's practical size. PNR_UNITS picks the units, and UNIT_LIST_*
-# gives each one its file list.
+# make pnr lays out each unit alone at the test size or at its PNR_PARAMS_*
+# size, because the whole block is past the flow's practical size. PNR_UNITS
+# picks the units, and UNIT_LIST_* gives each one its file list.
 PNR_UNITS ?= ovf_regs ovf_trigger ovf_peak ovf_ingest ovf_dma \
              ovf_decimator ovf_norm_requant ovf_norm_stats ovf_rfi \
              ovf_mf ovf_cluster ovf_state_mem ovf_dd_engine
@@ -139,9 +139,30 @@ UNIT_LIST_ovf_cluster      := rtl/detect/detect.f
 UNIT_LIST_ovf_trigger      := rtl/output/output.f
 UNIT_LIST_ovf_dma          := rtl/output/output.f
 
+# Units past 40,000 cells at the test size are laid out at a reduced size of
+# their own parameters, as the sign-off rules allow, because the router needs
+# about 0.36 MB a cell. Each set keeps every stage and kind of memory. The
+# decimator grows N_CHAN so that its sum RAMs are macros as in the chip.
+# ovf_rfi keeps the test size, because its smaller sets save under a tenth.
+PNR_PARAMS_ovf_decimator   := N_BEAM 4 N_CHAN 128 N_DM 128 STREAM_WORDS 6144
+PNR_PARAMS_ovf_state_mem   := N_BEAM 4 N_CHAN 64 N_DM 64 STREAM_WORDS 1536 SM_LANES 2 SM_BANKS 4
+PNR_PARAMS_ovf_cluster     := N_BEAM 2 N_CHAN 64 N_DM 128 STREAM_WORDS 6144
+PNR_PARAMS_ovf_dd_engine   := N_BEAM 2 N_CHAN 32 N_DM 64 STREAM_WORDS 1536
+PNR_PARAMS_ovf_mf          := N_BEAM 2 N_CHAN 32 N_DM 32 STREAM_WORDS 512
+
 PNR_HOME = $(CURDIR)/$(BUILD)/pnr
 UNIT_FLOW = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk OVF_TOP=$* \
-            OVF_FILELIST=$(UNIT_LIST_$*) OVF_SIZE=test WORK_HOME=$(PNR_HOME)
+            OVF_FILELIST=$(UNIT_LIST_$*) OVF_SIZE=test OVF_PARAMS="$(PNR_PARAMS_$*)" \
+            WORK_HOME=$(PNR_HOME)
+
+# The flow names a unit's folders by unit and size only, and its synthesis
+# does not depend on parameters, so a unit whose set has changed is cleared.
+PNR_FRESH = stamp=$(PNR_HOME)/$*.params; \
+            if [ "$$(cat $$stamp 2>/dev/null)" != "$(PNR_PARAMS_$*)" ]; then \
+              echo "$*: parameter set changed, clearing its flow folders"; \
+              rm -rf $(foreach dir,logs objects reports results,$(PNR_HOME)/$(dir)/asap7/$*_test); \
+              mkdir -p $(PNR_HOME); echo "$(PNR_PARAMS_$*)" > $$stamp; \
+            fi
 
 # Every unit is laid out even after one fails, so that one run shows them all.
 # A unit whose flow stopped keeps older reports, so it is failed by name.
@@ -157,6 +178,7 @@ pnr:
 pnr-%:
 	@test -d $(FLOW_HOME) || { echo "error: FLOW_HOME $(FLOW_HOME) not found"; exit 1; }
 	@test -n "$(UNIT_LIST_$*)" || { echo "error: no file list for unit $*"; exit 1; }
+	@$(PNR_FRESH)
 	rm -f $(PNR_HOME)/reports/asap7/$*_test/base/6_ovf_*.rpt
 	$(UNIT_FLOW) finish
 	$(PYTHON) scripts/check_pnr.py $(PNR_HOME) $*
@@ -164,6 +186,7 @@ pnr-%:
 # Synthesis alone, to size a unit before it is laid out
 pnr-synth-%:
 	@test -n "$(UNIT_LIST_$*)" || { echo "error: no file list for unit $*"; exit 1; }
+	@$(PNR_FRESH)
 	$(UNIT_FLOW) synth
 
 # ============================================================================
@@ -207,7 +230,8 @@ power-%:
 	OVF_SAIF=$(POWER_HOME)/top/activity.saif OVF_SCOPE=ovf_top/u_$(*:ovf_%=%) \
 	  OVF_ACTIVITY=$(POWER_HOME)/top/u_$(*:ovf_%=%).act OVF_POWER_REPORT=$(POWER_HOME)/$*.rpt \
 	  $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk OVF_TOP=$* \
-	  OVF_FILELIST=$(UNIT_LIST_$*) OVF_SIZE=test WORK_HOME=$(POWER_HOME)/flow \
+	  OVF_FILELIST=$(UNIT_LIST_$*) OVF_SIZE=test OVF_PARAMS="$(PNR_PARAMS_$*)" \
+	  WORK_HOME=$(POWER_HOME)/flow \
 	  RESULTS_DIR=$(POWER_PNR_HOME)/results/asap7/$*_test/base \
 	  run RUN_SCRIPT=$(CURDIR)/scripts/power_report.tcl
 
