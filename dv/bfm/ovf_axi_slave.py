@@ -19,10 +19,20 @@ class AxiWriteSlave:
     each response waits a random delay. error_for(burst_index) returns the
     BRESP of a burst (OKAY by default). Python wakes on the clock only while
     a burst is in progress or a response is owed.
+
+    stalls maps "aw", "w" and "b" to (start probability per cycle, longest
+    stall in cycles): each channel then also holds its ready or valid low for
+    stretches of its own, drawn from a generator separate from the default
+    one. b_long is (probability, (shortest, longest)) of a long response
+    delay. With stalls set, BVALID stays high once offered until BREADY.
+    check_handshakes records in protocol_errors any AWVALID or WVALID that
+    drops or changes its payload before its ready, a missing or early WLAST
+    and a fixed AW field other than the specified one.
     """
 
     def __init__(self, dut, clock, seed=1, aw_rate=1.0, w_rate=1.0, b_rate=1.0,
-                 b_delay=(0, 0), error_for=None):
+                 b_delay=(0, 0), error_for=None, stalls=None, b_long=None,
+                 check_handshakes=False):
         self.dut = dut
         self.clock = clock
         self.rng = random.Random(seed)
@@ -39,6 +49,18 @@ class AxiWriteSlave:
         self.b_events = []          # (cycle, bresp) of every accepted response
         self.words = []
         self.data_bursts = deque()  # data bursts that arrived ahead of their address
+        self.stalls = stalls
+        self.b_long = b_long
+        self.stall_rng = random.Random(seed * 7919 + 17)
+        self.stall_left = {"aw": 0, "w": 0, "b": 0}
+        self.b_offered = False
+        self.check_handshakes = check_handshakes
+        self.aw_held = None
+        self.w_held = None
+        self.w_beats = 0
+        self.stalled_cycles = {"aw": 0, "w": 0, "b": 0}
+        self.valid_waits = {"aw": 0, "w": 0}
+        self.aw_offers = []         # first cycle of each AWVALID, with check_handshakes
         dut.m_axi_awready.value = 0
         dut.m_axi_wready.value = 0
         dut.m_axi_bvalid.value = 0
@@ -63,6 +85,10 @@ class AxiWriteSlave:
         self.pending.clear()
         self.words = []
         self.dut.m_axi_bvalid.value = 0
+        self.b_offered = False
+        self.aw_held = None
+        self.w_held = None
+        self.w_beats = 0
 
     async def run(self):
         dut = self.dut
@@ -82,14 +108,23 @@ class AxiWriteSlave:
                 for entry in self.pending:
                     entry[0] -= cycle() - before
                 continue
-            dut.m_axi_awready.value = int(self.rng.random() < self.aw_rate)
-            dut.m_axi_wready.value = int(self.rng.random() < self.w_rate)
-            offer_b = bool(self.pending) and self.pending[0][0] <= 0 and \
-                self.rng.random() < self.b_rate
+            if self.stalls is None:
+                dut.m_axi_awready.value = int(self.rng.random() < self.aw_rate)
+                dut.m_axi_wready.value = int(self.rng.random() < self.w_rate)
+                offer_b = bool(self.pending) and self.pending[0][0] <= 0 and \
+                    self.rng.random() < self.b_rate
+            else:
+                dut.m_axi_awready.value = int(self._ready("aw", self.aw_rate))
+                dut.m_axi_wready.value = int(self._ready("w", self.w_rate))
+                offer_b = self.b_offered or (bool(self.pending) and self.pending[0][0] <= 0
+                                             and self._ready("b", self.b_rate))
+                self.b_offered = offer_b
             dut.m_axi_bvalid.value = int(offer_b)
             if offer_b:
                 dut.m_axi_bresp.value = self.pending[0][1]
             await RisingEdge(self.clock)
+            if self.check_handshakes:
+                self._check_handshakes()
             if value(dut.m_axi_awvalid) and value(dut.m_axi_awready):
                 self._check_aw()
                 self.addresses.append(value(dut.m_axi_awaddr))
@@ -107,9 +142,68 @@ class AxiWriteSlave:
             if offer_b and value(dut.m_axi_bready) and self.pending:
                 self.b_events.append((cycle(), self.pending[0][1]))
                 self.pending.popleft()
+                self.b_offered = False
                 dut.m_axi_bvalid.value = 0
             for entry in self.pending:
                 entry[0] -= 1
+
+    def _ready(self, channel, rate):
+        """Ready (or BVALID) of one channel under its own random stalls."""
+        if self.stall_left[channel] > 0:
+            self.stall_left[channel] -= 1
+            self.stalled_cycles[channel] += 1
+            return False
+        start, longest = self.stalls.get(channel, (0.0, 0))
+        if start and self.stall_rng.random() < start:
+            self.stall_left[channel] = self.stall_rng.randint(1, longest) - 1
+            self.stalled_cycles[channel] += 1
+            return False
+        return self.stall_rng.random() < rate
+
+    def _check_handshakes(self):
+        """Valid held until ready with a stable payload, WLAST on the fourth beat only."""
+        dut = self.dut
+        aw_valid, aw_ready = value(dut.m_axi_awvalid), value(dut.m_axi_awready)
+        w_valid, w_ready = value(dut.m_axi_wvalid), value(dut.m_axi_wready)
+        now = cycle()
+        if aw_valid and self.aw_held is None:
+            self.aw_offers.append(now)
+        if self.aw_held is not None:
+            if not aw_valid:
+                self.protocol_errors.append(f"cycle {now}: AWVALID dropped before AWREADY")
+            elif self._aw_payload() != self.aw_held:
+                self.protocol_errors.append(f"cycle {now}: AW payload changed while stalled")
+        self.aw_held = self._aw_payload() if aw_valid and not aw_ready else None
+        self.valid_waits["aw"] += int(self.aw_held is not None)
+        if aw_valid and aw_ready:
+            fixed = (value(dut.m_axi_awlock), value(dut.m_axi_awcache),
+                     value(dut.m_axi_awprot), value(dut.m_axi_awqos))
+            if fixed != (0, 0b0011, 0, 0):
+                self.protocol_errors.append(f"cycle {now}: AW lock, cache, prot, qos {fixed}")
+        if self.w_held is not None:
+            if not w_valid:
+                self.protocol_errors.append(f"cycle {now}: WVALID dropped before WREADY")
+            elif self._w_payload() != self.w_held:
+                self.protocol_errors.append(f"cycle {now}: W payload changed while stalled")
+        self.w_held = self._w_payload() if w_valid and not w_ready else None
+        self.valid_waits["w"] += int(self.w_held is not None)
+        if w_valid and w_ready:
+            self.w_beats += 1
+            last = value(dut.m_axi_wlast)
+            if last != (self.w_beats == 4):
+                self.protocol_errors.append(f"cycle {now}: WLAST {last} on beat {self.w_beats}")
+            if last or self.w_beats == 4:
+                self.w_beats = 0
+
+    def _aw_payload(self):
+        dut = self.dut
+        return tuple(value(s) for s in (dut.m_axi_awaddr, dut.m_axi_awlen, dut.m_axi_awsize,
+                                        dut.m_axi_awburst, dut.m_axi_awid, dut.m_axi_awlock,
+                                        dut.m_axi_awcache, dut.m_axi_awprot, dut.m_axi_awqos))
+
+    def _w_payload(self):
+        dut = self.dut
+        return (value(dut.m_axi_wdata), value(dut.m_axi_wstrb), value(dut.m_axi_wlast))
 
     def _check_aw(self):
         dut = self.dut
@@ -133,7 +227,10 @@ class AxiWriteSlave:
                 for index, word in enumerate(data):
                     self.memory[address + 8 * index] = word
             self.bursts.append((address, data, bresp))
-            self.pending.append([self.rng.randint(*self.b_delay), bresp])
+            delay = self.rng.randint(*self.b_delay)
+            if self.b_long is not None and self.stall_rng.random() < self.b_long[0]:
+                delay = self.stall_rng.randint(*self.b_long[1])
+            self.pending.append([delay, bresp])
 
     def read_record(self, address):
         return [self.memory.get(address + 8 * i) for i in range(4)]
