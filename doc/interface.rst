@@ -188,7 +188,7 @@ GAP is set when any member point's sweep or box touched a gap spectrum. EARLY is
 Ring protocol
 -------------
 
-The ring holds 2^LOG2 records at DMA_BASE, which must be aligned to 32 x 2^LOG2 bytes. Record slot i is at DMA_BASE + 32 x (i mod 2^LOG2). The block forms this address as DMA_BASE OR 32 x (i mod 2^LOG2), which is the same for an aligned base. DMA_WR_IDX and DMA_RD_IDX are free-running 16-bit indices, and LOG2 is at most 15. The block keeps an issue pointer, which advances when a burst's address is sent, and treats the ring as full when the issue pointer minus DMA_RD_IDX (modulo 2^16) equals 2^LOG2. DMA_WR_IDX advances in order as OKAY responses return, so every slot below DMA_WR_IDX holds a complete record. Software reads the records below DMA_WR_IDX and then writes DMA_RD_IDX.
+The ring holds 2^LOG2 records at DMA_BASE, which must be aligned to 32 x 2^LOG2 bytes. Record slot i is at DMA_BASE + 32 x (i mod 2^LOG2). The block forms this address as DMA_BASE OR 32 x (i mod 2^LOG2), which is the same for an aligned base. DMA_WR_IDX and DMA_RD_IDX are free-running 16-bit indices, and LOG2 is at most 15. The block keeps an issue pointer, which advances when a burst's address is offered (the cycle in which AWVALID rises, because an offered address cannot be withdrawn), and treats the ring as full when the issue pointer minus DMA_RD_IDX (modulo 2^16) equals 2^LOG2. DMA_WR_IDX advances in order as OKAY responses return, so every slot below DMA_WR_IDX holds a complete record. Software reads the records below DMA_WR_IDX and then writes DMA_RD_IDX.
 
 The record FIFO holds RECORD_FIFO_DEPTH = 32 records, one per cluster slot of every beam, so every cluster can close at one marker without a drop while the AXI port keeps up. A record that finds the record FIFO full, or that reaches the head of the FIFO while the ring is full, the DMA is disabled, ERR is set or a drain is in progress, is dropped (CNT_DROPPED, IRQ_DROP). The ring is full when the issue pointer minus DMA_RD_IDX, modulo 2^16, is 2^LOG2 or more. Each OKAY response that publishes a slot counts in CNT_RECORDS and raises IRQ_RECORD. DMA_CTRL and DMA_BASE act on bursts issued after the write, so software clears DMA_CTRL.EN and waits until DMA_WR_IDX stops moving before it changes the ring.
 
