@@ -330,15 +330,15 @@ DMA
 
 The DMA queues the clusterer's records in a record FIFO of RECORD_FIFO_DEPTH records and writes each one as a burst of four 64-bit beats. A launch takes the head record when the DMA is enabled, neither ERR nor DRAIN is set, the ring has room, fewer than DMA_OUTSTANDING bursts are outstanding, the previous burst has loaded its last beat and the AW register is free or being accepted. The launch loads the slot address into the AW register and starts the beat counter, so AW and W run independently. Beats are selected from the head record into the W register, and the head pops when its last beat is loaded. A head record that finds the DMA disabled, halted or the ring full while no burst is loading is popped and dropped, one per cycle. Drops from the input, the head and discarded responses can meet in one cycle, so they are kept as a debt that raises ``dma_evt_drop`` once per cycle.
 
-The record FIFO is ``ovf_ram_fifo``, which keeps its records in one ``ovf_sram_sp`` of RECORD_FIFO_DEPTH words of RECORD_W bits behind a head of flops. The wrapper's table maps the RAM to ten fakeram7_64x28 macros in synthesis. Its parts are given below for the DMA's settings of no request stage and no read data stage.
+The record FIFO is ``ovf_ram_fifo``, which keeps its records in one ``ovf_sram_sp`` of RECORD_FIFO_DEPTH words of RECORD_W bits behind a head of flops. The wrapper's table maps the RAM to ten fakeram7_64x28 macros in synthesis. Its parts are given below for the DMA's settings of one request stage and no read data stage. The request stage keeps the macro pins away from the record input, which comes straight from a port and would otherwise need hold buffers on every data pin after clock tree synthesis.
 
 ==============  ================================  ==============================================
 Part            Size                              Job
 ==============  ================================  ==============================================
 count           0 to RECORD_FIFO_DEPTH            ``in_ready``, the full test
 RAM             RECORD_FIFO_DEPTH x RECORD_W      records behind the head
-read pipeline   1 + IN_STAGES + OUT_STAGES (1)    RAM reads not yet in the head
-head            read latency + 2 (3 records)      ``out_data``, source of the beat select
+read pipeline   1 + IN_STAGES + OUT_STAGES (2)    RAM reads not yet in the head
+head            read latency + 2 (4 records)      ``out_data``, source of the beat select
 ==============  ================================  ==============================================
 
 A record is written straight into the head when the RAM and the read pipeline are empty and the head has a free slot, so an empty FIFO shows a record in the next cycle and passes one per cycle. Any other record is written to the RAM. The RAM has one port, and a write always takes it, because the record input has no ready. A read is issued when the port is free, the RAM holds a record and the head will have a slot for the data once the reads in flight have returned. These decisions use registered state and the record valid only, never the pop, so the DMA's launch and drop logic stays off the macro pins. The head therefore holds one record more than the read latency needs, and the RAM supplies one pop per cycle.

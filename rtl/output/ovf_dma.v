@@ -57,7 +57,9 @@ module ovf_dma #(
   localparam integer OUT_W = $clog2(DMA_OUTSTANDING + 1);
   localparam integer FCOUNT_W = $clog2(RECORD_FIFO_DEPTH + 1);
   localparam integer DEBT_W = 6;
-  localparam integer FIFO_IN_STAGES = 0;
+  // The record input comes straight from a port, so the RAM request is
+  // registered to keep the macro pins out of the port's hold window.
+  localparam integer FIFO_IN_STAGES = 1;
   localparam integer FIFO_OUT_STAGES = 0;
 
   localparam integer LEN_VALUE = BEATS - 1;
