@@ -48,8 +48,14 @@ lint: check-filelist
 # ============================================================================
 # Tests
 # ============================================================================
+# pytest-xdist runs the entries on TEST_JOBS workers. The top-level entries
+# stay together on one worker (dv/tests/conftest.py), which runs OVF_TOP_JOBS
+# scenarios at a time from their single build. Four workers peak under 4 GB.
+TEST_JOBS ?= 4
+
 test:
-	$(PYTHON) -m pytest dv/model/tests dv/tests -q -ra -m "not long" $(PYTEST_ARGS)
+	$(PYTHON) -m pytest dv/model/tests dv/tests -q -ra -m "not long" \
+	  -n $(TEST_JOBS) --dist loadgroup $(PYTEST_ARGS)
 
 # Detection-target scenarios (sensitivity grid, false alarms), outside the CI budget
 test-long:
@@ -60,7 +66,7 @@ test-long:
 COVERAGE_ARGS ?=
 
 coverage:
-	$(PYTHON) scripts/run_coverage.py $(COVERAGE_ARGS)
+	$(PYTHON) scripts/run_coverage.py --jobs $(TEST_JOBS) $(COVERAGE_ARGS)
 
 # ============================================================================
 # Elaboration

@@ -13,7 +13,8 @@ dv/coverage/exclusions.txt are taken out of the rtl/ records, and lcov sums
 lines and branches. The cover points are the names in the cover point table of
 doc/verification.rst, looked up in the merged data. The exit status is
 non-zero when a test fails, a figure is below the target, a cover point is
-missed, or an exclusion no longer matches its line.
+missed, or an exclusion no longer matches its line. OVF_BUILD_ROOT moves
+build/ to another folder.
 """
 import argparse
 import os
@@ -26,7 +27,10 @@ from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 REPO = Path(__file__).resolve().parents[1]
-BUILD = REPO / "build" / "coverage"
+# OVF_COVERAGE_ROOT passes the folder to the group processes, whose own
+# OVF_BUILD_ROOT points into it.
+BUILD = Path(os.environ.get("OVF_COVERAGE_ROOT")
+             or Path(os.environ.get("OVF_BUILD_ROOT", REPO / "build")) / "coverage")
 DATA = BUILD / "data"
 LOGS = BUILD / "logs"
 RTL = REPO / "rtl"
@@ -79,8 +83,8 @@ def collect(group):
 def run_group(group):
     root = BUILD / "sim" / group
     root.mkdir(parents=True, exist_ok=True)
-    env = dict(os.environ, OVF_BUILD_ROOT=str(root), OVF_EXTRA_BUILD_ARGS=BUILD_ARGS,
-               PYTHONDONTWRITEBYTECODE="1")
+    env = dict(os.environ, OVF_BUILD_ROOT=str(root), OVF_COVERAGE_ROOT=str(BUILD),
+               OVF_EXTRA_BUILD_ARGS=BUILD_ARGS, PYTHONDONTWRITEBYTECODE="1")
     start = time.monotonic()
     with open(LOGS / f"{group}.log", "w") as log:
         result = subprocess.run([sys.executable, __file__, "--collect", group], cwd=REPO,
@@ -258,7 +262,7 @@ def cover_hits(merged):
 def check():
     dat_files = sorted(DATA.glob("*.dat")) if DATA.is_dir() else []
     if not dat_files:
-        raise SystemExit("coverage: no coverage data in build/coverage/data")
+        raise SystemExit(f"coverage: no coverage data in {DATA}")
     merged = BUILD / "merged.dat"
     info = BUILD / "merged.info"
     tool(["verilator_coverage", "--write", str(merged)] + [str(path) for path in dat_files])
@@ -330,7 +334,7 @@ def main():
         failed = run_tests(selected, args.jobs)
     ok = check()
     if failed:
-        print(f"coverage: tests failed in {', '.join(failed)}, see build/coverage/logs")
+        print(f"coverage: tests failed in {', '.join(failed)}, see {LOGS}")
     passed = ok and not failed
     print(f"coverage: {'passed' if passed else 'FAILED'}")
     return 0 if passed else 1
