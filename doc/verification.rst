@@ -324,7 +324,7 @@ Two proofs are bounded at 8 cycles from reset, because their unbounded versions 
 Mutants
 =======
 
-``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to its own copy of the tree and runs the row's unit test there. A row gives the file, the line, the old text, the new text and the test. The rows were drawn across the units with shuf, half of them in control logic. A row leaves the table only when it does not build or its line is gone, and later draws only add rows. A row applies to the line nearest its line number that holds its old text, so edits above a drawn line do not lose it. A row whose test fails is killed. A row that does not build, whose text is gone or whose test runs past the time limit is undecided and fails the target. Rows listed in ``dv/mutants/equivalent.tsv`` are checked with eqy against the unmutated module at the test size instead, and at most two rows may be waived with a reason in ``dv/mutants/waivers.tsv``.
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to its own copy of the tree and runs the row's unit test there. A row gives the file, the line, the old text, the new text and the test. The 30 rows were drawn across the units with shuf, half of them in control logic. A row leaves the table only when it does not build or its line is gone, and later draws only add rows. A row applies to the line nearest its line number that holds its old text, so edits above a drawn line do not lose it. A row whose test fails is killed. A row that does not build, whose text is gone or whose test runs past the time limit is undecided and fails the target. Rows listed in ``dv/mutants/equivalent.tsv`` are checked with eqy against the unmutated module at the test size instead, and at most two rows may be waived with a reason in ``dv/mutants/waivers.tsv``.
 
 The table below gives the outcome of ``make mutants`` in the same ``.ci/run`` as the coverage and formal figures.
 
@@ -335,3 +335,5 @@ killed by the unit test   27
 proved equivalent by eqy  1     M005
 waived with a reason      2     M018, M026
 ========================  ====  ============
+
+Logic added after the draw (the record FIFO on its SRAM in ``ovf_ram_fifo``, the issue window, same-word flag and delayed scoreboard add of ``ovf_dd_issue``, and the registered selects and strobes of ``ovf_cluster``) is reached by no drawn line. Eight faults written by hand for it are kept apart from the drawn table in ``dv/mutants/targeted.tsv``, rows T01 to T08, and run with ``scripts/run_mutants.py --table dv/mutants/targeted.tsv --all``. Each names the one cocotb test that kills it, selected with ``COCOTB_TEST_FILTER``. All eight were killed when run one at a time (420 s together), seven by checker assertions and one (T03, the full flag set one word late) by the testbench. T05, the level check reading the scoreboard without the writes of the previous cycle, survived the engine tests at first, because with every beam enabled no first-of-level operation met that case. The engine test ``one_beam_short_levels`` was added for it. The targeted rows are not run in CI.

@@ -165,11 +165,12 @@ def shuffled(items, seed, count):
 # ============================================================================
 # Table
 # ============================================================================
-def read_table():
-    if not TABLE.is_file():
+def read_table(table=None):
+    table = table or TABLE
+    if not table.is_file():
         return []
     rows = []
-    for line in TABLE.read_text().splitlines():
+    for line in table.read_text().splitlines():
         if line.startswith("#") or not line.strip() or line.startswith("id\t"):
             continue
         rows.append(dict(zip(COLUMNS, line.split("\t"))))

@@ -10,6 +10,7 @@ failing test (a testbench cycle watchdog included) kills the mutant. A mutant
 that does not build, whose line is gone, or whose test runs past the wall-clock
 limit is undecided, never killed. Results go to build/mutants/results.tsv. The
 exit status is non-zero when a selected mutant survives or is undecided.
+OVF_BUILD_ROOT moves build/ to another folder.
 """
 import argparse
 import os
@@ -29,8 +30,8 @@ ENABLED = REPO / "dv" / "mutants" / "enabled_units.txt"
 WAIVERS = REPO / "dv" / "mutants" / "waivers.tsv"
 EQUIVALENT = REPO / "dv" / "mutants" / "equivalent.tsv"
 MAX_WAIVERS = 2
-BUILD = REPO / "build" / "mutants"
-COPIED = ["rtl", "dv", "scripts", "Makefile"]
+BUILD = Path(os.environ.get("OVF_BUILD_ROOT", REPO / "build")) / "mutants"
+COPIED = ["rtl", "dv", "scripts", "Makefile", "pytest.ini"]
 
 
 def enabled_units():
@@ -169,7 +170,9 @@ def run_row(row, timeout):
             log.flush()
             return prove_equivalent(tree, row, top, filelist_name, log, timeout), time.monotonic() - start
         log.flush()
-        env = dict(os.environ, PYTHONDONTWRITEBYTECODE="1")
+        # Each copy builds in its own folder, whatever OVF_BUILD_ROOT the caller
+        # set, because copies that shared one build would run each other's model.
+        env = dict(os.environ, PYTHONDONTWRITEBYTECODE="1", OVF_BUILD_ROOT=str(tree / "build"))
         start = time.monotonic()
         try:
             result = subprocess.run(row["test"], shell=True, cwd=tree, env=env,
@@ -187,15 +190,16 @@ def main():
     parser.add_argument("--jobs", type=int, default=min(4, os.cpu_count() or 1))
     parser.add_argument("--timeout", type=float, default=1200.0, help="wall-clock seconds per row")
     parser.add_argument("--keep", action="store_true", help="keep the copies")
+    parser.add_argument("--table", type=Path, help="another table of the same columns")
     args = parser.parse_args()
 
     units = enabled_units()
     if not (args.all or args.id or units):
         print("run_mutants: no unit enabled in dv/mutants/enabled_units.txt")
         return 0
-    rows = draw_mutants.read_table()
+    rows = draw_mutants.read_table(args.table)
     if not rows:
-        raise SystemExit("run_mutants: dv/mutants/mutants.tsv has no rows")
+        raise SystemExit(f"run_mutants: {args.table or 'dv/mutants/mutants.tsv'} has no rows")
     if args.id:
         rows = [row for row in rows if row["id"] in args.id]
     elif not args.all:

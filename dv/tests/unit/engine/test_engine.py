@@ -695,6 +695,21 @@ async def throughput_full_rate(dut):
     assert cycles <= (rounds + 2) * ROUND_CYCLES
 
 
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def one_beam_short_levels(dut):
+    """One beam alone with levels of four operations and random read stalls,
+    so that a level's last writes can issue after a stalled cycle with the
+    next level's first operation right behind them."""
+    bench = Bench(dut, seed=21)
+    await bench.start()
+    await bench.write_plan(1, short_plan(max_delay=1))
+    bench.put("tb_stall_rate", 64)
+    jobs = round_jobs(bench.nrng, 16, epoch=1, beams=0b0001, res_mask=0x01)
+    jobs[0].cfg = (1, 0b0001)
+    await bench.run(jobs, max_cycles=400_000)
+    assert bench.check("one beam, short levels") > 0
+
+
 # ============================================================================
 # pytest entry
 # ============================================================================
