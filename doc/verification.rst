@@ -17,7 +17,9 @@ Model                  Behaviour
 AxisSource             spectra from prepared beat lists, random source gaps, full-rate pacing
 ApbMaster              APB4 reads and writes, PSLVERR returned and checked
 AxiWriteSlave          host memory, random AWREADY, WREADY and BVALID, response delays and errors,
-                       address and response times for the ring checker, reset with the block
+                       address and response times for the ring checker, reset with the block, and
+                       optionally stalls of each channel on their own, long response delays, BVALID
+                       held until BREADY and checks of the AW and W handshakes
 TriggerMonitor         every ``trig_valid`` cycle with its payload
 HandshakeMonitor       accepted beats of a valid/ready bus (``dec_job``, and ``eng_tr`` in a window)
 WriteMonitor           every write of the job buffer (``dec_jb``)
@@ -47,12 +49,57 @@ test_plan_change_in_flight      plan swap with sweeps in flight                 
 test_beam_sleep_and_wake        beam 2 asleep for 200 rounds, full-range plan                        900     1,600 s
 test_repeat_pulse               two pulses at one DM per beam, 96 rounds apart                       640     603 s
 test_pulses_full_rate           four beams, five resolutions, random AW, W and B backpressure        1,100   1,549 s
+test_host_ring_stress           random AW, W and B stalls, responses held up to 12,000 cycles,       400     75 to 140 s
+                                software ring service and interrupt handler over APB, seeds 1 and
+                                2 (3 to 6 long)
 test_sim_speed                  idle, then full rate with monitors idle and on                       120     126 s
 test_sensitivity_grid           38 pulses over DM, width and phase at x1 to x8 (long)                2,989   2,399 s
 test_false_alarm_rate           pure noise at the threshold for 100 expected events (long)           1,200   1,600 s
 ==============================  ===================================================================  ======  ==========
 
 The DMA scenario earlier saw at most two bursts outstanding, because its records closed one at a time, thousands of cycles apart, while the slave returned each response within 150 cycles. With responses held for 4,000 to 8,000 cycles, groups of four records and a ring of four entries, the top reaches four bursts outstanding and issues no fifth, so the stimulus and not the RTL had limited it. Its time in the table was measured alone, at a load near 25.
+
+Host ring stress
+----------------
+
+``test_top_host.py`` drives the host side of the DMA for 400 rounds at 1,200 cycles per round. The 31-sample plan runs at x1 with three pulses per beam every 20 rounds at delays 4, 15 and 26, LINK_T and LINK_DELAY of 4 and both thresholds at 7, so that 228 to 249 records close per run, nearly a third of them early, in groups at the job end markers. The AXI slave gives AWREADY, WREADY and BVALID with probabilities 0.7, 0.7 and 0.6 per cycle, and each channel also enters stalls of its own, of up to 400, 400 and 300 cycles. Of the responses, 8% are held 2,000 to 12,000 cycles. Software shares the APB master with the bench. It wakes every 200 to 4,000 cycles, and with probability 0.1 stays away for 10,000 to 40,000 cycles, so that the ring stays full while records close. At each wake it reads DMA_WR_IDX, takes a random number of the new records from host memory and writes DMA_RD_IDX. At every second wake on average it also reads the counters and status registers, and at one wake in 25 it clears DMA_CTRL.EN for 3,000 to 15,000 cycles. An interrupt handler serves ``irq`` with RECORD, DROP, TRIGGER, AXI_ERR, PLAN_ERR and INGEST enabled. It reads IRQ_STATUS, serves the ring on RECORD at about every second call and clears the bits it read. The seed selects the stimulus, the stalls, the software timing and DMA_CTRL.LOG2, which is 3, 2, 0 and 1 for seeds 1 to 4 and repeats from there. ``make test`` runs seeds 1 and 2 as parallel processes, and ``make test-long`` runs seeds 3 to 6. Each seed simulates about 600,000 cycles.
+
+The checks of the scenario are given below.
+
+=====================  ==================================================================================================
+Check                  Rule
+=====================  ==================================================================================================
+records                every burst equals the model's record of its RECORD_SEQ, RECORD_SEQ rises strictly from burst to
+                       burst, and software read every slot once, in index order, holding the record of the burst with
+                       that index
+ring                   each address is DMA_BASE OR 32 x (issue index mod 2^LOG2), no address is offered (AWVALID rising)
+                       while the bursts offered before it minus DMA_RD_IDX, as written up to two cycles later, is 2^LOG2
+                       or more, no address is accepted into a full ring as the ring checker replays it, DMA_WR_IDX is
+                       never more than 2^LOG2 ahead of the software's index, and the most bursts outstanding are exactly
+                       min(4, 2^LOG2). No address is offered from the third cycle after a write that clears DMA_CTRL.EN
+                       until the write that sets it again
+drops                  every dropped record lies between the offers of the bursts before and after it, during which the
+                       ring was full (offered bursts counted, DMA_RD_IDX writes two cycles late) or the DMA disabled,
+                       unless the records before it less the bursts accepted by the first cycle of its last member's
+                       round reach RECORD_FIFO_DEPTH
+handshakes             AWVALID and WVALID stay high with a stable payload until ready, WLAST is set on the fourth beat
+                       only, and the fixed AW fields have their specified values
+registers in the run   DMA_WR_IDX and CNT_RECORDS lie between the responses published 6 cycles before the read and
+                       those published by it, CNT_TRIGGERS likewise against ``trig_valid``, no counter decreases,
+                       DMA_STATUS and ERR_STATUS read zero, STATUS shows no pending commit and no lost beam, and at most
+                       40 closed records are neither published nor dropped
+registers at the end   CNT_CLUSTERS, CNT_TRIGGERS and CNT_EARLY_CLOSE equal the model, CNT_RECORDS and DMA_WR_IDX equal
+                       the bursts, CNT_DROPPED equals the model's records less the bursts, CNT_AXI_ERR is zero and
+                       CNT_SPECTRA equals the packets sent
+interrupts             ``irq`` is high two cycles after a read of IRQ_STATUS that shows an enabled bit, falls only after
+                       a write of IRQ_STATUS, and is never high without an enabled bit. RECORD and TRIGGER are latched
+                       after every publication and trigger that follows their last clear, and only then. DROP is seen
+                       exactly when a record was dropped. EARLY_CLOSE is latched without raising ``irq`` until it is
+                       enabled
+model                  jobs, triggers and records equal the model's
+=====================  ==================================================================================================
+
+The checks were shown to fire on four faults planted in a copy of the bench, all in one run of seed 1: DMA_RD_IDX logged one below the value written (10 addresses offered and accepted into a full ring), one slot read at the wrong index, IRQ_STATUS clears left unlogged after the twentieth (irq falls and latches without an event), and the full-ring spans emptied (15 drops without a full ring or a full FIFO).
 
 Simulation speed
 ----------------
@@ -141,6 +188,8 @@ response in mid-stream, random backpressure                                     
                                                                                                                  pulses 1.2 samples
                                                                                                                  off in DM
 every trial above the candidate threshold                  test_every_trial_crosses                              passing
+host ring under random AW, W and B stalls, software        test_top_host.py test_host_ring_stress, seeds 1 to 6  passing
+moving DMA_RD_IDX, counters and interrupts over APB
 lost packet, long-silent beam, sequence restart at 0       test_gaps_and_restart                                 passing
 =========================================================  ====================================================  ==================
 
