@@ -937,14 +937,17 @@ LONG_TESTS = {
 
 # Tests that fail on the current design, each listed in the README's known issues.
 KNOWN_FAILING = {
-    "test_dma_ring_and_errors": "two of twenty pulses reported 1.2 samples of delay off in DM "
-                                "at x1, every ring check passes",
-    "test_dm0_burst_on_pulse": "two of eight pulses reported 1.06 trials off in DM at x1",
-    "test_decimation_boundary": "a width-96 pulse missed, five of eight below 75% of the "
-                                "optimum",
-    "test_pulses_full_rate": "one of sixteen pulses reported 1.15 trials off in DM at x4",
-    "test_repeat_pulse": "the first width-8 pulse and both width-16 pulses are reported 2 "
-                         "to 3 trials off in DM at x1, the only resolution enabled",
+    "test_dma_ring_and_errors": "two of twenty pulses (beam 2) reported 1.2 samples of delay "
+                                "off in DM at x1, every ring check passes",
+    "test_dm0_burst_on_pulse": "two of eight pulses reported 1.06 trials off in DM at x1, "
+                               "their triggers matching no pulse",
+    "test_decimation_boundary": "a width-96 pulse without a matching trigger, six of eight "
+                                "at 0.46 to 0.74 of the optimum",
+    "test_pulses_full_rate": "one of sixteen pulses (beam 3, delay 11.4, width 12) reported "
+                             "1.15 trials off in DM at x4 and counted as missed",
+    "test_repeat_pulse": "the first width-8 pulse reported 2 trials off in DM, both width-16 "
+                         "pulses 3 trials off and 3 samples early, at x1, the only resolution "
+                         "enabled",
     "test_sensitivity_grid": "one of 38 pulses at 0.714 of the optimum (beam 0, delay 6, "
                              "width 16), mean 0.914",
 }
