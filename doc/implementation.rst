@@ -4,7 +4,7 @@ Ovalle-FRB implementation
 
 .. sectnum::
 
-The block is laid out unit by unit at the test size (N_CHAN = 64, N_DM = 128, STREAM_WORDS = 6,144) with the stock OpenROAD flow on ASAP7, because the whole block is past the flow's practical size. Every unit is run from the same configuration (``syn/config.mk``) and the same SDC (``syn/constraint.sdc``) with its own file list. The chip size is synthesized and timed, but not laid out.
+The block is laid out unit by unit with the stock OpenROAD flow on ASAP7, because the whole block is past the flow's practical size. Units under 40,000 cells are laid out at the test size (N_CHAN = 64, N_DM = 128, STREAM_WORDS = 6,144), larger units at a reduced size of their own parameters (``PNR_PARAMS_<unit>`` in the Makefile), because detailed routing needs about 0.36 MB per cell. Every unit is run from the same configuration (``syn/config.mk``) and the same SDC (``syn/constraint.sdc``) with its own file list. The chip size is synthesized and timed, but not laid out.
 
 Constraints
 ===========
@@ -27,7 +27,7 @@ The ports of a unit face flops of a neighbouring unit, and those flops sit behin
 Three timing exceptions are stated, each with its reason in the SDC:
 
 - ``rst_n`` of ``ovf_top`` is a false path, because it only reaches the reset synchronizer. A unit laid out alone gets ``rst_n`` from that synchronizer's last flop, so there it keeps its port delays, and recovery and removal are timed.
-- ``test_en`` is a false path, because it forces the clock gates open only while the scan clock is slow.
+- ``test_en`` is held at 0 by case analysis, because it forces the clock gates open only while the scan clock is slow. The block is therefore timed in functional mode, and the gates' SE pins are constants rather than unconstrained endpoints.
 - Before placement, resets are not buffered, so ``make synth`` times data pins only.
 
 The synchronized reset drives asynchronous reset pins only. Each unit that must refuse input during reset gates its ready outputs with a registered out-of-reset flag of its own (microarchitecture document, section Reset) rather than with the reset net. No path from the reset therefore ends at a data pin, and the data-pins-only timing of ``make synth`` leaves out just the recovery and removal checks, which the unit layouts time.
@@ -46,6 +46,7 @@ macros                    fakeram7 macros in ``ADDITIONAL_LEFS`` and ``ADDITIONA
 core utilization          40%
 placement density         0.55
 macro halo                2 um by 2 um
+hold repair margin        20 ps (``HOLD_SLACK_MARGIN``)
 ========================  =============================================================
 
 Sign-off checks

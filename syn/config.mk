@@ -61,6 +61,10 @@ export CORE_MARGIN          = 2
 export PLACE_DENSITY        ?= 0.55
 export MACRO_PLACE_HALO     = 2 2
 
+# Hold is repaired with a margin, because after detailed routing the fast
+# corner came out up to 5 ps worse than the estimate after global routing.
+export HOLD_SLACK_MARGIN    = 20
+
 # ============================================================================
 # Per-unit layout settings
 # ============================================================================

@@ -54,9 +54,10 @@ if {$::env(DESIGN_NAME) eq "ovf_top" && [llength [get_ports -quiet rst_n]] > 0} 
 }
 
 # test_en only forces the clock gates open during scan shift, when the
-# functional clock is slow, so it is not timed at speed.
+# functional clock is slow, so the block is timed in functional mode with
+# test_en held low. A false path would leave the gates' SE pins unconstrained.
 if {[llength [get_ports -quiet test_en]] > 0} {
-  set_false_path -from [get_ports test_en]
+  set_case_analysis 0 [get_ports test_en]
 }
 
 # Resets are not buffered before placement, so make synth times data pins
