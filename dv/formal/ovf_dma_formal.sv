@@ -227,8 +227,9 @@ module ovf_dma_formal #(
   wire [IDX_W-1:0] head_index = queue[queue_head[QUEUE_AW-1:0]];
   wire [5:0] fifo_count = u_dma.fifo_count;
   wire [5:0] ram_count = u_dma.u_record_fifo.ram_count;
-  wire read_pending = u_dma.u_record_fifo.read_pending;
-  wire [1:0] head_count = u_dma.u_record_fifo.head_count;
+  wire [1:0] read_pending = u_dma.u_record_fifo.read_pending;
+  wire [2:0] head_count = u_dma.u_record_fifo.head_count;
+  wire [1:0] read_pipe = u_dma.u_record_fifo.read_pipe;
   wire [ BALANCE_W-1:0] in_flight = {{(BALANCE_W - 6) {1'b0}}, fifo_count} +
       {{(BALANCE_W - 3) {1'b0}}, u_dma.dma_outstanding} -
       {{(BALANCE_W - 1) {1'b0}}, u_dma.dma_w_active} +
@@ -409,10 +410,10 @@ module ovf_dma_formal #(
           assert (debt_bound <= DEBT_BOUND);
           assert (fifo_count <= RECORD_FIFO_DEPTH);
           assert (u_dma.u_record_fifo.fifo_full == (fifo_count == RECORD_FIFO_DEPTH));
-          assert (u_dma.u_record_fifo.head_valid == (head_count != 2'd0));
-          assert (fifo_count == ram_count + {5'd0, read_pending} + {4'd0, head_count});
-          assert ({1'b0, head_count} + {2'd0, read_pending} <= 3'd3);
-          assert (read_pending == u_dma.u_record_fifo.read_pipe[0]);
+          assert (u_dma.u_record_fifo.head_valid == (head_count != 3'd0));
+          assert (fifo_count == ram_count + {4'd0, read_pending} + {3'd0, head_count});
+          assert ({1'b0, head_count} + {2'd0, read_pending} <= 4'd4);
+          assert (read_pending == {1'b0, read_pipe[0]} + {1'b0, read_pipe[1]});
           assert (ram_count <= fifo_count);
           assert (u_dma.dma_outstanding <= DMA_OUTSTANDING);
           assert (!u_dma.dma_w_active || (u_dma.dma_outstanding != 0));
