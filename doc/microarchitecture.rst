@@ -65,12 +65,13 @@ ovf_sram_sp            rtl/common/ovf_sram_sp.v              single-port RAM wra
 ovf_sram_macro         rtl/common/ovf_sram_macro.v           one fakeram7 macro chosen by size
 ovf_clock_gate         rtl/common/ovf_clock_gate.v           latch-based clock gate with test enable
 ovf_reset_sync         rtl/common/ovf_reset_sync.v           reset release synchronizer
+ovf_live_flag          rtl/common/ovf_live_flag.v            out-of-reset flag for ready outputs
 ovf_fifo               rtl/common/ovf_fifo.v                 synchronous FIFO, flop storage
 ovf_ram_fifo           rtl/common/ovf_ram_fifo.v             synchronous FIFO, RAM storage, flop head
 ovf_rsqrt              rtl/common/ovf_rsqrt.v                pipelined reciprocal square root
 =====================  ====================================  ===========================================
 
-Every module except the generic ones (``ovf_sram_sp``, ``ovf_sram_macro``, ``ovf_clock_gate``, ``ovf_reset_sync``, ``ovf_fifo``, ``ovf_ram_fifo`` and ``ovf_oldest``) includes ``ovf_params.vh`` after its parameter list and takes the parameters N_BEAM, N_CHAN, N_DM and STREAM_WORDS, whether it uses them or not, so that one parameter set serves every instance. The generic modules take only their own parameters, if any. Modules that decode register fields also include ``ovf_regs.vh``.
+Every module except the generic ones (``ovf_sram_sp``, ``ovf_sram_macro``, ``ovf_clock_gate``, ``ovf_reset_sync``, ``ovf_live_flag``, ``ovf_fifo``, ``ovf_ram_fifo`` and ``ovf_oldest``) includes ``ovf_params.vh`` after its parameter list and takes the parameters N_BEAM, N_CHAN, N_DM and STREAM_WORDS, whether it uses them or not, so that one parameter set serves every instance. The generic modules take only their own parameters, if any. Modules that decode register fields also include ``ovf_regs.vh``.
 
 Buses
 =====
@@ -364,7 +365,7 @@ Reset
 
 ``ovf_top`` passes ``rst_n`` through ``ovf_reset_sync``, which asserts its output at once and releases it on the second rising edge of ``clk`` after ``rst_n`` rises. The synchronized reset reaches the asynchronous reset pins of the units' flops and no other pin. RAMs and the register stages of ``ovf_sram_sp`` are not reset.
 
-A unit whose input must be refused during reset holds its own out-of-reset flag, a flop that is cleared by the reset and set by the first clock edge after it, and ANDs the flag into its ready outputs. The reset net therefore never enters a data path, and its tree is timed for recovery and removal only. The gated inputs refuse a transfer in the first cycle after the internal reset ends and can accept one from the second, which at the ports applies to ``s_axis_tready`` and ``m_axi_bready``. The flags are listed below.
+A unit whose input must be refused during reset holds its own out-of-reset flag, an ``ovf_live_flag`` instance (``u_live``) whose flop is cleared by the reset and set by the first clock edge after it, and ANDs the flag into its ready outputs. The reset net therefore never enters a data path, and its tree is timed for recovery and removal only. The gated inputs refuse a transfer in the first cycle after the internal reset ends and can accept one from the second, which at the ports applies to ``s_axis_tready`` and ``m_axi_bready``. The flags are listed below.
 
 =================  ===========  ==============================================
 Module             Flag         Outputs gated
