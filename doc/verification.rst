@@ -252,22 +252,22 @@ Coverage
 Figures
 -------
 
-The table below gives the figures of ``make coverage`` in a ``.ci/run`` on a fresh clone, over every unit test folder and the short top-level tests (48 data files), with the 20 exclusions below applied. The rows are the folders of ``rtl/``. All 15 cover points of the table further down were hit in the same run.
+The table below gives the figures of ``make coverage`` in a ``.ci/run`` on a fresh clone, over every unit test folder and the short top-level tests (54 data files), with the 20 exclusions below applied. The rows are the folders of ``rtl/``. All 15 cover points of the table further down were hit in the same run.
 
 =========  =======================  =========================
 Unit       Lines                    Branches
 =========  =======================  =========================
-common     100.0% (209 of 209)      84.9% (2,376 of 2,800)
-decim      100.0% (245 of 245)      100.0% (632 of 632)
-detect     99.7% (654 of 656)       98.9% (1,971 of 1,993)
-engine     98.7% (695 of 704)       96.5% (1,847 of 1,914)
-ingest     100.0% (284 of 284)      97.2% (671 of 690)
-norm       96.6% (432 of 447)       93.4% (1,003 of 1,074)
-output     97.8% (89 of 91)         96.7% (203 of 210)
-regs       100.0% (121 of 121)      97.8% (313 of 320)
-rfi        100.0% (399 of 399)      99.5% (1,031 of 1,036)
+common     100.0% (279 of 279)      84.5% (2,701 of 3,195)
+decim      100.0% (240 of 240)      100.0% (620 of 620)
+detect     99.7% (691 of 693)       98.9% (2,063 of 2,085)
+engine     98.8% (757 of 766)       96.9% (2,001 of 2,066)
+ingest     100.0% (279 of 279)      97.2% (659 of 678)
+norm       96.6% (422 of 437)       93.2% (979 of 1,050)
+output     97.7% (84 of 86)         96.5% (191 of 198)
+regs       100.0% (121 of 121)      98.1% (314 of 320)
+rfi        100.0% (394 of 394)      99.5% (1,019 of 1,024)
 state_mem  100.0% (144 of 144)      100.0% (555 of 555)
-total      99.2% (3,272 of 3,300)   94.5% (10,602 of 11,224)
+total      99.2% (3,411 of 3,439)   94.2% (11,102 of 11,791)
 =========  =======================  =========================
 
 Exclusions
