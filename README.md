@@ -32,7 +32,7 @@ Ovalle-FRB is a four-beam real-time fast-radio-burst search engine for the digit
 
 ## Sizes
 
-All sizes are top-level parameters fixed for the chip (N_CHAN = 1,024, N_DM = 1,024, STREAM_WORDS = 331,776). Every simulation, the formal proofs and `make pnr` use the reduced size of the tests (N_CHAN = 64, N_DM = 128, STREAM_WORDS = 6,144) from the same RTL. `make synth` uses the chip size. `make pnr` lays the units out one by one from one configuration and SDC, because the whole block is past the flow's practical size. Units under 40,000 cells are laid out at the test size. Larger units are laid out at a reduced size of their own parameters (`PNR_PARAMS_<unit>` in the Makefile, table below), because detailed routing needs about 0.36 MB per cell. Each reduced size keeps every pipeline stage and every kind of memory, and the plan compiler fits its plan in the STREAM_WORDS given. The decimator's N_CHAN is raised to 128 so that its sum RAMs are macros as in the chip, and the state memory runs the two lanes and four banks of its formal proof.
+All sizes are top-level parameters fixed for the chip (N_CHAN = 1,024, N_DM = 1,024, STREAM_WORDS = 331,776). Every simulation and the formal proofs use the reduced size of the tests (N_CHAN = 64, N_DM = 128, STREAM_WORDS = 6,144) from the same RTL. `make synth` uses the chip size. `make pnr` lays the units out one by one from one configuration and SDC, because the whole block is past the flow's practical size. Units under 40,000 cells are laid out at the test size. Larger units are laid out at a reduced size of their own parameters (`PNR_PARAMS_<unit>` in the Makefile, table below), because detailed routing needs about 0.36 MB per cell. Each reduced size keeps every pipeline stage and every kind of memory, and the plan compiler fits its plan in the STREAM_WORDS given. The decimator's N_CHAN is raised to 128 so that its sum RAMs are macros as in the chip, and the state memory runs the two lanes and four banks of its formal proof.
 
 The table below gives the layout sizes and the cells after synthesis (`make pnr-synth-<unit>`).
 
