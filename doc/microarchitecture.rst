@@ -57,6 +57,7 @@ ovf_cluster            rtl/detect/ovf_cluster.v              friends-of-friends 
 ovf_cluster_merge      rtl/detect/ovf_cluster_merge.v        linking test, merge, estimate point
 ovf_cluster_order      rtl/detect/ovf_cluster_order.v        creation order of the open clusters
 ovf_cluster_slots      rtl/detect/ovf_cluster_slots.v        one beam's slots behind a clock gate
+ovf_cluster_emit       rtl/detect/ovf_cluster_emit.v         trigger and record packing
 ovf_oldest             rtl/detect/ovf_oldest.v               first set entry under a pairwise order
 ovf_trigger            rtl/output/ovf_trigger.v              trigger port
 ovf_dma                rtl/output/ovf_dma.v                  record FIFO, AXI4 ring writer

@@ -12,4 +12,5 @@ rtl/detect/ovf_oldest.v
 rtl/detect/ovf_cluster_slots.v
 rtl/detect/ovf_cluster_order.v
 rtl/detect/ovf_cluster_merge.v
+rtl/detect/ovf_cluster_emit.v
 rtl/detect/ovf_cluster.v

@@ -1,5 +1,5 @@
 // ----------------------------------------------------------------------------
-// ovf_cluster.v: friends-of-friends clustering, trigger hold, records
+// ovf_cluster.v: friends-of-friends clustering, trigger hold, close scan
 // ----------------------------------------------------------------------------
 module ovf_cluster #(
     parameter integer N_BEAM       = 4,
@@ -51,7 +51,6 @@ module ovf_cluster #(
   // ==========================================================================
   localparam integer SLOTS = CLUSTER_SLOTS;
   localparam integer SLOT_IDX_W = $clog2(SLOTS);
-  localparam integer DELAY_W = CLU_DELAY_W;
   localparam integer FIFO_DEPTH = 16;
   localparam integer ITEM_W      = 1 + BEAM_W + RES_W + DM_W + BOX_W + SN_W + RND_W + TAG_W +
       EPOCH_W + 1;
@@ -111,33 +110,6 @@ module ovf_cluster #(
   output clu_evt_point;
   output clu_evt_closed;
   output clu_evt_early;
-
-  // box width in samples
-  function [WIDTH_W-1:0] box_width;
-    input [BOX_W-1:0] box;
-    begin
-      case (box)
-        4'd0:    box_width = 6'd1;
-        4'd1:    box_width = 6'd2;
-        4'd2:    box_width = 6'd3;
-        4'd3:    box_width = 6'd4;
-        4'd4:    box_width = 6'd6;
-        4'd5:    box_width = 6'd8;
-        4'd6:    box_width = 6'd12;
-        4'd7:    box_width = 6'd16;
-        4'd8:    box_width = 6'd24;
-        default: box_width = 6'd32;
-      endcase
-    end
-  endfunction
-
-  // round difference clamped to 16 bits
-  function [15:0] sat16;
-    input [RND_W-1:0] value;
-    begin
-      sat16 = (|value[RND_W-1:16]) ? 16'hFFFF : value[15:0];
-    end
-  endfunction
 
   // ==========================================================================
   // Point FIFO
@@ -258,6 +230,7 @@ module ovf_cluster #(
   wire [      SLOTS-1:0] clu_valid_set;
   wire [      SLOTS-1:0] clu_valid_clear;
   wire [ SLOTS*CE_W-1:0] clu_beam_slots     [0:N_BEAM-1];
+  wire [    NS*CE_W-1:0] clu_slots_flat;
   wire [         NS-1:0] clu_trig_all;
   reg  [SCAN_BEAM_W-1:0] clu_scan_beam;
   reg  [     FLAT_W-1:0] sc_pick;
@@ -314,6 +287,8 @@ module ovf_cluster #(
           .sl_slots(clu_beam_slots[beam]),
           .sl_triggered(clu_trig_all[beam*SLOTS+:SLOTS])
       );
+
+      assign clu_slots_flat[beam*SLOTS*CE_W+:SLOTS*CE_W] = clu_beam_slots[beam];
     end
   endgenerate
 
@@ -656,130 +631,54 @@ module ovf_cluster #(
   // ==========================================================================
   // Trigger and record outputs
   // ==========================================================================
-  reg                    trg_valid;
-  reg     [  BEAM_W-1:0] trg_beam;
-  reg     [   RES_W-1:0] trg_res;
-  reg     [    DM_W-1:0] trg_trial;
-  reg     [ WIDTH_W-1:0] trg_width;
-  reg     [    SN_W-1:0] trg_snr;
-  reg     [  TIME_W-1:0] trg_time;
-  reg                    rec_valid;
-  reg     [RECORD_W-1:0] rec_data;
-  reg     [        15:0] rec_seq;
-  reg                    evt_point;
-  reg                    evt_closed;
-  reg                    evt_early;
-  reg                    tag_retire;
-  reg     [ EPOCH_W-1:0] epoch_done;
-  reg     [    CE_W-1:0] em_slot;
-  wire                   em_rec_trig;
-  wire    [   RND_W-1:0] em_rec_first;
-  wire    [   RND_W-1:0] em_rec_last;
-  wire    [   RND_W-1:0] em_rec_est_rnd;
-  wire    [         7:0] em_rec_flags;
-
-  // emitted slot, an AND-OR over the registered one-hot select
-  integer                em_beam;
-  integer                em_slot_index;
-
-  always @(*) begin
-    em_slot = {CE_W{1'b0}};
-    for (em_beam = 0; em_beam < N_BEAM; em_beam = em_beam + 1) begin
-      for (em_slot_index = 0; em_slot_index < SLOTS; em_slot_index = em_slot_index + 1) begin
-        em_slot = em_slot | ({CE_W{em_select[em_beam*SLOTS+em_slot_index]}} &
-            clu_beam_slots[em_beam][em_slot_index*CE_W+:CE_W]);
-      end
-    end
-  end
-
-  assign em_rec_trig    = |(em_select & clu_trig_all);
-  assign em_rec_first   = em_slot[CE_FIRST+:RND_W];
-  assign em_rec_last    = em_slot[CE_LAST+:RND_W];
-  assign em_rec_est_rnd = em_slot[CE_EST_RND+:RND_W];
-  assign em_rec_flags   = {4'd0, 1'b0, em_rec_trig, em_rec_early, em_slot[CE_GAP]};
+  reg               evt_point;
+  reg               tag_retire;
+  reg [EPOCH_W-1:0] epoch_done;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      trg_valid  <= 1'b0;
-      rec_valid  <= 1'b0;
-      rec_seq    <= 16'd0;
       evt_point  <= 1'b0;
-      evt_closed <= 1'b0;
-      evt_early  <= 1'b0;
       tag_retire <= 1'b0;
       epoch_done <= {EPOCH_W{1'b0}};
     end else begin
-      trg_valid  <= em_trg_fire;
-      rec_valid  <= em_rec_fire;
       evt_point  <= (clu_state == ST_COMPARE);
-      evt_closed <= em_rec_fire;
-      evt_early  <= em_rec_fire & em_rec_early;
       tag_retire <= (clu_state == ST_RETIRE);
-      if (em_rec_fire) begin
-        rec_seq <= rec_seq + 1'b1;
-      end
       if (clu_state == ST_RETIRE) begin
         epoch_done <= it_epoch;
       end
     end
   end
 
-  always @(posedge clk) begin
-    if (em_trg_fire) begin
-      trg_beam  <= clu_sel_beam;
-      trg_res   <= em_slot[CE_EST_RES+:RES_W];
-      trg_trial <= em_slot[CE_EST_TRIAL+:DM_W];
-      trg_width <= box_width(em_slot[CE_EST_BOX+:BOX_W]);
-      trg_snr   <= em_slot[CE_SNR+:SN_W];
-      trg_time  <= em_slot[CE_EST_TIME+:TIME_W];
-    end
-    if (em_rec_fire) begin
-      rec_data <= {
-        // word 3
-        rec_seq,
-        8'd0,
-        {(8 - EPOCH_W) {1'b0}},
-        em_slot[CE_EST_EPOCH+:EPOCH_W],
-        em_slot[CE_MEMBERS+:CLU_MEMBERS_W],
-        // word 2
-        sat16(
-            em_rec_last - em_rec_est_rnd
-        ),
-        sat16(em_rec_est_rnd - em_rec_first),
-        {(16 - DELAY_W) {1'b0}},
-        em_slot[CE_DMAX+:DELAY_W],
-        {(16 - DELAY_W) {1'b0}},
-        em_slot[CE_DMIN+:DELAY_W],
-        // word 1
-        em_rec_flags,
-        {(8 - BEAM_W) {1'b0}},
-        clu_sel_beam,
-        {(8 - WIDTH_W) {1'b0}},
-        box_width(em_slot[CE_EST_BOX+:BOX_W]),
-        {(8 - RES_W) {1'b0}},
-        em_slot[CE_EST_RES+:RES_W],
-        {(16 - DM_W) {1'b0}},
-        em_slot[CE_EST_TRIAL+:DM_W],
-        em_slot[CE_SNR+:SN_W],
-        // word 0
-        em_slot[CE_EST_TIME+:TIME_W]
-      };
-    end
-  end
+  ovf_cluster_emit #(
+      .N_BEAM      (N_BEAM),
+      .N_CHAN      (N_CHAN),
+      .N_DM        (N_DM),
+      .STREAM_WORDS(STREAM_WORDS)
+  ) u_emit (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .em_select    (em_select),
+      .em_trg_fire  (em_trg_fire),
+      .em_rec_fire  (em_rec_fire),
+      .em_rec_early (em_rec_early),
+      .em_slots     (clu_slots_flat),
+      .em_triggered (clu_trig_all),
+      .em_beam      (clu_sel_beam),
+      .em_trg_valid (clu_trg_valid),
+      .em_trg_beam  (clu_trg_beam),
+      .em_trg_res   (clu_trg_res),
+      .em_trg_trial (clu_trg_trial),
+      .em_trg_width (clu_trg_width),
+      .em_trg_snr   (clu_trg_snr),
+      .em_trg_time  (clu_trg_time),
+      .em_rec_valid (clu_rec_valid),
+      .em_rec_data  (clu_rec_data),
+      .em_evt_closed(clu_evt_closed),
+      .em_evt_early (clu_evt_early)
+  );
 
-  assign clu_trg_valid  = trg_valid;
-  assign clu_trg_beam   = trg_beam;
-  assign clu_trg_res    = trg_res;
-  assign clu_trg_trial  = trg_trial;
-  assign clu_trg_width  = trg_width;
-  assign clu_trg_snr    = trg_snr;
-  assign clu_trg_time   = trg_time;
-  assign clu_rec_valid  = rec_valid;
-  assign clu_rec_data   = rec_data;
   assign clu_epoch      = epoch_done;
   assign clu_evt_point  = evt_point;
-  assign clu_evt_closed = evt_closed;
-  assign clu_evt_early  = evt_early;
   assign clu_tag_retire = tag_retire;
 
 endmodule
