@@ -53,11 +53,39 @@ test_host_ring_stress           random AW, W and B stalls, responses held up to 
                                 software ring service and interrupt handler over APB, seeds 1 and
                                 2 (3 to 6 long)
 test_sim_speed                  idle, then full rate with monitors idle and on                       120     126 s
-test_sensitivity_grid           38 pulses over DM, width and phase at x1 to x8 (long)                2,989   2,399 s
+test_sensitivity_grid           38 pulses over DM, width and phase at x1 to x8, narrow first (long)  2,989   1,605 s
+test_sensitivity_grid_shuffled  the same pulses in a shuffled order (long)                           3,112   1,259 s
 test_false_alarm_rate           pure noise at the threshold for 100 expected events (long)           1,200   1,600 s
 ==============================  ===================================================================  ======  ==========
 
 The DMA scenario earlier saw at most two bursts outstanding, because its records closed one at a time, thousands of cycles apart, while the slave returned each response within 150 cycles. With responses held for 4,000 to 8,000 cycles, groups of four records and a ring of four entries, the top reaches four bursts outstanding and issues no fifth, so the stimulus and not the RTL had limited it. Its time in the table was measured alone, at a load near 25.
+
+Sensitivity grid
+----------------
+
+``test_top_detect.py`` scores the sensitivity target on a grid of pulses. The grid holds 32 pulses at delays of 6, 30, 64 and 110 base samples, widths of 1, 3, 8 and 16 base samples and arrival phases of 0 and 0.5 of a sample, all at S/N 20. Two bright wide pulses (width 32, delays 40 and 90, S/N 40) and four low-DM wide pulses (widths 16 and 32, delays 12 to 32, S/N 20) are added. The pulses are dealt to the four beams in turn, and each pulse reaches the top of the band 64 rounds after the previous pulse of its beam has ended. Resolutions x1 to x8 are searched, at 1,800 cycles per round. ``test_sensitivity_grid`` sends the pulses narrowest first. ``test_sensitivity_grid_shuffled`` sends them in an order drawn once with seed 7, so that wide and bright pulses also come before narrow ones on a beam.
+
+The amplitude of each pulse is set so that the float64 search of the model, run on the pulse alone without noise, finds exactly its nominal S/N. This search is the sensitivity reference of the model document (exact normalization, zero-DM subtraction, nearest-sample delays, the ten boxcars over their exact noise sigma, x1 to x8). At equal amplitude it finds 0.82 to 0.995 of the exact-template S/N, the lowest for one-sample pulses split over two samples. The reference of each pulse is the same search on the noisy input that the block receives. A pulse scores the highest S/N among the records of its beam that end from 48 rounds before the pulse to 48 rounds plus its width after it, and its ratio is that S/N over the reference. The target is a mean ratio of at least 0.90 with no pulse below 0.75. The ratio to the exact-template S/N is logged for information.
+
+Each pulse must also be reported within one trial and one sample at the reported resolution and get a matching trigger within 64 spectra. The scenarios compare every job, trigger and record with the model as well.
+
+Trigger latency
+---------------
+
+``Bench.check_pulses`` measures the latency of each pulse from the round that completes the pulse at the resolution of its trigger to the first trigger that matches the pulse in beam, DM and time. It logs the largest value in spectra, so every scenario that checks pulses reports it. ``Bench.check_trigger_latency`` checks the third invariant on every trigger, including those of noise. The model gives each trigger the round of its cluster's peak point, which is the crossing of the trigger threshold that the trigger answers, and every block trigger, paired in order with the model trigger of equal payload, must come within 64 spectra of that round. Every cluster whose peak reaches the trigger threshold triggers in the model, and ``Bench.check_triggers`` requires the same triggers from the block. The grid and false-alarm scenarios run this check. The bound is taken from the peak and not from the first crossing, because a dispersed pulse already crosses the threshold at partial sweeps while it is still arriving, and a wide one does so for longer than the bound.
+
+The table below gives the figures of the grid runs, with the estimate rule of the current RTL. Rows whose source is the model come from the reference model on the same input, whose records equal the block's in every grid run on the RTL. The latency is the largest of ``Bench.check_pulses`` in spectra and needs the RTL.
+
+========  ============  =====  ======  ==========  ===  ==========  =======  =========================================
+Scaling   Order         Mean   Lowest  Below 0.75  Off  No trigger  Latency  Source
+========  ============  =====  ======  ==========  ===  ==========  =======  =========================================
+search    narrow first  0.901  0.347   1 of 38     3    3           35.5     test_sensitivity_grid on the RTL
+search    shuffled      0.850  0.000   3 of 38     6    6           35.5     test_sensitivity_grid_shuffled on the RTL
+template  narrow first  0.914  0.714   1 of 38     1    1           \-       model, and the previous RTL run
+template  shuffled      0.853  0.000   3 of 38     6    6           \-       model
+========  ============  =====  ======  ==========  ===  ==========  =======  =========================================
+
+Two block limitations set these figures. In every run but the narrow-first one with template scaling, pulses of a beam that follow a bright or wide pulse within about 32 samples of the coarse resolution that found it are merged into its cluster and get no record or trigger of their own. The widest box of that resolution holds the earlier pulse for 32 of its samples (256 rounds at x8), so points keep crossing THRESH.CAND over a widening DM span and link within LINK_T. The peak finder takes maxima over DM only. The shuffled order puts a delay-30 and a delay-6 pulse of beam 2 behind the delay-90 bright pulse, whose record spans delays 2 to 252 and 240 rounds after its estimate, and the low-DM pulse of delay 16 on beam 1 behind the delay-40 bright pulse. In the narrow-first order the low-DM pulse of delay 12 and width 16 on beam 2 is merged in the same way into the delay-110 pulse before it, and scores 0.347 from a stray record. Apart from merged pulses the lowest ratio is 0.76 narrow first and 0.80 shuffled. The other limitation is the estimate point, which is up to 3 trials or 2 samples off for the other pulses counted under Off.
 
 Host ring stress
 ----------------
@@ -136,23 +164,30 @@ every spectrum enters dedispersion once per resolution     Bench.check_jobs (des
                                                            traffic tests                                         scenario
 the integer transform equals the model's                   Bench.check_trials in a window of warm steps          passing (144 blocks
                                                                                                                  at full rate)
-a trigger follows each crossing within its bound           Bench.check_triggers and check_pulses                 passing, triggers
-                                                                                                                 equal the model's
-                                                                                                                 in every scenario
+a trigger follows each crossing within its bound           Bench.check_triggers and check_pulses, and            triggers equal
+                                                           check_trigger_latency in test_sensitivity_grid,       the model's in
+                                                           test_sensitivity_grid_shuffled and                    every scenario,
+                                                           test_false_alarm_rate                                 latency after the
+                                                                                                                 peak at most 35.5
+                                                                                                                 spectra (shuffled
+                                                                                                                 grid) and 20.3
+                                                                                                                 (noise)
 four beams at full rate, random DMA backpressure,          test_pulses_full_rate                                 passing, input
 no spectrum dropped                                                                                              counters zero
-trigger within 64 spectra of the completing spectrum       test_pulses_full_rate, test_dm0_burst_on_pulse,       15 of 16 at full
-                                                           test_decimation_boundary                              rate, largest
-                                                                                                                 18.9 rounds
+trigger within 64 spectra of the completing spectrum       Bench.check_pulses in every scenario with pulses      15 of 16 at full
+                                                                                                                 rate, largest
+                                                                                                                 18.9 spectra, grid
+                                                                                                                 35.5
 arrival time to one sample and DM to one trial at the      Bench.check_accuracy in every scenario with pulses    failing in four
 resolution of the reported point                                                                                 scenarios, 1 of 16
                                                                                                                  at full rate
-sensitivity grid, mean 90% and floor 75% of the optimum    test_sensitivity_grid                                 failing, mean
-                                                                                                                 0.914, one of 38
-                                                                                                                 at 0.714
-bright wide and low-DM wide pulses at 75%                  test_sensitivity_grid                                 failing, one
-                                                                                                                 low-DM pulse of
-                                                                                                                 width 16 at 0.714
+sensitivity grid, mean 90% and floor 75% of the optimum    test_sensitivity_grid,                                failing, mean
+                                                           test_sensitivity_grid_shuffled                        0.901 and 0.850,
+                                                                                                                 pulses merged
+                                                                                                                 into earlier ones
+bright wide and low-DM wide pulses at 75%                  test_sensitivity_grid,                                failing, a low-DM
+                                                           test_sensitivity_grid_shuffled                        pulse merged into
+                                                                                                                 an earlier one
 false events on Gaussian noise within a factor of two      test_false_alarm_rate                                 passing, 129
                                                                                                                  events against
                                                                                                                  100 expected
@@ -205,10 +240,11 @@ DR-1   test_gaps_and_restart, restart at 0                         passing
 DR-2   test_gaps_and_restart, lost packet and silent beam          passing
 DR-3   test_frontend.py test_normalizer_follows_level_step         passing (model)
 DR-4   test_beam_sleep_and_wake                                    passing
-DR-5   test_sensitivity_grid, bright wide pulses                   above 0.75, the grid's one miss is a
-                                                                   low-DM pulse
-DR-6   test_sensitivity_grid low-DM wide pulses,                   failing, one low-DM pulse at 0.714,
-       test_false_alarm_rate by DM range                           every DM range within a factor of two
+DR-5   test_sensitivity_grid and test_sensitivity_grid_shuffled,   bright wide pulses at 0.84 to 0.94 in
+       bright wide pulses                                          both orders
+DR-6   test_sensitivity_grid and test_sensitivity_grid_shuffled,   failing, a low-DM pulse merged into an
+       low-DM wide pulses, test_false_alarm_rate by DM range       earlier pulse's cluster in each order,
+                                                                   every DM range within a factor of two
 DR-7   test_dma_ring_and_errors                                    passing, four outstanding reached
 DR-8   test_commit_rules                                           passing
 DR-9   test_commit_rules                                           passing

@@ -181,6 +181,7 @@ class Trigger:
     snr: int
     time: int
     rnd: int
+    peak_time: int = 0
 
 
 @dataclass
@@ -301,7 +302,7 @@ class Clusterer:
         self.counts["TRIGGERS"] += 1
         self.triggers.append(Trigger(beam=est.beam, res=est.res, trial=est.trial,
                                      width=est.width, snr=cluster.peak.snr, time=est.time,
-                                     rnd=est.rnd))
+                                     rnd=est.rnd, peak_time=cluster.peak.time))
 
     def _close(self, cluster, config):
         self._trigger(cluster, config)

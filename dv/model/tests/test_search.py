@@ -72,3 +72,15 @@ def test_optimum_on_noisy_input(plan):
         best, res, trial, _, _ = pulse_optimum(data, plan, pulse, resolutions=(0, 1))
         assert 0.75 * pulse.optimum <= best <= 1.25 * pulse.optimum
         assert abs((trial << res) - pulse.dm_delay) <= 2 << res
+
+
+def test_optimum_scales_with_amplitude(plan):
+    # the grid sets amplitudes from the noise-free optimum at unit amplitude
+    pulse = Pulse(0, 30.0, 8.0, 300.25, 20.0)
+    n_rounds = 400
+    unit = pulse_signal(plan.freqs, pulse.dm_delay, pulse.width, pulse.t_end, 1.0, n_rounds)
+    first = pulse_optimum((MEAN + SIGMA * unit)[:, None, :], plan, pulse, resolutions=(0, 1, 2))
+    scaled = pulse_optimum((MEAN + SIGMA * 2.5 * unit)[:, None, :], plan, pulse,
+                           resolutions=(0, 1, 2))
+    assert scaled[0] == pytest.approx(2.5 * first[0], rel=1e-9)
+    assert scaled[1:] == first[1:]

@@ -6,8 +6,9 @@ import numpy as np
 from ovf_top_bench import N_BEAM, completing_round, event_near, noise_rounds, pulse_matches
 from ovfmodel import search
 from ovfmodel.consts import BOX_MAX, N_RES
+from ovfmodel.detect import amplitude_for, pulse_signal
 from ovfmodel.plan import compile_plan
-from ovfmodel.stimulus import Pulse
+from ovfmodel.stimulus import MEAN, SIGMA, Pulse
 
 # ============================================================================
 # Sensitivity grid
@@ -16,6 +17,7 @@ GRID_DELAYS = (6.0, 30.0, 64.0, 110.0)
 GRID_WIDTHS = (1.0, 3.0, 8.0, 16.0)
 GRID_PHASES = (0.0, 0.5)
 GRID_SNR = 20.0
+GRID_ORDER_SEED = 7
 BRIGHT_WIDE = ((40.0, 32.0, 0.25, 40.0), (90.0, 32.0, 0.75, 40.0))
 LOW_DM_WIDE = ((16.0, 16.0, 0.0, GRID_SNR), (32.0, 32.0, 0.5, GRID_SNR),
                (24.0, 32.0, 0.25, GRID_SNR), (12.0, 16.0, 0.75, GRID_SNR))
@@ -54,19 +56,40 @@ def tail_rounds(resolutions, link_t=8):
     return BOX_MAX * step + link_t + 2 * (1 << (N_RES - 1)) + 64
 
 
-def grid_scenario(seed=31, resolutions=GRID_RESOLUTIONS, gap=PULSE_GAP):
-    """Pulses over DM, width and arrival phase, plus bright and low-DM wide ones.
-
-    Coarse resolutions are enabled so that a wide pulse is reported at the
-    resolution that matches its width, and the first pulse comes once the
-    coarsest stream is live.
-    """
-    plan = compile_plan()
+def grid_cases():
+    """(delay, width, phase, S/N, kind) of every grid pulse, narrow ones first."""
     cases = [(delay, width, phase, GRID_SNR, "grid") for width in GRID_WIDTHS
              for delay in GRID_DELAYS for phase in GRID_PHASES]
     cases += [case + ("bright wide",) for case in BRIGHT_WIDE]
     cases += [case + ("low-DM wide",) for case in LOW_DM_WIDE]
     cases.sort(key=lambda case: (case[1], case[3], case[0]))
+    return cases
+
+
+def search_unit_optimum(plan, pulse, n_rounds, resolutions):
+    """Float64 search optimum of the pulse at unit amplitude, without noise."""
+    signal = pulse_signal(plan.freqs, pulse.dm_delay, pulse.width, pulse.t_end, 1.0, n_rounds)
+    raw = np.full((n_rounds, pulse.beam + 1, len(plan.freqs)), MEAN)
+    raw[:, pulse.beam, :] += SIGMA * signal
+    return search.pulse_optimum(raw, plan, pulse, resolution_list(resolutions))[0]
+
+
+def grid_scenario(seed=31, resolutions=GRID_RESOLUTIONS, gap=PULSE_GAP, order_seed=None,
+                  scaling="search"):
+    """Pulses over DM, width and arrival phase, plus bright and low-DM wide ones.
+
+    Coarse resolutions are enabled so that a wide pulse is reported at the
+    resolution that matches its width, and the first pulse comes once the
+    coarsest stream is live. order_seed shuffles the pulses, which otherwise
+    run narrow first. With scaling "search" each pulse's amplitude makes the
+    float64 search optimum of the pulse alone equal to its nominal S/N, and
+    with "template" it does so for the exact-template matched filter.
+    """
+    plan = compile_plan()
+    cases = grid_cases()
+    if order_seed is not None:
+        order = np.random.default_rng(order_seed).permutation(len(cases))
+        cases = [cases[index] for index in order]
     free = [first_live_round(plan, resolutions) + gap + 3 * beam for beam in range(N_BEAM)]
     pulses, kinds = [], []
     for index, (delay, width, phase, snr, kind) in enumerate(cases):
@@ -76,6 +99,14 @@ def grid_scenario(seed=31, resolutions=GRID_RESOLUTIONS, gap=PULSE_GAP):
         pulses.append(Pulse(beam, delay, width, t_end, snr))
         kinds.append(kind)
     n_rounds = max(int(np.ceil(p.t_end)) for p in pulses) + tail_rounds(resolutions)
+
+    # make_spectra sets the amplitude from Pulse.snr, the exact-template S/N
+    if scaling == "search":
+        for pulse in pulses:
+            amplitude = pulse.snr / search_unit_optimum(plan, pulse, n_rounds, resolutions)
+            pulse.snr = amplitude / amplitude_for(plan.freqs, pulse.dm_delay, pulse.width, 1.0)
+    elif scaling != "template":
+        raise ValueError(f"unknown scaling {scaling}")
     data = noise_rounds(n_rounds, plan.freqs, pulses, seed)
     return plan, pulses, kinds, data
 

@@ -76,6 +76,7 @@ class Bench:
                                        ("mark", "beam", "trial", "value", "res", "rnd", "epoch",
                                         "warm", "since_gap"))
         self.round_cycle = {}
+        self.time_cycle = {}               # cycle at which the round of each time was sent
         self.period = ROUND_CYCLES
         self.sent_packets = 0
         self.register_events = []          # (cycle, name, value) of ring register writes
@@ -167,6 +168,9 @@ class Bench:
             seq = seq_of(index) if seq_of else first_seq + index
             await wait_cycles(start + slot * period - cycle())
             self.round_cycle[index] = cycle()
+            regs = self.model.config.regs
+            self.time_cycle[(seq * regs["SPP"] + self.model.config.time_epoch) % (1 << 64)] = \
+                cycle()
             for beam in range(N_BEAM):
                 if (index, beam) in drop:
                     continue
@@ -272,7 +276,12 @@ class Bench:
         return self.round_cycle[last] + (target - last) * self.period
 
     def check_pulses(self, pulses, trial_scale):
-        """Pulses without a trigger within the bound that matches them in beam, DM and time."""
+        """Pulses without a trigger within the bound that matches them in beam, DM and time.
+
+        The latency of each pulse found, in spectra from the one that completes
+        the pulse at the trigger's resolution, goes to self.latencies, and the
+        largest is logged.
+        """
         misses = []
         self.latencies = []
         for pulse in pulses:
@@ -291,7 +300,39 @@ class Bench:
                 misses.append(pulse)
             else:
                 self.latencies.append(latency)
+        self.dut._log.info("largest trigger latency %.1f spectra over %d of %d pulses",
+                           max(self.latencies, default=0.0), len(self.latencies), len(pulses))
         return misses
+
+    def check_trigger_latency(self):
+        """Every trigger within the bound of the round of its cluster's peak point.
+
+        A cluster triggers at or after its first trigger-threshold crossing, and
+        its peak is the crossing that the trigger answers. Each block trigger is
+        paired in order with the model's trigger of the same payload. Returns the
+        largest latency in spectra and fails on a trigger later than
+        TRIGGER_BOUND_ROUNDS or on a peak whose round was never sent.
+        """
+        cycles = {}
+        for event in self.triggers.events:
+            key = tuple(event[name] for name in ("beam", "res", "trial", "width", "snr", "time"))
+            cycles.setdefault(key, []).append(event["cycle"])
+        late, worst = [], 0.0
+        for trigger in self.model.triggers:
+            key = (trigger.beam, trigger.res, trigger.trial, trigger.width, trigger.snr,
+                   trigger.time)
+            assert cycles.get(key), f"no block trigger for the model's {trigger}"
+            assert trigger.peak_time in self.time_cycle, \
+                f"peak at time {trigger.peak_time} of a round never sent"
+            rounds = (cycles[key].pop(0) - self.time_cycle[trigger.peak_time]) / self.period
+            worst = max(worst, rounds)
+            if rounds > TRIGGER_BOUND_ROUNDS:
+                late.append((trigger, rounds))
+        self.dut._log.info("largest latency after a cluster's peak %.1f spectra over %d "
+                           "triggers, %d late", worst, len(self.model.triggers), len(late))
+        assert not late, f"{len(late)} triggers later than {TRIGGER_BOUND_ROUNDS} spectra " \
+                         f"after their peak, first {late[0]}"
+        return worst
 
     def check_accuracy(self, pulses, trial_scale, slack=48):
         """Pulses whose reported point is off by more than one trial or one sample.
@@ -446,40 +487,6 @@ def pulse_scenario(seed=1, n_rounds=1100, max_delay=127, start=620, spacing=110)
                                 float(rng.uniform(16, 24))))
     data = noise_rounds(n_rounds, plan.freqs, pulses, seed)
     return plan, pulses, data
-
-
-GRID_DELAYS = (6.0, 30.0, 64.0, 110.0)
-GRID_WIDTHS = (1.0, 3.0, 8.0, 16.0)
-GRID_PHASES = (0.0, 0.5)
-GRID_SNR = 20.0
-BRIGHT_WIDE = ((40.0, 32.0, 0.25, 40.0), (90.0, 32.0, 0.75, 40.0))
-LOW_DM_WIDE = ((16.0, 16.0, 0.0, GRID_SNR), (32.0, 32.0, 0.5, GRID_SNR),
-               (24.0, 32.0, 0.25, GRID_SNR), (12.0, 16.0, 0.75, GRID_SNR))
-
-
-def grid_scenario(seed=31, start=420, spacing=150):
-    """Sensitivity grid over DM, width and arrival phase, plus bright and low-DM wide pulses.
-
-    Pulses of one beam are spacing rounds apart, narrow ones first, because a
-    wide pulse raises the matched filter's variance near its DM for about
-    2^MF_SHIFT steps once it leaves the box history.
-    """
-    plan = compile_plan()
-    cases = [(delay, width, phase, GRID_SNR, "grid") for width in GRID_WIDTHS
-             for delay in GRID_DELAYS for phase in GRID_PHASES]
-    cases += [case + ("bright wide",) for case in BRIGHT_WIDE]
-    cases += [case + ("low-DM wide",) for case in LOW_DM_WIDE]
-    cases.sort(key=lambda case: (case[1], case[3], case[0]))
-    pulses, kinds = [], []
-    for index, (delay, width, phase, snr, kind) in enumerate(cases):
-        beam = index % N_BEAM
-        slot = index // N_BEAM
-        t_end = start + slot * spacing + 3 * beam + phase
-        pulses.append(Pulse(beam, delay, width, t_end, snr))
-        kinds.append(kind)
-    n_rounds = start + (len(cases) // N_BEAM + 1) * spacing
-    data = noise_rounds(n_rounds, plan.freqs, pulses, seed)
-    return plan, pulses, kinds, data
 
 
 def boundary_scenario(seed=41, start=420, spacing=120):

@@ -42,6 +42,7 @@ def log_misses(dut, misses):
 # Simulated cycles of each scenario, used to start the longest runs first
 RUN_CYCLES = {
     "test_sensitivity_grid": 10_800_000,
+    "test_sensitivity_grid_shuffled": 10_800_000,
     "test_pulses_full_rate": 2_800_000,
     "test_gaps_and_restart": 2_750_000,
     "test_beam_sleep_and_wake": 2_300_000,
@@ -925,6 +926,7 @@ TOP_TESTS = [
     "test_repeat_pulse",
     "test_pulses_full_rate",
     "test_sensitivity_grid",
+    "test_sensitivity_grid_shuffled",
     "test_false_alarm_rate",
     "test_sim_speed",
 ]
@@ -932,6 +934,7 @@ TOP_TESTS = [
 # Scenarios outside the time budget of make test, run by make test-long
 LONG_TESTS = {
     "test_sensitivity_grid",
+    "test_sensitivity_grid_shuffled",
     "test_false_alarm_rate",
 }
 
@@ -948,8 +951,10 @@ KNOWN_FAILING = {
     "test_repeat_pulse": "the first width-8 pulse reported 2 trials off in DM, both width-16 "
                          "pulses 3 trials off and 3 samples early, at x1, the only resolution "
                          "enabled",
-    "test_sensitivity_grid": "one of 38 pulses at 0.714 of the optimum (beam 0, delay 6, "
-                             "width 16), mean 0.914",
+    "test_sensitivity_grid": "pulses merged into the cluster of the pulse before them "
+                             "(lowest 0.347, beam 2, delay 12, width 16), mean 0.901",
+    "test_sensitivity_grid_shuffled": "three pulses merged into the clusters of earlier bright "
+                                      "or wide pulses (two with no record), mean 0.850",
 }
 
 HERE = Path(__file__).resolve().parent

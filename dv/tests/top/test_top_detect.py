@@ -30,13 +30,12 @@ def written_records(bench):
 # ============================================================================
 # Sensitivity
 # ============================================================================
-@cocotb.test()
-async def test_sensitivity_grid(dut):
-    """Reported S/N against the float64 optimum over DM, width and arrival phase."""
+async def run_grid(dut, name, order_seed=None):
+    """Run the grid in the given pulse order and check the detection targets."""
     start = time.time()
     bench = Bench(dut, seed=31)
     await bench.start()
-    plan, pulses, kinds, data = scenarios.grid_scenario()
+    plan, pulses, kinds, data = scenarios.grid_scenario(order_seed=order_seed)
     resolutions = scenarios.GRID_RESOLUTIONS
     trial_scale = plan.trial_delay[-1] / (TEST_SIZE.n_dm - 1)
     await bench.setup_dma()
@@ -46,28 +45,44 @@ async def test_sensitivity_grid(dut):
 
     # figures from the records the block wrote
     rows = scenarios.score_pulses(written_records(bench), data, plan, pulses, resolutions)
+    late = bench.check_pulses(pulses, trial_scale)
     for row, kind in zip(rows, kinds):
-        dut._log.info("%-11s %s%s", kind, scenarios.describe(row, trial_scale),
-                      "" if row["position"] else "  POSITION")
+        dut._log.info("%-11s %s%s%s", kind, scenarios.describe(row, trial_scale),
+                      "" if row["position"] else "  POSITION",
+                      "  NO TRIGGER" if row["pulse"] in late else "")
     ratios = np.array([row["ratio"] for row in rows])
     weak = [row for row in rows if row["ratio"] < 0.75]
     misplaced = [row for row in rows if not row["position"]]
-    late = bench.check_pulses(pulses, trial_scale)
-    dut._log.info("mean ratio %.3f, lowest %.3f, %d of %d below 0.75, %d misplaced, "
-                  "%d without a matching trigger in time; template ratio mean %.3f "
-                  "(information)", ratios.mean(), ratios.min(), len(weak), len(rows),
-                  len(misplaced), len(late), np.mean([row["template_ratio"] for row in rows]))
+    dut._log.info("%s: mean ratio %.3f, lowest %.3f, %d of %d below 0.75, %d misplaced, "
+                  "%d without a matching trigger in time, largest trigger latency %.1f "
+                  "spectra; template ratio mean %.3f (information)", name, ratios.mean(),
+                  ratios.min(), len(weak), len(rows), len(misplaced), len(late),
+                  max(bench.latencies, default=0.0),
+                  np.mean([row["template_ratio"] for row in rows]))
     for row in weak:
         dut._log.warning("below 75%% of the optimum: %s", scenarios.describe(row, trial_scale))
-    log_time(dut, "sensitivity grid", start)
+    log_time(dut, name, start)
 
     bench.check_jobs()
     bench.check_triggers()
+    bench.check_trigger_latency()
     bench.check_records()
     assert ratios.mean() >= 0.90, f"mean S/N ratio {ratios.mean():.3f} below 0.90"
     assert not weak, f"{len(weak)} pulses below 75% of the optimum"
     assert not misplaced, f"{len(misplaced)} pulses reported outside one trial and one sample"
     assert not late, f"{len(late)} pulses without a matching trigger within the bound"
+
+
+@cocotb.test()
+async def test_sensitivity_grid(dut):
+    """Reported S/N against the float64 optimum over DM, width and phase, narrow pulses first."""
+    await run_grid(dut, "sensitivity grid")
+
+
+@cocotb.test()
+async def test_sensitivity_grid_shuffled(dut):
+    """The same grid with the pulse order shuffled, so that wide pulses also come first."""
+    await run_grid(dut, "shuffled sensitivity grid", order_seed=scenarios.GRID_ORDER_SEED)
 
 
 # ============================================================================
@@ -119,6 +134,7 @@ async def test_false_alarm_rate(dut):
 
     bench.check_jobs()
     bench.check_triggers()
+    bench.check_trigger_latency()
     bench.check_records()
     assert len(expected) / 2 <= len(observed) <= 2 * len(expected), \
         f"{len(observed)} events, float64 search expects {len(expected)}"
