@@ -20,11 +20,14 @@ class AxiWriteSlave:
     BRESP of a burst (OKAY by default). Python wakes on the clock only while
     a burst is in progress or a response is owed.
 
+    Once offered, BVALID stays high with its BID and BRESP until BREADY, as
+    AXI requires of every valid.
+
     stalls maps "aw", "w" and "b" to (start probability per cycle, longest
     stall in cycles): each channel then also holds its ready or valid low for
     stretches of its own, drawn from a generator separate from the default
     one. b_long is (probability, (shortest, longest)) of a long response
-    delay. With stalls set, BVALID stays high once offered until BREADY.
+    delay.
     check_handshakes records in protocol_errors any AWVALID or WVALID that
     drops or changes its payload before its ready, a missing or early WLAST
     and a fixed AW field other than the specified one.
@@ -111,14 +114,17 @@ class AxiWriteSlave:
             if self.stalls is None:
                 dut.m_axi_awready.value = int(self.rng.random() < self.aw_rate)
                 dut.m_axi_wready.value = int(self.rng.random() < self.w_rate)
-                offer_b = bool(self.pending) and self.pending[0][0] <= 0 and \
+                # Draw even while a response is held, so that the AW and W
+                # sequences do not depend on BREADY.
+                draw_b = bool(self.pending) and self.pending[0][0] <= 0 and \
                     self.rng.random() < self.b_rate
+                offer_b = self.b_offered or draw_b
             else:
                 dut.m_axi_awready.value = int(self._ready("aw", self.aw_rate))
                 dut.m_axi_wready.value = int(self._ready("w", self.w_rate))
                 offer_b = self.b_offered or (bool(self.pending) and self.pending[0][0] <= 0
                                              and self._ready("b", self.b_rate))
-                self.b_offered = offer_b
+            self.b_offered = offer_b
             dut.m_axi_bvalid.value = int(offer_b)
             if offer_b:
                 dut.m_axi_bresp.value = self.pending[0][1]

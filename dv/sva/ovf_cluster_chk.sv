@@ -126,18 +126,15 @@ module ovf_cluster_chk #(
   input logic [NS-1:0] wb_young_strobe;
   input logic [NS-1:0] wb_trig_strobe;
 
-  // Checks start at the first reset, because random initial state can hold
-  // any value before it.
-  logic reset_seen = 1'b0;
+  // Armed from the first reset
   logic armed;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
-    end
-  end
-
-  assign armed = rst_n && reset_seen;
+  ovf_chk_arm u_arm (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(),
+      .armed     (armed)
+  );
 
   logic              scanning;
   int                scan_cycles;

@@ -49,18 +49,15 @@ module ovf_dd_engine_chk #(
   localparam integer TR_DEPTH = N_BEAM * N_DM;
   localparam integer LF_DEPTH = 2 * N_BEAM * N_DM;
 
-  // Checks start at the first reset, because random initial state can hold
-  // any value before it.
-  logic reset_seen = 1'b0;
+  // Armed from the first reset
   logic armed;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
-    end
-  end
-
-  assign armed = rst_n && reset_seen;
+  ovf_chk_arm u_arm (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(),
+      .armed     (armed)
+  );
 
   default clocking cb @(posedge clk);
   endclocking

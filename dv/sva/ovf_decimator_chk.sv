@@ -68,70 +68,74 @@ module ovf_decimator_chk #(
   // ==========================================================================
   // Reset and handshakes
   // ==========================================================================
-  // An asynchronous reset that starts low gives the unit no reset edge in
-  // simulation, so its flops clear only at the first clock edge. That edge
-  // is skipped by the reset checks.
-  logic armed = 1'b0;
+  // Armed from the first reset
+  logic reset_seen;
+  logic armed;
 
-  always @(posedge clk) armed <= 1'b1;
+  ovf_chk_arm u_arm (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(reset_seen),
+      .armed     (armed)
+  );
 
   a_no_ready_in_reset :
-  assert property (@(posedge clk) armed && !rst_n |-> !nrq_ready && !rtq_ready);
+  assert property (@(posedge clk) reset_seen && !rst_n |-> !nrq_ready && !rtq_ready);
 
   a_no_job_in_reset :
-  assert property (@(posedge clk) armed && !rst_n |-> !dec_job_valid);
+  assert property (@(posedge clk) reset_seen && !rst_n |-> !dec_job_valid);
 
   a_nrq_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       nrq_valid && !nrq_ready |=> nrq_valid && $stable(
       nrq_payload
   ));
 
   a_job_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       dec_job_valid && !dec_job_ready |=> dec_job_valid && $stable(
       dec_job_payload
   ));
 
   // the round time is popped exactly with a round marker
   a_rtq_with_round_marker :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       rtq_ready |-> rtq_valid && nrq_take && nrq_mark && !nrq_cfg);
 
   a_round_marker_pops_rtq :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       nrq_take && nrq_mark && !nrq_cfg |-> rtq_ready);
 
   // ==========================================================================
   // Credits
   // ==========================================================================
   a_slots_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) free_slots <= JOB_SLOTS);
+  assert property (@(posedge clk) disable iff (!armed) free_slots <= JOB_SLOTS);
 
   a_tags_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) free_tags <= JOB_TAGS);
+  assert property (@(posedge clk) disable iff (!armed) free_tags <= JOB_TAGS);
 
   a_slot_free_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) eng_slot_free |-> free_slots < JOB_SLOTS);
+  assert property (@(posedge clk) disable iff (!armed) eng_slot_free |-> free_slots < JOB_SLOTS);
 
   a_tag_retire_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) clu_tag_retire |-> free_tags < JOB_TAGS);
+  assert property (@(posedge clk) disable iff (!armed) clu_tag_retire |-> free_tags < JOB_TAGS);
 
   a_job_push_accepted :
-  assert property (@(posedge clk) disable iff (!rst_n) job_push |-> job_in_ready);
+  assert property (@(posedge clk) disable iff (!armed) job_push |-> job_in_ready);
 
   // ==========================================================================
   // Job-buffer staging and RAM banks
   // ==========================================================================
   // A finished word never overwrites one still waiting for the write port.
   a_hold_not_overwritten :
-  assert property (@(posedge clk) disable iff (!rst_n) (stage_done & hold_valid & ~hold_pick) == '0);
+  assert property (@(posedge clk) disable iff (!armed) (stage_done & hold_valid & ~hold_pick) == '0);
 
   a_one_pick :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hold_pick));
+  assert property (@(posedge clk) disable iff (!armed) $onehot0(hold_pick));
 
   a_bank_hold_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) (hold_wr_valid & (ram_rd | ram_wr)) == 2'b00);
+  assert property (@(posedge clk) disable iff (!armed) (hold_wr_valid & (ram_rd | ram_wr)) == 2'b00);
 
 endmodule
 

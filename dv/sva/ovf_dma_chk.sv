@@ -109,25 +109,29 @@ module ovf_dma_chk #(
   // ==========================================================================
   // Handshakes
   // ==========================================================================
-  // An asynchronous reset that starts low gives the unit no reset edge in
-  // simulation, so its flops clear only at the first clock edge. That edge
-  // is skipped by the reset check.
-  logic armed = 1'b0;
+  // Armed from the first reset
+  logic reset_seen;
+  logic armed;
 
-  always @(posedge clk) armed <= 1'b1;
+  ovf_chk_arm u_arm (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(reset_seen),
+      .armed     (armed)
+  );
 
   a_reset_quiet :
   assert property (@(posedge clk)
-      armed && !rst_n |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready);
+      reset_seen && !rst_n |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready);
 
   a_aw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
       m_axi_awaddr
   ));
 
   a_w_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       m_axi_wvalid && !m_axi_wready |=>
       m_axi_wvalid && $stable(
       m_axi_wdata
@@ -136,21 +140,21 @@ module ovf_dma_chk #(
   ));
 
   a_aw_fields :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       m_axi_awvalid |-> int'(m_axi_awlen) == BEATS - 1 && m_axi_awsize == 3'd3 &&
       m_axi_awburst == 2'b01 && m_axi_awaddr[4:0] == 5'd0);
 
   // bursts of 32 bytes at 32-byte alignment never cross a 4 KB boundary
   a_aw_4k :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       m_axi_awvalid |-> m_axi_awaddr[11:0] <= 12'hFE0);
 
   a_wlast_fourth :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       m_axi_wvalid |-> m_axi_wlast == (beat_count == BEATS - 1));
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(
       {m_axi_awvalid, m_axi_wvalid, m_axi_bready, dma_err, dma_drain, dma_wr_idx}
   ));
 
@@ -158,25 +162,25 @@ module ovf_dma_chk #(
   // Outstanding bursts and indices
   // ==========================================================================
   a_outstanding_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(dma_outstanding) <= DMA_OUTSTANDING);
+  assert property (@(posedge clk) disable iff (!armed) int'(dma_outstanding) <= DMA_OUTSTANDING);
 
   a_outstanding_ports :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       aw_sent - b_seen <= DMA_OUTSTANDING && w_sent - b_seen <= DMA_OUTSTANDING);
 
   a_response_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       m_axi_bvalid && m_axi_bready |-> dma_outstanding != 0);
 
   a_wr_idx_monotonic :
-  assert property (@(posedge clk) disable iff (!rst_n) dma_wr_idx == $past(
+  assert property (@(posedge clk) disable iff (!armed) dma_wr_idx == $past(
       dma_wr_idx
   ) || dma_wr_idx == $past(
       dma_wr_idx
   ) + 16'd1);
 
   a_wr_idx_frozen :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!armed) $past(
       dma_err
   ) || $past(
       dma_drain
@@ -185,11 +189,11 @@ module ovf_dma_chk #(
   ));
 
   a_wr_idx_behind_issue :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       !dma_drain |-> int'(16'(dma_issue_ptr - dma_wr_idx)) <= DMA_OUTSTANDING);
 
   a_launch_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       launch |-> 16'(dma_issue_ptr - reg_dma_rd_idx) < ring_size && !dma_err && !dma_drain);
 
   // ==========================================================================
@@ -283,76 +287,76 @@ module ovf_dma_chk #(
   // Ring rules
   // ==========================================================================
   a_burst_allowed :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_new |-> !prev_halted);
+  assert property (@(posedge clk) disable iff (!armed) aw_new |-> !prev_halted);
 
   a_burst_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       aw_new |-> m_axi_awaddr == reg_dma_base + {32'd0, 11'd0, ref_issue & slot_mask, 5'd0});
 
   a_burst_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       aw_new |-> 16'(ref_issue - prev_rd) < ring_size);
 
   a_read_behind :
-  assert property (@(posedge clk) disable iff (!rst_n) 16'(ref_wr - reg_dma_rd_idx) <= ring_size);
+  assert property (@(posedge clk) disable iff (!armed) 16'(ref_wr - reg_dma_rd_idx) <= ring_size);
 
   a_response_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       b_done |-> ref_queue.size() != 0 && ref_out <= DMA_OUTSTANDING);
 
   a_publish_own :
-  assert property (@(posedge clk) disable iff (!rst_n) ref_publish |-> queue_head == ref_wr);
+  assert property (@(posedge clk) disable iff (!armed) ref_publish |-> queue_head == ref_wr);
 
   a_wr_idx_ref :
-  assert property (@(posedge clk) disable iff (!rst_n) dma_wr_idx == ref_wr);
+  assert property (@(posedge clk) disable iff (!armed) dma_wr_idx == ref_wr);
 
   a_err_ref :
-  assert property (@(posedge clk) disable iff (!rst_n) dma_err == ref_err);
+  assert property (@(posedge clk) disable iff (!armed) dma_err == ref_err);
 
   a_drain_ref :
-  assert property (@(posedge clk) disable iff (!rst_n) dma_drain == (!ref_err && (ref_drain != 0)));
+  assert property (@(posedge clk) disable iff (!armed) dma_drain == (!ref_err && (ref_drain != 0)));
 
   a_evt_record :
-  assert property (@(posedge clk) disable iff (!rst_n) dma_evt_record == prev_publish);
+  assert property (@(posedge clk) disable iff (!armed) dma_evt_record == prev_publish);
 
   a_evt_axi_err :
-  assert property (@(posedge clk) disable iff (!rst_n) dma_evt_axi_err == prev_first_err);
+  assert property (@(posedge clk) disable iff (!armed) dma_evt_axi_err == prev_first_err);
 
   // ==========================================================================
   // Record accounting
   // ==========================================================================
   a_records_balance :
-  assert property (@(posedge clk) disable iff (!rst_n) quiet |-> balance == 0);
+  assert property (@(posedge clk) disable iff (!armed) quiet |-> balance == 0);
 
   a_drop_debt_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) debt_bound <= 7'd10);
+  assert property (@(posedge clk) disable iff (!armed) debt_bound <= 7'd10);
 
   // ==========================================================================
   // Cover points
   // ==========================================================================
   // record flags are on the second beat of each burst
   c_record_gap :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!armed)
       m_axi_wvalid && m_axi_wready && beat_count == 1 && m_axi_wdata[56+REC_FLAG_GAP]);
 
   c_record_early :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!armed)
       m_axi_wvalid && m_axi_wready && beat_count == 1 && m_axi_wdata[56+REC_FLAG_EARLY]);
 
   c_record_triggered :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!armed)
       m_axi_wvalid && m_axi_wready && beat_count == 1 && m_axi_wdata[56+REC_FLAG_TRIGGERED]);
 
   c_axi_okay :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!armed)
       m_axi_bvalid && m_axi_bready && m_axi_bresp == 2'b00);
 
   c_axi_slverr :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!armed)
       m_axi_bvalid && m_axi_bready && m_axi_bresp == 2'b10);
 
   c_four_outstanding :
-  cover property (@(posedge clk) disable iff (!rst_n) int'(dma_outstanding) == DMA_OUTSTANDING);
+  cover property (@(posedge clk) disable iff (!armed) int'(dma_outstanding) == DMA_OUTSTANDING);
 
 endmodule
 

@@ -29,6 +29,16 @@ module ovf_fifo_chk #(
   input [WIDTH-1:0] out_data;
   input [COUNT_W-1:0] count;
 
+  // Armed from the first reset
+  logic armed;
+
+  ovf_chk_arm u_arm (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(),
+      .armed     (armed)
+  );
+
   wire push = in_valid & in_ready;
   wire pop = out_valid & out_ready;
 
@@ -60,28 +70,28 @@ module ovf_fifo_chk #(
   // Assertions
   // ==========================================================================
   a_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= DEPTH);
+  assert property (@(posedge clk) disable iff (!armed) count <= DEPTH);
 
   a_no_push_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) (count == DEPTH) |-> !in_ready);
+  assert property (@(posedge clk) disable iff (!armed) (count == DEPTH) |-> !in_ready);
 
   a_no_pop_when_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) (count == 0) |-> !out_valid);
+  assert property (@(posedge clk) disable iff (!armed) (count == 0) |-> !out_valid);
 
   a_valid_when_stored :
-  assert property (@(posedge clk) disable iff (!rst_n) (count != 0) |-> out_valid);
+  assert property (@(posedge clk) disable iff (!armed) (count != 0) |-> out_valid);
 
   a_ready_when_room :
-  assert property (@(posedge clk) disable iff (!rst_n) (count < DEPTH) |-> in_ready);
+  assert property (@(posedge clk) disable iff (!armed) (count < DEPTH) |-> in_ready);
 
   a_count_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) count == (pushed - popped));
+  assert property (@(posedge clk) disable iff (!armed) count == (pushed - popped));
 
   a_head_order :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> out_data == expected[popped%DEPTH]);
+  assert property (@(posedge clk) disable iff (!armed) pop |-> out_data == expected[popped%DEPTH]);
 
   a_head_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       out_valid && !out_ready |=> out_valid && $stable(
       out_data
   ));

@@ -106,96 +106,100 @@ module ovf_ingest_chk #(
   // ==========================================================================
   // Reset
   // ==========================================================================
-  // An asynchronous reset that starts low gives the unit no reset edge in
-  // simulation, so its flops clear only at the first clock edge. That edge
-  // is skipped by the reset checks.
-  logic armed = 1'b0;
+  // Armed from the first reset
+  logic reset_seen;
+  logic armed;
 
-  always @(posedge clk) armed <= 1'b1;
+  ovf_chk_arm u_arm (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(reset_seen),
+      .armed     (armed)
+  );
 
   a_no_ready_in_reset :
-  assert property (@(posedge clk) armed && !rst_n |-> !s_axis_tready);
+  assert property (@(posedge clk) reset_seen && !rst_n |-> !s_axis_tready);
 
   a_no_valid_in_reset :
-  assert property (@(posedge clk) armed && !rst_n |-> !ing_valid && !ing_rt_valid);
+  assert property (@(posedge clk) reset_seen && !rst_n |-> !ing_valid && !ing_rt_valid);
 
   // ==========================================================================
   // Sample bus
   // ==========================================================================
   a_beat_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       ing_valid && !ing_ready |=> ing_valid && $stable(
       {ing_mark, ing_cfg, ing_beam, ing_chan, ing_gap, ing_blank, ing_epoch, ing_x}
   ));
 
   a_spectrum_whole :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       beat && mid_spectrum |-> !ing_mark && ing_beam == prev_beam && ing_chan == prev_chan + 1'b1
       && ing_gap == prev_gap && ing_blank == prev_blank && ing_epoch == prev_epoch);
 
   a_spectrum_starts_at_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       beat && !ing_mark && !mid_spectrum |-> ing_chan == {CHAN_W{1'b0}});
 
   a_beams_ascend :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       beat && !ing_mark && !mid_spectrum && prev_seen && prev_sample |-> ing_beam > prev_beam);
 
   a_round_epoch :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       beat && ing_mark && !ing_cfg && prev_seen && prev_sample |-> ing_epoch == prev_epoch);
 
   a_gap_sample_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) ing_valid && ing_gap |-> ing_x == 8'd0);
+  assert property (@(posedge clk) disable iff (!armed) ing_valid && ing_gap |-> ing_x == 8'd0);
 
   // ==========================================================================
   // Round time push
   // ==========================================================================
   a_rt_with_marker :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       ing_rt_valid == (beat && ing_mark && !ing_cfg));
 
   a_rt_room :
-  assert property (@(posedge clk) disable iff (!rst_n) ing_rt_valid |-> ing_rt_ready);
+  assert property (@(posedge clk) disable iff (!armed) ing_rt_valid |-> ing_rt_ready);
 
   a_rt_ready_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       ing_valid && ing_mark && !ing_cfg |-> ing_rt_ready);
 
   // ==========================================================================
   // Internal queues and buffers
   // ==========================================================================
   a_round_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) rq_push |-> rq_in_ready);
+  assert property (@(posedge clk) disable iff (!armed) rq_push |-> rq_in_ready);
 
   a_word_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) wq_push |-> wq_in_ready);
+  assert property (@(posedge clk) disable iff (!armed) wq_push |-> wq_in_ready);
 
   a_one_ram_access :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rs_wr_en && rs_rd_grant));
+  assert property (@(posedge clk) disable iff (!armed) !(rs_wr_en && rs_rd_grant));
 
   a_release_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) buf_release |-> buf_busy[buf_release_id]);
+  assert property (@(posedge clk) disable iff (!armed) buf_release |-> buf_busy[buf_release_id]);
 
   // ==========================================================================
   // Stall event
   // ==========================================================================
   a_stall_reason :
-  assert property (@(posedge clk) disable iff (!rst_n) ing_evt_stall |-> $past(
+  assert property (@(posedge clk) disable iff (!armed) ing_evt_stall |-> $past(
       s_axis_tvalid && !s_axis_tready
   ));
 
   c_stall :
-  cover property (@(posedge clk) disable iff (!rst_n) ing_evt_stall);
+  cover property (@(posedge clk) disable iff (!armed) ing_evt_stall);
 
   c_gap_spectrum :
-  cover property (@(posedge clk) disable iff (!rst_n) beat && ing_gap && !ing_mark);
+  cover property (@(posedge clk) disable iff (!armed) beat && ing_gap && !ing_mark);
 
   // ==========================================================================
   // Cover points
   // ==========================================================================
   c_tready_stall :
-  cover property (@(posedge clk) disable iff (!rst_n) s_axis_tvalid && !s_axis_tready);
+  cover property (@(posedge clk) disable iff (!armed) s_axis_tvalid && !s_axis_tready);
 
 endmodule
 

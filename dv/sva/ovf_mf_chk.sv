@@ -90,58 +90,68 @@ module ovf_mf_chk #(
   input logic mf_wr_odd_s22;
   input logic [MF_HOLD_W-1:0] mf_hold_new_s22;
 
+  // Armed from the first reset
+  logic armed;
+
+  ovf_chk_arm u_arm (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(),
+      .armed     (armed)
+  );
+
   // ==========================================================================
   // Handshakes
   // ==========================================================================
   // upstream holds an offered trial
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       eng_tr_valid && !eng_tr_ready |=> eng_tr_valid &&
       $stable(
       {eng_tr_mark, eng_tr_beam, eng_tr_trial, eng_tr_value, eng_tr_epoch}
   ));
 
   // output holds until taken
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       mf_valid && !mf_ready |=> mf_valid &&
       $stable(
       {mf_mark, mf_beam, mf_trial, mf_snr, mf_box, mf_live, mf_epoch}
   ));
 
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({mf_valid, eng_tr_ready}));
-  assert property (@(posedge clk) disable iff (!rst_n) mf_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown({mf_valid, eng_tr_ready}));
+  assert property (@(posedge clk) disable iff (!armed) mf_valid |-> !$isunknown(
       {mf_mark, mf_live, mf_snr, mf_box}
   ));
 
   // ==========================================================================
   // Pipeline and FIFO
   // ==========================================================================
-  assert property (@(posedge clk) disable iff (!rst_n) mf_push |-> mf_fifo_in_ready);
-  assert property (@(posedge clk) disable iff (!rst_n) mf_pending <= S_OUT + 1);
-  assert property (@(posedge clk) disable iff (!rst_n) mf_take && mf_switch |-> mf_vld_pipe == '0);
+  assert property (@(posedge clk) disable iff (!armed) mf_push |-> mf_fifo_in_ready);
+  assert property (@(posedge clk) disable iff (!armed) mf_pending <= S_OUT + 1);
+  assert property (@(posedge clk) disable iff (!armed) mf_take && mf_switch |-> mf_vld_pipe == '0);
 
   // a stream that is not live shows no S/N
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       mf_valid && !mf_live |-> mf_snr == '0 && mf_box == '0);
-  assert property (@(posedge clk) disable iff (!rst_n) mf_valid && mf_live |-> mf_box < N_BOX);
+  assert property (@(posedge clk) disable iff (!armed) mf_valid && mf_live |-> mf_box < N_BOX);
 
   // ==========================================================================
   // Macros
   // ==========================================================================
   // a read never meets a write in one bank's registers, and no access
   // reaches a sleeping beam
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       !(mf_rd_valid && mf_use_s4 && eng_tr_beam == mf_beam_s4 && eng_tr_trial[0] == mf_trial_s4[0]));
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       !(mf_rd_valid && mf_wr_s22 && eng_tr_beam == mf_wr_beam_s22 && eng_tr_trial[0] == mf_wr_odd_s22));
-  assert property (@(posedge clk) disable iff (!rst_n) mf_rd_valid |-> mf_awake[eng_tr_beam]);
-  assert property (@(posedge clk) disable iff (!rst_n) mf_use_s4 |-> mf_awake[mf_beam_s4]);
-  assert property (@(posedge clk) disable iff (!rst_n) mf_wr_s22 |-> mf_awake[mf_wr_beam_s22]);
+  assert property (@(posedge clk) disable iff (!armed) mf_rd_valid |-> mf_awake[eng_tr_beam]);
+  assert property (@(posedge clk) disable iff (!armed) mf_use_s4 |-> mf_awake[mf_beam_s4]);
+  assert property (@(posedge clk) disable iff (!armed) mf_wr_s22 |-> mf_awake[mf_wr_beam_s22]);
 
   // the hold-off count never exceeds the widest box
-  assert property (@(posedge clk) disable iff (!rst_n) mf_wr_s22 |-> mf_hold_new_s22 <= BOX_MAX);
+  assert property (@(posedge clk) disable iff (!armed) mf_wr_s22 |-> mf_hold_new_s22 <= BOX_MAX);
 
   // window writes land in the copy that is not read
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       win_wr_valid && (win_wr_sel == 3'd2 || win_wr_sel == 3'd3) && mf_vld_pipe != '0 |->
       win_wr_bank != mf_bank_act);
 

@@ -75,61 +75,65 @@ module ovf_norm_chk #(
   // ==========================================================================
   // Reset
   // ==========================================================================
-  // An asynchronous reset that starts low gives the units no reset edge in
-  // simulation, so their flops clear only at the first clock edge. That edge
-  // is skipped by the reset checks.
-  logic armed = 1'b0;
+  // Armed from the first reset
+  logic reset_seen;
+  logic armed;
 
-  always @(posedge clk) armed <= 1'b1;
+  ovf_chk_arm u_arm (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(reset_seen),
+      .armed     (armed)
+  );
 
   a_no_ready_in_reset :
-  assert property (@(posedge clk) armed && !rst_n |-> !in_ready);
+  assert property (@(posedge clk) reset_seen && !rst_n |-> !in_ready);
 
   a_no_valid_in_reset :
-  assert property (@(posedge clk) armed && !rst_n |-> !out_valid);
+  assert property (@(posedge clk) reset_seen && !rst_n |-> !out_valid);
 
   // ==========================================================================
   // Handshakes
   // ==========================================================================
   a_in_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       in_valid && !in_ready |=> in_valid && $stable(
       in_payload
   ));
 
   a_out_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       out_valid && !out_ready |=> out_valid && $stable(
       out_payload
   ));
 
   a_out_after_in :
-  assert property (@(posedge clk) disable iff (!rst_n) out_take |-> out_beats < in_beats);
+  assert property (@(posedge clk) disable iff (!armed) out_take |-> out_beats < in_beats);
 
   // ==========================================================================
   // Channel order
   // ==========================================================================
   a_in_spectrum_whole :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       in_take && in_mid |-> !in_mark && in_chan == in_last + 1'b1);
 
   a_in_spectrum_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       in_take && !in_mid && !in_mark |-> in_chan == {CHAN_W{1'b0}});
 
   a_out_spectrum_whole :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       out_take && out_mid |-> !out_mark && out_chan == out_last + 1'b1);
 
   a_out_spectrum_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       out_take && !out_mid && !out_mark |-> out_chan == {CHAN_W{1'b0}});
 
   // ==========================================================================
   // Unit invariants
   // ==========================================================================
   a_invariant :
-  assert property (@(posedge clk) disable iff (!rst_n) &invariant);
+  assert property (@(posedge clk) disable iff (!armed) &invariant);
 
 endmodule
 

@@ -48,12 +48,15 @@ module ovf_ram_fifo_chk #(
   input read_issue;
   input head_bypass;
 
-  // The first clock edge may come before the testbench drives the reset, so
-  // it is skipped.
-  logic armed = 1'b0;
-  wire  checking = rst_n && armed;
+  // Armed from the first reset
+  logic armed;
 
-  always @(posedge clk) armed <= 1'b1;
+  ovf_chk_arm u_arm (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(),
+      .armed     (armed)
+  );
 
   wire push = in_valid & in_ready;
   wire pop = out_valid & out_ready;
@@ -89,72 +92,68 @@ module ovf_ram_fifo_chk #(
   // Handshakes
   // ==========================================================================
   a_ready_when_room :
-  assert property (@(posedge clk) disable iff (!checking) in_ready == (int'(count) < DEPTH));
+  assert property (@(posedge clk) disable iff (!armed) in_ready == (int'(count) < DEPTH));
 
   a_valid_when_stored :
-  assert property (@(posedge clk) disable iff (!checking) out_valid |-> count != 0);
+  assert property (@(posedge clk) disable iff (!armed) out_valid |-> count != 0);
 
   a_count_matches :
-  assert property (@(posedge clk) disable iff (!checking) 32'(count) == pushed - popped);
+  assert property (@(posedge clk) disable iff (!armed) 32'(count) == pushed - popped);
 
   a_head_order :
-  assert property (@(posedge clk) disable iff (!checking)
-      pop |-> out_data == expected[popped%DEPTH]);
+  assert property (@(posedge clk) disable iff (!armed) pop |-> out_data == expected[popped%DEPTH]);
 
   a_head_stable :
-  assert property (@(posedge clk) disable iff (!checking)
+  assert property (@(posedge clk) disable iff (!armed)
       out_valid && !out_ready |=> out_valid && $stable(
       out_data
   ));
 
   a_known :
-  assert property (@(posedge clk) disable iff (!checking) !$isunknown(
-      {in_ready, out_valid, count}
-  ));
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown({in_ready, out_valid, count}));
 
   // ==========================================================================
   // Occupancy
   // ==========================================================================
   a_count_bound :
-  assert property (@(posedge clk) disable iff (!checking) int'(count) <= DEPTH);
+  assert property (@(posedge clk) disable iff (!armed) int'(count) <= DEPTH);
 
   a_count_split :
-  assert property (@(posedge clk) disable iff (!checking)
+  assert property (@(posedge clk) disable iff (!armed)
       int'(count) == int'(ram_count) + int'(read_pending) + int'(head_count));
 
   a_head_bound :
-  assert property (@(posedge clk) disable iff (!checking)
+  assert property (@(posedge clk) disable iff (!armed)
       int'(head_count) + int'(read_pending) <= HEAD_DEPTH);
 
   a_head_flag :
-  assert property (@(posedge clk) disable iff (!checking) out_valid == (head_count != 0));
+  assert property (@(posedge clk) disable iff (!armed) out_valid == (head_count != 0));
 
   // A write has priority on the one RAM port, and a bypass only happens with
   // nothing older in the RAM or its read pipeline.
   a_one_access :
-  assert property (@(posedge clk) disable iff (!checking)
+  assert property (@(posedge clk) disable iff (!armed)
       ram_ce == (ram_write || read_issue) && !(ram_write && read_issue));
 
   a_write_room :
-  assert property (@(posedge clk) disable iff (!checking) ram_write |-> int'(ram_count) < DEPTH);
+  assert property (@(posedge clk) disable iff (!armed) ram_write |-> int'(ram_count) < DEPTH);
 
   a_bypass_order :
-  assert property (@(posedge clk) disable iff (!checking)
+  assert property (@(posedge clk) disable iff (!armed)
       head_bypass |-> ram_count == 0 && read_pending == 0);
 
   // Without a write the head refills within the read latency plus one cycle.
   a_refill :
-  assert property (@(posedge clk) disable iff (!checking)
-      quiet_cycles <= LATENCY + 1 || count == 0);
+  assert property (@(posedge clk) disable iff (!armed) quiet_cycles <= LATENCY + 1 || count == 0);
 
   // ==========================================================================
   // Cover points
   // ==========================================================================
   c_ram_full :
-  cover property (@(posedge clk) disable iff (!checking) int'(ram_count) == DEPTH - HEAD_DEPTH);
+  cover property (@(posedge clk) disable iff (!armed) int'(ram_count) == DEPTH - HEAD_DEPTH);
 
   c_push_pop_full :
-  cover property (@(posedge clk) disable iff (!checking) int'(count) == DEPTH && out_ready);
+  cover property (@(posedge clk) disable iff (!armed) int'(count) == DEPTH && out_ready);
 
 endmodule
 

@@ -63,33 +63,37 @@ module ovf_regs_chk #(
   // ==========================================================================
   // APB
   // ==========================================================================
-  // An asynchronous reset that starts low gives the units no reset edge in
-  // simulation, so their flops clear only at the first clock edge. That edge
-  // is skipped by the reset checks.
-  logic armed = 1'b0;
+  // Armed from the first reset
+  logic reset_seen;
+  logic armed;
 
-  always @(posedge clk) armed <= 1'b1;
+  ovf_chk_arm u_arm (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(reset_seen),
+      .armed     (armed)
+  );
 
   a_no_ready_in_reset :
-  assert property (@(posedge clk) armed && !rst_n |-> !pready && !irq);
+  assert property (@(posedge clk) reset_seen && !rst_n |-> !pready && !irq);
 
   a_ready_after_access :
-  assert property (@(posedge clk) disable iff (!rst_n) pready |-> $past(psel && penable));
+  assert property (@(posedge clk) disable iff (!armed) pready |-> $past(psel && penable));
 
   a_one_wait_state :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && !pready |=> pready);
+  assert property (@(posedge clk) disable iff (!armed) psel && penable && !pready |=> pready);
 
   a_ready_one_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) pready |=> !pready);
+  assert property (@(posedge clk) disable iff (!armed) pready |=> !pready);
 
   a_error_with_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready);
+  assert property (@(posedge clk) disable iff (!armed) pslverr |-> pready);
 
   // ==========================================================================
   // Commit
   // ==========================================================================
   a_epoch_steps :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_epoch != $past(
+  assert property (@(posedge clk) disable iff (!armed) cfg_epoch != $past(
       cfg_epoch
   ) |-> cfg_epoch == $past(
       cfg_epoch
@@ -98,7 +102,7 @@ module ovf_regs_chk #(
   ) && commit_pending);
 
   a_pending_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_epoch == $past(
+  assert property (@(posedge clk) disable iff (!armed) cfg_epoch == $past(
       cfg_epoch
   ) |-> $stable(
       cfg_pending
@@ -109,27 +113,27 @@ module ovf_regs_chk #(
   ));
 
   a_commit_completes :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       commit_pending && clu_epoch == cfg_epoch |=> !commit_pending);
 
   a_window_inactive :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       win_wr_valid |-> win_wr_bank != ((win_wr_sel == WIN_SEL_CHAN_MASK) ?
       cfg_mask_bank : cfg_plan_bank));
 
   a_window_one_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) win_wr_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!armed) win_wr_valid |-> $past(
       psel && penable && !pready
   ));
 
   a_err_clear_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) reg_dma_err_clear |=> !reg_dma_err_clear);
+  assert property (@(posedge clk) disable iff (!armed) reg_dma_err_clear |=> !reg_dma_err_clear);
 
   // ==========================================================================
   // Interrupts and counters
   // ==========================================================================
   a_irq_level :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable));
+  assert property (@(posedge clk) disable iff (!armed) irq == |(irq_status & irq_enable));
 
   genvar i;
   generate
@@ -146,16 +150,15 @@ module ovf_regs_chk #(
       end
 
       a_counter_no_wrap :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          armed && value < value_prev |-> value <= 32'd1);
+      assert property (@(posedge clk) disable iff (!armed) value < value_prev |-> value <= 32'd1);
 
       a_counter_saturates :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          armed && value_prev == 32'hFFFF_FFFF |-> value == 32'hFFFF_FFFF || value <= 32'd1);
+      assert property (@(posedge clk) disable iff (!armed)
+          value_prev == 32'hFFFF_FFFF |-> value == 32'hFFFF_FFFF || value <= 32'd1);
 
       a_counter_counts :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          armed && evt_prev && value_prev != 32'hFFFF_FFFF |-> value != value_prev || value == 32'd1);
+      assert property (@(posedge clk) disable iff (!armed)
+          evt_prev && value_prev != 32'hFFFF_FFFF |-> value != value_prev || value == 32'd1);
     end
   endgenerate
 
@@ -163,21 +166,21 @@ module ovf_regs_chk #(
   // Cover points
   // ==========================================================================
   c_commit_plan_swap :
-  cover property (@(posedge clk) disable iff (!rst_n) cfg_epoch != $past(
+  cover property (@(posedge clk) disable iff (!armed) cfg_epoch != $past(
       cfg_epoch
   ) && cfg_plan_bank != $past(
       cfg_plan_bank
   ));
 
   c_commit_no_swap :
-  cover property (@(posedge clk) disable iff (!rst_n) cfg_epoch != $past(
+  cover property (@(posedge clk) disable iff (!armed) cfg_epoch != $past(
       cfg_epoch
   ) && cfg_plan_bank == $past(
       cfg_plan_bank
   ));
 
   c_commit_no_beam :
-  cover property (@(posedge clk) disable iff (!rst_n) cfg_epoch != $past(
+  cover property (@(posedge clk) disable iff (!armed) cfg_epoch != $past(
       cfg_epoch
   ) && cfg_beam_en[N_BEAM-1:0] == {N_BEAM{1'b0}});
 

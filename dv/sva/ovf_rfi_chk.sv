@@ -78,78 +78,82 @@ module ovf_rfi_chk #(
   // ==========================================================================
   // Handshakes
   // ==========================================================================
-  // An asynchronous reset that starts low gives the unit no reset edge in
-  // simulation, so its flops clear only at the first clock edge. That edge
-  // is skipped by the reset checks.
-  logic armed = 1'b0;
+  // Armed from the first reset
+  logic reset_seen;
+  logic armed;
 
-  always @(posedge clk) armed <= 1'b1;
+  ovf_chk_arm u_arm (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(reset_seen),
+      .armed     (armed)
+  );
 
   a_no_ready_in_reset :
-  assert property (@(posedge clk) armed && !rst_n |-> !nst_ready);
+  assert property (@(posedge clk) reset_seen && !rst_n |-> !nst_ready);
 
   a_in_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     nst_valid && !nst_ready |=> nst_valid && $stable(
       {nst_mark, nst_cfg, nst_beam_ext, nst_chan_ext, nst_gap, nst_blank, nst_epoch, nst_x, nst_z}
   ));
 
   a_out_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     rfi_valid && !rfi_ready |=> rfi_valid && $stable(
       {rfi_mark, rfi_cfg, rfi_chan_ext, rfi_gap, rfi_blank, rfi_epoch, rfi_z, rfi_masked}
   ));
 
   a_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     nst_valid && nst_ready |-> (nst_mark ? in_next_chan == 16'd0 : nst_chan_ext == in_next_chan));
 
   a_out_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     rfi_valid && rfi_ready |-> (rfi_mark ? out_next_chan == 16'd0 : rfi_chan_ext == out_next_chan));
 
   a_masked_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     rfi_valid && (rfi_masked || rfi_gap || rfi_mark) |-> rfi_z == 12'd0);
 
   a_gap_not_masked :
-  assert property (@(posedge clk) disable iff (!rst_n) rfi_valid && rfi_gap |-> !rfi_masked);
+  assert property (@(posedge clk) disable iff (!armed) rfi_valid && rfi_gap |-> !rfi_masked);
 
   // ==========================================================================
   // Buffers and FIFOs
   // ==========================================================================
   a_desc_room :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_push |-> desc_in_ready);
+  assert property (@(posedge clk) disable iff (!armed) desc_push |-> desc_in_ready);
 
   a_out_room :
-  assert property (@(posedge clk) disable iff (!rst_n) f1_valid |-> out_in_ready);
+  assert property (@(posedge clk) disable iff (!armed) f1_valid |-> out_in_ready);
 
   a_buf_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) buf_used <= SAMPLES_W'(BUF_SAMPLES));
+  assert property (@(posedge clk) disable iff (!armed) buf_used <= SAMPLES_W'(BUF_SAMPLES));
 
   a_desc_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_used <= DESC_CNT_W'(DESC_DEPTH));
+  assert property (@(posedge clk) disable iff (!armed) desc_used <= DESC_CNT_W'(DESC_DEPTH));
 
   a_blocks_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n) BLK_W'(blk_in - blk_retired) <= BLK_W'(4));
+  assert property (@(posedge clk) disable iff (!armed) BLK_W'(blk_in - blk_retired) <= BLK_W'(4));
 
   // ==========================================================================
   // Single-port RAM scheduling
   // ==========================================================================
   a_buf_read_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) buf_rd |=> !buf_rd);
+  assert property (@(posedge clk) disable iff (!armed) buf_rd |=> !buf_rd);
 
   a_buf_hold_drains :
-  assert property (@(posedge clk) disable iff (!rst_n) buf_hold_valid |-> !buf_rd && !buf_wr_new);
+  assert property (@(posedge clk) disable iff (!armed) buf_hold_valid |-> !buf_rd && !buf_wr_new);
 
   a_sk_read_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) sk_acc_read |=> !sk_acc_read);
+  assert property (@(posedge clk) disable iff (!armed) sk_acc_read |=> !sk_acc_read);
 
   a_sk_hold_drains :
-  assert property (@(posedge clk) disable iff (!rst_n) sk_hold_valid |-> !sk_acc_read && !sk_wr_new);
+  assert property (@(posedge clk) disable iff (!armed) sk_hold_valid |-> !sk_acc_read && !sk_wr_new);
 
   a_flag_banks_apart :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     flag_wr && flag_rd |-> flag_wr_bank != flag_rd_bank);
 
 endmodule

@@ -16,16 +16,26 @@ module ovf_rsqrt_chk #(
   input in_valid;
   input out_valid;
 
+  // Armed from the first reset
+  logic armed;
+
+  ovf_chk_arm u_arm (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(),
+      .armed     (armed)
+  );
+
   // The datapath depth is fixed in the RTL and must equal the shared latency.
   initial begin
     a_stages_match_latency : assert (STAGES == LATENCY);
   end
 
   a_fixed_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##LATENCY out_valid);
+  assert property (@(posedge clk) disable iff (!armed) in_valid |-> ##LATENCY out_valid);
 
   a_no_spurious_output :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> $past(in_valid, LATENCY));
+  assert property (@(posedge clk) disable iff (!armed) out_valid |-> $past(in_valid, LATENCY));
 
 endmodule
 

@@ -30,21 +30,25 @@ module ovf_trigger_chk #(
   input logic [SN_W-1:0] trig_snr;
   input logic [TIME_W-1:0] trig_time;
 
-  // An asynchronous reset that starts low gives the units no reset edge in
-  // simulation, so their flops clear only at the first clock edge. That edge
-  // is skipped by the reset checks.
-  logic armed = 1'b0;
+  // Armed from the first reset
+  logic reset_seen;
+  logic armed;
 
-  always @(posedge clk) armed <= 1'b1;
+  ovf_chk_arm u_arm (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(reset_seen),
+      .armed     (armed)
+  );
 
   a_reset_quiet :
-  assert property (@(posedge clk) armed && !rst_n |-> !trig_valid);
+  assert property (@(posedge clk) reset_seen && !rst_n |-> !trig_valid);
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(trig_valid));
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(trig_valid));
 
   a_one_cycle_later :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       clu_trg_valid |=> trig_valid && trig_snr == $past(
       clu_trg_snr
   ) && trig_time == $past(
@@ -52,25 +56,25 @@ module ovf_trigger_chk #(
   ));
 
   a_no_spurious :
-  assert property (@(posedge clk) disable iff (!rst_n) !clu_trg_valid |=> !trig_valid);
+  assert property (@(posedge clk) disable iff (!armed) !clu_trg_valid |=> !trig_valid);
 
   // ==========================================================================
   // Cover points
   // ==========================================================================
   c_trigger_res0 :
-  cover property (@(posedge clk) disable iff (!rst_n) trig_valid && trig_res == 3'd0);
+  cover property (@(posedge clk) disable iff (!armed) trig_valid && trig_res == 3'd0);
 
   c_trigger_res1 :
-  cover property (@(posedge clk) disable iff (!rst_n) trig_valid && trig_res == 3'd1);
+  cover property (@(posedge clk) disable iff (!armed) trig_valid && trig_res == 3'd1);
 
   c_trigger_res2 :
-  cover property (@(posedge clk) disable iff (!rst_n) trig_valid && trig_res == 3'd2);
+  cover property (@(posedge clk) disable iff (!armed) trig_valid && trig_res == 3'd2);
 
   c_trigger_res3 :
-  cover property (@(posedge clk) disable iff (!rst_n) trig_valid && trig_res == 3'd3);
+  cover property (@(posedge clk) disable iff (!armed) trig_valid && trig_res == 3'd3);
 
   c_trigger_res4 :
-  cover property (@(posedge clk) disable iff (!rst_n) trig_valid && trig_res == 3'd4);
+  cover property (@(posedge clk) disable iff (!armed) trig_valid && trig_res == 3'd4);
 
 endmodule
 

@@ -181,7 +181,7 @@ def test_fifo(depth):
         test_module="test_fifo",
         build_name=f"common/fifo_{depth}",
         parameters={"WIDTH": WIDTH, "DEPTH": depth},
-        extra_sources=[REPO / "dv/sva/ovf_fifo_chk.sv"],
+        extra_sources=[REPO / "dv/sva/ovf_fifo_chk.sv", REPO / "dv/sva/ovf_chk_arm.sv"],
         test_dir=HERE,
         seed=depth,
     )

@@ -218,7 +218,8 @@ def test_ram_fifo(stages):
         build_name=f"common/ram_fifo_{in_stages}{out_stages}",
         parameters={"WIDTH": WIDTH, "DEPTH": DEPTH, "IN_STAGES": in_stages,
                     "OUT_STAGES": out_stages},
-        extra_sources=[REPO / "dv/sva/ovf_ram_fifo_chk.sv", REPO / "dv/sva/ovf_sram_sp_chk.sv"],
+        extra_sources=[REPO / "dv/sva/ovf_ram_fifo_chk.sv", REPO / "dv/sva/ovf_sram_sp_chk.sv",
+                       REPO / "dv/sva/ovf_chk_arm.sv"],
         test_dir=HERE,
         seed=1 + in_stages + 2 * out_stages,
     )

@@ -219,6 +219,6 @@ def test_rsqrt():
         test_module="test_rsqrt",
         build_name="common/rsqrt",
         parameters=dict(TEST_SIZE, TAG_WIDTH=TAG_WIDTH),
-        extra_sources=[REPO / "dv/sva/ovf_rsqrt_chk.sv"],
+        extra_sources=[REPO / "dv/sva/ovf_rsqrt_chk.sv", REPO / "dv/sva/ovf_chk_arm.sv"],
         test_dir=HERE,
     )

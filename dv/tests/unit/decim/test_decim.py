@@ -392,7 +392,7 @@ def test_decim():
         test_module="test_decim",
         build_name="decim",
         parameters=SIZE,
-        extra_sources=[REPO / "dv/sva/ovf_decimator_chk.sv"],
+        extra_sources=[REPO / "dv/sva/ovf_decimator_chk.sv", REPO / "dv/sva/ovf_chk_arm.sv"],
         test_dir=HERE,
         seed=1,
     )

@@ -671,7 +671,7 @@ def test_dma():
         build_name="output/dma",
         parameters=TEST_SIZE,
         extra_sources=[REPO / "dv/sva/ovf_dma_chk.sv", REPO / "dv/sva/ovf_ram_fifo_chk.sv",
-                       REPO / "dv/sva/ovf_sram_sp_chk.sv"],
+                       REPO / "dv/sva/ovf_sram_sp_chk.sv", REPO / "dv/sva/ovf_chk_arm.sv"],
         testcase=DMA_TESTS,
         test_dir=HERE,
     )
@@ -685,7 +685,7 @@ def test_trigger():
         test_module="test_dma",
         build_name="output/trigger",
         parameters=TEST_SIZE,
-        extra_sources=[REPO / "dv/sva/ovf_trigger_chk.sv"],
+        extra_sources=[REPO / "dv/sva/ovf_trigger_chk.sv", REPO / "dv/sva/ovf_chk_arm.sv"],
         testcase=["trigger_port"],
         test_dir=HERE,
     )

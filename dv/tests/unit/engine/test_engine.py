@@ -721,7 +721,7 @@ def test_engine():
         test_module="test_engine",
         build_name="engine",
         parameters=SIZE,
-        extra_sources=[REPO / "dv/sva/ovf_dd_engine_chk.sv",
+        extra_sources=[REPO / "dv/sva/ovf_dd_engine_chk.sv", REPO / "dv/sva/ovf_chk_arm.sv",
                        REPO / "dv/tests/unit/engine/ovf_engine_tb.sv"],
         test_dir=HERE,
         seed=1,

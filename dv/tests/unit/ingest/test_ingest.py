@@ -507,6 +507,7 @@ def test_ingest():
         test_module="test_ingest",
         build_name="ingest",
         parameters=SIZE,
-        extra_sources=[HERE.parents[2] / "sva" / "ovf_ingest_chk.sv"],
+        extra_sources=[HERE.parents[2] / "sva" / "ovf_ingest_chk.sv",
+                       HERE.parents[2] / "sva" / "ovf_chk_arm.sv"],
         test_dir=HERE,
     )

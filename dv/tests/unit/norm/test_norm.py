@@ -498,7 +498,7 @@ def test_norm(toplevel, tests):
         test_module="test_norm",
         build_name=f"norm/{toplevel}",
         parameters=SIZE,
-        extra_sources=[REPO / "dv/sva/ovf_norm_chk.sv"],
+        extra_sources=[REPO / "dv/sva/ovf_norm_chk.sv", REPO / "dv/sva/ovf_chk_arm.sv"],
         testcase=tests,
         test_dir=HERE,
         seed=1,

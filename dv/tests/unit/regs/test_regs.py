@@ -531,6 +531,7 @@ def test_regs():
         test_module="test_regs",
         build_name="regs",
         parameters=SIZE,
-        extra_sources=[HERE.parents[2] / "sva" / "ovf_regs_chk.sv"],
+        extra_sources=[HERE.parents[2] / "sva" / "ovf_regs_chk.sv",
+                       HERE.parents[2] / "sva" / "ovf_chk_arm.sv"],
         test_dir=HERE,
     )

@@ -478,6 +478,7 @@ def test_rfi():
         test_module="test_rfi",
         build_name="rfi",
         parameters=BUILD_SIZE,
-        extra_sources=[REPO / "dv" / "sva" / "ovf_rfi_chk.sv"],
+        extra_sources=[REPO / "dv" / "sva" / "ovf_rfi_chk.sv",
+                       REPO / "dv" / "sva" / "ovf_chk_arm.sv"],
         test_dir=HERE,
     )

@@ -498,7 +498,7 @@ def test_state_mem():
         test_module="test_state_mem",
         build_name="state_mem/sim",
         parameters=TEST_SIZE,
-        extra_sources=[REPO / "dv/sva/ovf_state_mem_chk.sv"],
+        extra_sources=[REPO / "dv/sva/ovf_state_mem_chk.sv", REPO / "dv/sva/ovf_chk_arm.sv"],
         testcase=MEMORY_TESTS,
         test_dir=HERE,
     )
