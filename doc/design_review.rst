@@ -125,7 +125,7 @@ RV-18  A bad packet of a disabled beam had two possible counters     low       I
 Findings on later changes
 =========================
 
-Three changes were made while the RTL was written, after the reviews above: the matched-filter hold-off, the estimate rule of the clusterer and the out-of-reset flags of the ready outputs. Each was then worked through with concrete cases against the interface specification as it now stands. The table below gives the case that led to each change and the cases found against the changed rules. A case marked open has no fix yet.
+Four changes were made while the RTL was written, after the reviews above: the matched-filter hold-off, the estimate rule of the clusterer, the out-of-reset flags of the ready outputs and the centre trial of the peak finder. Each was then worked through with concrete cases against the interface specification as it now stands. The table below gives the case that led to each change and the cases found against the changed rules. A case marked open has no fix yet.
 
 =====  ============================================================  ========  ============================================================  ====================================================
 Case   Failing case                                                  Severity  Fix                                                           Covered by
@@ -138,22 +138,27 @@ LC-2   A box wider than the pulse gives nearly equal S/N along a     medium    T
        ridge of trials and rounds at a fine resolution, so noise               a quarter of the peak S/N (EST_SHIFT = 2), chosen by the      test_cluster.cluster_random (against the model);
        picks the reported point and DM or time is off by more than             ordered rule of the interface specification, and carry the    test_top.test_pulses_full_rate (records against the
        one trial or sample                                                     peak's S/N                                                    model, accuracy failing on one of 16 pulses)
-LC-3   The estimate keeps one candidate, so a coarser member that    low       Open                                                          no directed test
-       was passed over is lost. Members at x1 with S/N 12.0, x2
+LC-3   The estimate keeps one candidate, so a coarser member that    low       Open                                                          test_cluster.cluster_estimate_open_cases (the
+       was passed over is lost. Members at x1 with S/N 12.0, x2                                                                              specified outcome)
        with 11.0 and x4 with 10.0 leave the x4 point as the
        estimate. An x1 point at 14.0 then lifts the floor to 10.5,
        the x4 estimate drops out, and the event is reported at x1
        although the x2 member still qualifies
-LC-4   A cluster that links two events reports the position of one   low       Open                                                          no directed test
-       with the S/N of the other. With the reset CLUSTER_CTRL, an
-       x1 point at delay 40, round 1,000 and S/N 20.0 and an x2
-       point of another burst at delay 44, round 1,011 and S/N 16.0
-       form one cluster, and its trigger and record give the second
-       burst's position with S/N 20.0
+LC-4   A cluster that links two events reports the position of one   low       Open. The interface specification states the source of every  test_cluster.cluster_estimate_open_cases (the
+       with the S/N of the other. An x1 point at delay 40, round               field of the trigger and the record                           specified outcome)
+       300 and S/N 20.0 and an x2 point of another burst at delay
+       44, round 311 and S/N 16.0 form one cluster with LINK_T = 16
+       and LINK_DELAY = 8, and its trigger and record give the
+       second burst's position with S/N 20.0
 LC-5   Seven units held their ready outputs low with the             high      Each of them gates its ready outputs with its own             test_ingest.test_reset_mid_packet;
        synchronized reset itself, so the reset net (7,647 loads)               out-of-reset flag, a flop cleared by the reset and set by     test_rfi.test_reset_mid_block (refused in the first
        fed data paths, and the whole-chip make synth timed it into             the first clock edge after it, so the reset net reaches       cycle, taken in the second); test_top.test_reset_release;
        u_decimator.u_job_fifo.fifo_full at a worst slack of -43,258            reset pins only. The gated inputs then accept from the        test_top.test_reset_in_traffic; make synth of ten
        ps before placement                                                     second cycle after the internal reset ends                    units finds no path from rst_n to a data pin, and none
                                                                                                                                              of the whole chip's 3,000 worst paths starts at the reset
+LC-6   At x1 only, a width-2 pulse at 20 samples of delay (trial     medium    Each point carries the centre of its run of adjacent trials   test_peak.peak_runs; test_peak.peak_random (against
+       81.9 of a 31-sample plan) is reported at trial 87 or 77,                at or above its S/N less a thirty-second (RUN_SHIFT = 5), at  the model); test_cluster.cluster_centre_trial;
+       because its S/N is flat within noise over several adjacent              most RUN_REACH = 8 trials on each side, and the trigger and   test_top.test_dma_ring_and_errors
+       trials and the local maximum falls near either end                      the record report the estimate point's centre trial
+       (test_dma_ring_and_errors, 1.2 samples of delay off)
 =====  ============================================================  ========  ============================================================  ====================================================

@@ -33,6 +33,8 @@ STATE_BANKS        16     single-port banks in the state memory
 STATE_READ_DELAY   10     cycles from read acceptance to read data
 CLUSTER_SLOTS      8      open clusters per beam
 EST_SHIFT          2      estimate margin, S/N x 2^-EST_SHIFT below the peak
+RUN_SHIFT          5      run floor of a point, S/N x 2^-RUN_SHIFT below the point
+RUN_REACH          8      trials on each side of a point that its run can take
 REORDER_WINDOW     4      rounds behind the open round that count as late
 GAP_FILL_MAX       12     largest forward step that is filled, in rounds
 RFI_BLOCK_MAX      16     largest spectral-kurtosis block, in spectra
@@ -168,7 +170,7 @@ Word  Bits    Field         Meaning
 ====  ======  ============  =================================================================
 0     63:0    TIME          time of the estimate point (as ``trig_time``)
 1     15:0    SNR           peak S/N, unsigned Q8.8
-1     31:16   TRIAL         estimate trial at its resolution
+1     31:16   TRIAL         centre trial of the estimate point, at its resolution
 1     39:32   RES           estimate resolution index
 1     47:40   WIDTH         estimate box width in samples of its resolution
 1     55:48   BEAM          beam
@@ -328,12 +330,34 @@ Peak finder
 
 A trial's point is forwarded when its stream is live, its S/N is at or above THRESH.CAND, and it is a local maximum over DM: strictly greater than trial d - 1 and at least trial d + 1, where a missing or not-live neighbour counts as zero. At most N_DM/2 points leave a stream step. A point is flagged GAP when the stream's last gap spectrum lies within the point's sweep and box, that is when the number of steps since it is at most d + w - 1.
 
+Each point also carries a centre trial, the middle of the run of near-equal S/N around it. A box wider than the pulse, or a sweep that the pulse only partly fills, gives nearly equal S/N over several adjacent trials, and noise then decides which of them is the local maximum. The run floor is S - (S >> RUN_SHIFT), where S is the point's S/N. From trial d the run takes trials d - 1, d - 2 and so on while their S/N is at or above the floor, and likewise d + 1, d + 2 and so on, at most RUN_REACH trials on each side. A trial below 0 or above N_DM - 1 ends the run. With a trials taken on the left and b on the right, the run covers lo = d - a to hi = d + b, and the centre trial is (lo + hi) >> 1, which is the lower of the two middle trials when the run has an even number of trials. The S/N compared is the same as in the local-maximum test, the best width of each trial of the same stream step, whatever that width is.
+
+Points leave in the order of their trials within each beam of a job, and the job's end marker follows the last of them.
+
 Clustering
 ----------
 
 The clusterer works in base units: a point's time is its job's round index R and its delay is d x 2^r. Per beam it keeps up to CLUSTER_SLOTS open clusters. A point joins every open cluster of its beam whose round span, widened by LINK_T on each side, contains the point's round, and whose delay span, widened by LINK_DELAY on each side, contains its delay. When it joins more than one, those clusters merge into one. A point that joins none opens a new cluster. When the table is full the cluster opened earliest closes early with the EARLY flag (CNT_EARLY_CLOSE, IRQ_EARLY_CLOSE). A cluster's peak is its member with the highest S/N, the earlier one on a tie. Round indices are compared as signed differences modulo 2^24, so a cluster must close within 2^23 rounds (about 8.5 minutes at the chip's rate), which the early close on a full table ensures in practice.
 
-Each cluster also keeps an estimate point, whose resolution, trial, width, round, time and epoch are the position that the trigger and the record report. A new cluster's estimate is its first point. When a point joins, the estimate is chosen after the merge and the peak update, from these candidates in this order: the merged peak, the estimates of the joined clusters in the order in which the clusters were opened, and the point. The floor is S - (S >> EST_SHIFT), where S is the merged peak's S/N. The choice starts at the peak, and each later candidate at or above the floor replaces the current choice when it has a higher resolution index than that choice, or the same index and a strictly higher S/N. The result is the new estimate, so an estimate that falls below the floor when the peak rises is dropped. The rule is needed because a box wider than the pulse gives nearly equal S/N along a ridge of trials and rounds at a fine resolution, where noise would pick the reported position, while at a coarser resolution the same ridge lies within one trial and one sample.
+Each cluster also keeps an estimate point, whose resolution, centre trial, width, round, time and epoch are the position that the trigger and the record report. A new cluster's estimate is its first point. When a point joins, the estimate is chosen after the merge and the peak update, from these candidates in this order: the merged peak, the estimates of the joined clusters in the order in which the clusters were opened, and the point. The floor is S - (S >> EST_SHIFT), where S is the merged peak's S/N. The choice starts at the peak, and each later candidate at or above the floor replaces the current choice when it has a higher resolution index than that choice, or the same index and a strictly higher S/N. The result is the new estimate, so an estimate that falls below the floor when the peak rises is dropped. The rule is needed because a box wider than the pulse gives nearly equal S/N along a ridge of trials and rounds at a fine resolution, where noise would pick the reported position, while at a coarser resolution the same ridge lies within one trial and one sample.
+
+A candidate's S/N in this choice is its own, not that of its run. The linking test, the delay span and the peak use a point's own trial d, and only the reported trial is the centre trial. The table below gives the source of every field of the trigger and the record.
+
+=====================================  ==============================================================
+Field                                  Source
+=====================================  ==============================================================
+``trig_snr``, SNR                      the cluster's peak point
+``trig_res``, RES                      the estimate point
+``trig_trial``, TRIAL                  the estimate point's centre trial
+``trig_width``, WIDTH                  the estimate point's box width
+``trig_time``, TIME                    the time of the estimate point's job
+EPOCH                                  the estimate point's epoch
+T_BEFORE, T_AFTER                      the estimate point's round against the cluster's round span
+``trig_beam``, BEAM                    the cluster's beam
+DELAY_MIN, DELAY_MAX, MEMBERS, FLAGS   the cluster's members
+=====================================  ==============================================================
+
+Note that the S/N therefore comes from another member than the position whenever the estimate is not the peak, and that a cluster which links two events reports the position of one with the larger S/N of the two.
 
 A cluster closes when the newest processed round passes its last round by more than LINK_T + 15, where 15 is the x16 resolution's lag in base rounds. The newest processed round is the round index of the latest job end marker, and a configuration marker's job does not advance it. Each closed cluster is counted in CNT_CLUSTERS and sent to the DMA as a record. At each end marker the triggers of held peaks are sent first and then the closed clusters, each group in the order in which the clusters were opened, across every beam. The first end marker of a new epoch belongs to the configuration marker's job, so it switches the clusterer's configuration and retires its tag without advancing the newest processed round. The clusterer takes one point every four cycles through a point FIFO, which backpressures the matched filter when full.
 

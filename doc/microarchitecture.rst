@@ -52,7 +52,7 @@ ovf_mf_box             rtl/detect/ovf_mf_box.v               boxcar sums
 ovf_mf_stats           rtl/detect/ovf_mf_stats.v             reciprocal sigma, statistics update, hold-off
 ovf_mf_snr             rtl/detect/ovf_mf_snr.v               S/N per width and best width
 ovf_mf_mult            rtl/detect/ovf_mf_mult.v              pipelined multiplier
-ovf_peak               rtl/detect/ovf_peak.v                 local maxima over DM
+ovf_peak               rtl/detect/ovf_peak.v                 local maxima over DM, centre trials
 ovf_cluster            rtl/detect/ovf_cluster.v              friends-of-friends clustering, trigger hold
 ovf_cluster_merge      rtl/detect/ovf_cluster_merge.v        linking test, merge, estimate point
 ovf_cluster_order      rtl/detect/ovf_cluster_order.v        creation order of the open clusters
@@ -219,7 +219,7 @@ eng_tr_warm          1           the stream's history is valid at this step
 eng_tr_since_gap     GAP_W       steps since the stream's last gap sample, saturating
 ===================  ==========  =============================================================
 
-The engine-to-matched-filter interface is an observation point: every warm trial must equal the model's. The matched filter adds ``mf_snr`` (SN_W), ``mf_box`` (BOX_W, width index) and ``mf_live`` and drops the value and warm bit. The peak finder forwards points only, with ``pk_snr``, ``pk_box``, ``pk_trial`` and ``pk_gap``, and every job end marker.
+The engine-to-matched-filter interface is an observation point: every warm trial must equal the model's. The matched filter adds ``mf_snr`` (SN_W), ``mf_box`` (BOX_W, width index) and ``mf_live`` and drops the value and warm bit. The peak finder forwards points only, with ``pk_snr``, ``pk_box``, ``pk_trial``, ``pk_centre`` and ``pk_gap``, and every job end marker.
 
 Detection outputs
 -----------------
@@ -305,6 +305,13 @@ The seeded flag and the age since the seed of each stream sit in flops behind th
 
 The hold-off count H of every trial sits in the statistics word beside the mean and the variance, and a seed step reads it as zero. On an update step the best S/N of stage 18 is compared with the active THRESH.CAND (taken from ``cfg_thresh``), and the result travels beside the statistics to stage 22. There a crossing loads H with BOX_MAX and any other step decrements a nonzero H. Statistics are written back on seed and update steps only. An update step that crosses, or that read a nonzero H, writes back the mean and variance it read together with the new H. Factors are read on every update step, live or not, because the crossing test needs the S/N from the first update on.
 
+Peak finder
+===========
+
+The peak finder shifts each accepted trial into a window of 2 x RUN_REACH + 1 trials, newest first, and decides the trial at its centre as it leaves the centre. At that moment the RUN_REACH trials on either side are in view, so the local-maximum test and both runs of the point are formed from flops, with no search. Each entry carries a flag, set when it is accepted, that marks it as the next trial of the same beam after the entry before it. A run on either side is the unbroken prefix of entries that carry this link and reach the floor. The floor of the next centre is registered with the shift, which keeps its subtraction off the compares.
+
+The decision takes one stage and the run lengths, the centre trial and the output register a second one. The window, both stages and the output register advance together whenever the output register is free, so backpressure holds the whole finder. An end marker is not accepted while the centre or any trial to its right is held. It shifts empty entries in instead, at most RUN_REACH + 1 of them, and clears the window when it is accepted, so every window holds the trials of one job only and the marker leaves after the job's last point. A job therefore costs at most RUN_REACH + 1 cycles more than its trials.
+
 Clusterer
 =========
 
@@ -323,7 +330,7 @@ The slots of each beam sit in their own ``ovf_cluster_slots`` behind a clock gat
 
 Every select and strobe that reaches the slots of all beams starts at a flop. The beam view, the emission select (one bit per slot of every beam), the trigger and record strobes, the point FIFO's pop slot and the per-slot write, trigger-set and creation-order strobes are decoded a cycle early from the next state and the inputs that decide it, and registered. Each register holds exactly the value that the decode of the current state would give, so the cycle behaviour at the ports is that of the decoded state. MERGE always follows SELECT and WRITE always follows MERGE, so the trigger of an early-close victim is decided in SELECT and the slot write in MERGE. The beam view has its own registered select for every slot of every beam, which also carries the slot's valid bit, so an invalid slot reads as zero in the view. No stage uses the fields of an invalid slot.
 
-Each slot holds an estimate point (S/N, resolution, trial, width, round, time and epoch) beside its peak. COMPARE ranks the estimates of the beam's slots pairwise, the coarser resolution first, then the higher S/N, then the earlier opening, and ranks each against the point, which loses a tie. SELECT registers the floor S - (S >> EST_SHIFT) of the merged peak's S/N and the peak's resolution. MERGE takes the best-ranked of the joined estimates and the point among those at or above the floor, and keeps it only when its resolution is coarser than the peak's. Otherwise the estimate is the peak. Neither an estimate nor the point can have a higher S/N than the merged peak, so the result equals that of the ordered rule in the interface specification. The trigger and the record take their position from the estimate and their S/N from the peak.
+Each slot holds an estimate point (S/N, resolution, centre trial, width, round, time and epoch) beside its peak. A point's centre trial travels with it through the point FIFO and is written only into the estimate fields, because the linking test and the delay span use the point's own trial. COMPARE ranks the estimates of the beam's slots pairwise, the coarser resolution first, then the higher S/N, then the earlier opening, and ranks each against the point, which loses a tie. SELECT registers the floor S - (S >> EST_SHIFT) of the merged peak's S/N and the peak's resolution. MERGE takes the best-ranked of the joined estimates and the point among those at or above the floor, and keeps it only when its resolution is coarser than the peak's. Otherwise the estimate is the peak. Neither an estimate nor the point can have a higher S/N than the merged peak, so the result equals that of the ordered rule in the interface specification. The trigger and the record take their position from the estimate and their S/N from the peak. ``ovf_cluster_emit`` selects the emitted slot with the registered one-hot select and packs the trigger and the record.
 
 The scan spends one cycle per beam marking the held peaks and the expired clusters. It then takes the marked clusters one at a time in creation order, held peaks first, with a pick cycle and an emit cycle each and one more cycle for a record after a trigger at close. The next item waits for the scan, so the longest scan is N_BEAM + 5 x N_BEAM x CLUSTER_SLOTS + 2 cycles.
 

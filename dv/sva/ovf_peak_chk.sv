@@ -26,7 +26,8 @@ module ovf_peak_chk #(
     pk_epoch,
     pk_cand_act,
     pk_epoch_act,
-    pk_hold_valid
+    pk_win_busy,
+    pk_centre
 );
 
   `include "ovf_params.vh"
@@ -50,20 +51,18 @@ module ovf_peak_chk #(
   input logic [EPOCH_W-1:0] pk_epoch;
   input logic [SN_W-1:0] pk_cand_act;
   input logic [EPOCH_W-1:0] pk_epoch_act;
-  input logic pk_hold_valid;
+  input logic pk_win_busy;
+  input logic [DM_W-1:0] pk_centre;
 
-  // Checks start at the first reset, because random initial state can hold
-  // any value before it.
-  logic reset_seen = 1'b0;
+  // Armed from the first reset
   logic armed;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
-    end
-  end
-
-  assign armed = rst_n && reset_seen;
+  ovf_chk_arm u_arm (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(),
+      .armed     (armed)
+  );
 
   // ==========================================================================
   // Handshakes
@@ -88,9 +87,14 @@ module ovf_peak_chk #(
       pk_valid && !pk_mark && pk_epoch == pk_epoch_act |-> pk_snr >= pk_cand_act);
   assert property (@(posedge clk) disable iff (!armed) pk_valid && !pk_mark |-> pk_box < N_BOX);
 
-  // a marker leaves only after the held trial of its job was decided
+  // a marker leaves only after every trial of its job was decided
   assert property (@(posedge clk) disable iff (!armed)
-      mf_valid && mf_ready && mf_mark |-> !pk_hold_valid);
+      mf_valid && mf_ready && mf_mark |-> !pk_win_busy);
+
+  // the centre lies within half the reach of its point
+  assert property (@(posedge clk) disable iff (!armed)
+      pk_valid && !pk_mark |-> pk_centre <= pk_trial + RUN_REACH / 2 &&
+      pk_trial <= pk_centre + RUN_REACH / 2 && pk_centre < N_DM);
 
 endmodule
 
@@ -119,5 +123,6 @@ bind ovf_peak ovf_peak_chk #(
     .pk_epoch     (pk_epoch),
     .pk_cand_act  (pk_cand_act),
     .pk_epoch_act (pk_epoch_act),
-    .pk_hold_valid(pk_hold_valid)
+    .pk_win_busy  (pk_win_busy),
+    .pk_centre    (pk_centre)
 );

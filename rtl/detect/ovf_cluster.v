@@ -22,6 +22,7 @@ module ovf_cluster #(
     pk_tag,
     pk_epoch,
     pk_gap,
+    pk_centre,
     cfg_beam_en,
     cfg_thresh,
     cfg_cluster_ctrl,
@@ -53,7 +54,7 @@ module ovf_cluster #(
   localparam integer SLOT_IDX_W = $clog2(SLOTS);
   localparam integer FIFO_DEPTH = 16;
   localparam integer ITEM_W      = 1 + BEAM_W + RES_W + DM_W + BOX_W + SN_W + RND_W + TAG_W +
-      EPOCH_W + 1;
+      EPOCH_W + 1 + DM_W;
   localparam integer SCAN_BEAM_W = BEAM_W + 1;
   localparam integer NS = N_BEAM * SLOTS;
   localparam integer FLAT_W = BEAM_W + SLOT_IDX_W;
@@ -88,6 +89,7 @@ module ovf_cluster #(
   input [TAG_W-1:0] pk_tag;
   input [EPOCH_W-1:0] pk_epoch;
   input pk_gap;
+  input [DM_W-1:0] pk_centre;
   // Configuration registers are 32 bits wide and only their fields are read.
   /* verilator lint_off UNUSEDSIGNAL */
   input [31:0] cfg_beam_en;
@@ -130,7 +132,17 @@ module ovf_cluster #(
       .in_valid(pk_valid),
       .in_ready(pk_ready),
       .in_data({
-        pk_mark, pk_beam, pk_res, pk_trial, pk_box, pk_snr, pk_rnd, pk_tag, pk_epoch, pk_gap
+        pk_mark,
+        pk_beam,
+        pk_res,
+        pk_trial,
+        pk_box,
+        pk_snr,
+        pk_rnd,
+        pk_tag,
+        pk_epoch,
+        pk_gap,
+        pk_centre
       }),
       .out_valid(clu_fifo_valid),
       .out_ready(clu_pop),
@@ -151,6 +163,7 @@ module ovf_cluster #(
   reg  [  TAG_W-1:0] it_tag;
   reg  [EPOCH_W-1:0] it_epoch;
   reg                it_gap;
+  reg  [   DM_W-1:0] it_centre;
   reg                clu_pop_slot;
   wire               f_mark;
   wire [ BEAM_W-1:0] f_beam;
@@ -162,21 +175,24 @@ module ovf_cluster #(
   wire [  TAG_W-1:0] f_tag;
   wire [EPOCH_W-1:0] f_epoch;
   wire               f_gap;
+  wire [   DM_W-1:0] f_centre;
 
-  assign {f_mark, f_beam, f_res, f_trial, f_box, f_snr, f_rnd, f_tag, f_epoch, f_gap} = clu_fifo_item;
+  assign {f_mark, f_beam, f_res, f_trial, f_box, f_snr, f_rnd, f_tag, f_epoch, f_gap, f_centre} =
+      clu_fifo_item;
   assign clu_pop = clu_pop_slot & clu_fifo_valid;
 
   always @(posedge clk) begin
     if (clu_pop) begin
-      it_beam  <= f_beam;
-      it_res   <= f_res;
-      it_trial <= f_trial;
-      it_box   <= f_box;
-      it_snr   <= f_snr;
-      it_rnd   <= f_rnd;
-      it_tag   <= f_tag;
-      it_epoch <= f_epoch;
-      it_gap   <= f_gap;
+      it_beam   <= f_beam;
+      it_res    <= f_res;
+      it_trial  <= f_trial;
+      it_box    <= f_box;
+      it_snr    <= f_snr;
+      it_rnd    <= f_rnd;
+      it_tag    <= f_tag;
+      it_epoch  <= f_epoch;
+      it_gap    <= f_gap;
+      it_centre <= f_centre;
     end
   end
 
@@ -365,6 +381,7 @@ module ovf_cluster #(
       .it_rnd            (it_rnd),
       .it_epoch          (it_epoch),
       .it_gap            (it_gap),
+      .it_centre         (it_centre),
       .dec_time          (dec_time),
       .clu_link_t_act    (clu_link_t_act),
       .clu_link_d_act    (clu_link_d_act),

@@ -18,6 +18,7 @@ module ovf_cluster_merge #(
     it_rnd,
     it_epoch,
     it_gap,
+    it_centre,
     dec_time,
     clu_link_t_act,
     clu_link_d_act,
@@ -64,6 +65,7 @@ module ovf_cluster_merge #(
   input [RND_W-1:0] it_rnd;
   input [EPOCH_W-1:0] it_epoch;
   input it_gap;
+  input [DM_W-1:0] it_centre;
   input [TIME_W-1:0] dec_time;
   input [7:0] clu_link_t_act;
   input [7:0] clu_link_d_act;
@@ -397,7 +399,7 @@ module ovf_cluster_merge #(
   wire [SLOT_IDX_W-1:0] mg_pick_index;
 
   assign mg_point_peak = {it_rnd, it_res, it_snr};
-  assign mg_point_est  = {cm_time, it_epoch, it_rnd, it_box, it_res, it_trial, it_snr};
+  assign mg_point_est  = {cm_time, it_epoch, it_rnd, it_box, it_res, it_centre, it_snr};
   assign mg_win_index  = se_win_slot;
   assign mg_pick_index = se_pick_slot;
 

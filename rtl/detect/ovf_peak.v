@@ -1,5 +1,5 @@
 // ----------------------------------------------------------------------------
-// ovf_peak.v: local maxima over DM above the candidate threshold
+// ovf_peak.v: local maxima over DM and their centre trials
 // ----------------------------------------------------------------------------
 module ovf_peak #(
     parameter integer N_BEAM       = 4,
@@ -34,7 +34,8 @@ module ovf_peak #(
     pk_rnd,
     pk_tag,
     pk_epoch,
-    pk_gap
+    pk_gap,
+    pk_centre
 );
 
   `include "ovf_params.vh"
@@ -44,6 +45,10 @@ module ovf_peak #(
   // Sizes
   // ==========================================================================
   localparam integer SPAN_W = GAP_W + 1;
+  localparam integer REACH = RUN_REACH;
+  localparam integer WIN = 2 * REACH + 1;
+  localparam integer REACH_W = $clog2(REACH + 1);
+  localparam integer SUM_W = DM_W + 1;
 
   input clk;
   input rst_n;
@@ -76,6 +81,7 @@ module ovf_peak #(
   output [TAG_W-1:0] pk_tag;
   output [EPOCH_W-1:0] pk_epoch;
   output pk_gap;
+  output [DM_W-1:0] pk_centre;
 
   // box width in samples, less one
   function [5:0] width_less_one;
@@ -93,6 +99,21 @@ module ovf_peak #(
         4'd8:    width_less_one = 6'd23;
         default: width_less_one = 6'd31;
       endcase
+    end
+  endfunction
+
+  // leading ones of a run test, nearest trial first
+  function [REACH_W-1:0] run_length;
+    input [REACH-1:0] ok;
+    integer j;
+    reg going;
+    begin
+      run_length = {REACH_W{1'b0}};
+      going = 1'b1;
+      for (j = 0; j < REACH; j = j + 1) begin
+        going = going & ok[j];
+        run_length = run_length + {{(REACH_W - 1) {1'b0}}, going};
+      end
     end
   endfunction
 
@@ -125,6 +146,10 @@ module ovf_peak #(
   wire              pk_in_above;
   wire [SPAN_W-1:0] pk_in_span;
   wire              pk_in_gap;
+  wire              pk_in_cont;
+  reg               pk_prev_valid;
+  reg  [BEAM_W-1:0] pk_prev_beam;
+  reg  [  DM_W-1:0] pk_prev_trial;
 
   assign pk_in_snr = mf_live ? mf_snr : {SN_W{1'b0}};
   assign pk_in_above = mf_live & (mf_snr >= pk_cand_now);
@@ -133,135 +158,241 @@ module ovf_peak #(
   )};
   assign pk_in_gap = ({1'b0, mf_since_gap} <= pk_in_span);
 
+  // the incoming trial is the right neighbour of the one taken before it
+  assign pk_in_cont = pk_prev_valid & (mf_beam == pk_prev_beam) &
+      ({1'b0, mf_trial} == {1'b0, pk_prev_trial} + 1'b1);
+
   // ==========================================================================
-  // Held candidate and its left neighbour
+  // Trial window
   // ==========================================================================
-  // A trial is decided when the next beat shows its right neighbour, or when
-  // the job's end marker shows that it has none.
-  reg                pk_hold_valid;
-  reg  [ BEAM_W-1:0] pk_hold_beam;
-  reg  [   DM_W-1:0] pk_hold_trial;
-  reg  [  RES_W-1:0] pk_hold_res;
-  reg  [  RND_W-1:0] pk_hold_rnd;
-  reg  [  TAG_W-1:0] pk_hold_tag;
-  reg  [EPOCH_W-1:0] pk_hold_epoch;
-  reg  [   SN_W-1:0] pk_hold_snr;
-  reg  [  BOX_W-1:0] pk_hold_box;
-  reg                pk_hold_gap;
-  reg                pk_hold_above;
-  reg  [   SN_W-1:0] pk_left_snr;
-  wire               pk_next;
-  wire               pk_flush;
-  wire [   SN_W-1:0] pk_right_snr;
-  wire               pk_is_peak;
-  wire               pk_out_free;
-  wire               pk_decide;
+  // The window holds REACH trials on each side of its centre, newest at
+  // index 0. A trial is decided as it leaves the centre, when every trial of
+  // its run is in view. An end marker waits while the centre or a trial to
+  // its right is held and shifts bubbles in instead, so that the window
+  // holds one job at a time and the marker follows the job's points.
+  reg     [     WIN-1:0] win_valid;
+  reg     [     WIN-1:0] win_cont;
+  reg     [WIN*SN_W-1:0] win_snr;
+  reg     [     REACH:0] win_above;
+  reg     [     REACH:0] win_gap;
+  reg     [  BEAM_W-1:0] win_beam     [0:REACH];
+  reg     [    DM_W-1:0] win_trial    [0:REACH];
+  reg     [   BOX_W-1:0] win_box      [0:REACH];
+  reg     [   RES_W-1:0] job_res;
+  reg     [   RND_W-1:0] job_rnd;
+  reg     [   TAG_W-1:0] job_tag;
+  reg     [ EPOCH_W-1:0] job_epoch;
+  reg     [    SN_W-1:0] win_floor;
+  wire                   pk_adv;
+  wire                   pk_win_busy;
+  wire                   pk_flush;
+  wire                   pk_shift;
+  wire                   pk_mark_take;
+  wire    [    SN_W-1:0] win_next_snr;
+  integer                index;
 
-  // the incoming trial is the held trial's right neighbour
-  assign pk_next = pk_hold_valid & ~mf_mark & (mf_beam == pk_hold_beam) &
-      (mf_trial == pk_hold_trial + 1'b1);
-
-  assign pk_right_snr = pk_next ? pk_in_snr : {SN_W{1'b0}};
-  assign pk_is_peak = pk_hold_above & (pk_hold_snr > pk_left_snr) & (pk_hold_snr >= pk_right_snr);
-
-  // A marker that finds a held trial decides it first and is taken a cycle
-  // later, so a point and the marker never compete for the output.
-  assign pk_out_free = ~pk_valid | pk_ready;
-  assign pk_flush = mf_valid & mf_mark & pk_hold_valid & pk_out_free;
-  assign mf_ready = pk_out_free & ~(mf_mark & pk_hold_valid);
+  assign pk_adv = ~pk_valid | pk_ready;
+  assign pk_win_busy = |win_valid[REACH:0];
+  assign mf_ready = pk_adv & ~(mf_mark & pk_win_busy);
   assign pk_take = mf_valid & mf_ready;
-  assign pk_decide = pk_hold_valid & ((pk_take & ~mf_mark) | pk_flush);
+  assign pk_mark_take = pk_take & mf_mark;
+  assign pk_flush = mf_valid & mf_mark & pk_win_busy & pk_adv;
+  assign pk_shift = (pk_take & ~mf_mark) | pk_flush;
+
+  // The run floor of the trial about to enter the centre is registered with
+  // the shift, which keeps the subtraction off the run compares.
+  assign win_next_snr = win_snr[(REACH-1)*SN_W+:SN_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pk_hold_valid <= 1'b0;
-    end else if (pk_take && !mf_mark) begin
-      pk_hold_valid <= 1'b1;
-    end else if (pk_flush) begin
-      pk_hold_valid <= 1'b0;
+      win_valid     <= {WIN{1'b0}};
+      win_cont      <= {WIN{1'b0}};
+      pk_prev_valid <= 1'b0;
+    end else if (pk_mark_take) begin
+      win_valid     <= {WIN{1'b0}};
+      win_cont      <= {WIN{1'b0}};
+      pk_prev_valid <= 1'b0;
+    end else if (pk_shift) begin
+      win_valid     <= {win_valid[WIN-2:0], ~mf_mark};
+      win_cont      <= {win_cont[WIN-2:0], ~mf_mark & pk_in_cont};
+      pk_prev_valid <= ~mf_mark;
     end
   end
 
   always @(posedge clk) begin
+    if (pk_shift) begin
+      win_snr   <= {win_snr[(WIN-1)*SN_W-1:0], pk_in_snr};
+      win_above <= {win_above[REACH-1:0], pk_in_above};
+      win_gap   <= {win_gap[REACH-1:0], pk_in_gap};
+      win_floor <= win_next_snr - (win_next_snr >> RUN_SHIFT);
+      for (index = REACH; index > 0; index = index - 1) begin
+        win_beam[index]  <= win_beam[index-1];
+        win_trial[index] <= win_trial[index-1];
+        win_box[index]   <= win_box[index-1];
+      end
+      win_beam[0]  <= mf_beam;
+      win_trial[0] <= mf_trial;
+      win_box[0]   <= mf_box;
+    end
     if (pk_take && !mf_mark) begin
-      pk_hold_beam  <= mf_beam;
-      pk_hold_trial <= mf_trial;
-      pk_hold_res   <= mf_res;
-      pk_hold_rnd   <= mf_rnd;
-      pk_hold_tag   <= mf_tag;
-      pk_hold_epoch <= mf_epoch;
-      pk_hold_snr   <= pk_in_snr;
-      pk_hold_box   <= mf_box;
-      pk_hold_gap   <= pk_in_gap;
-      pk_hold_above <= pk_in_above;
-      pk_left_snr   <= pk_next ? pk_hold_snr : {SN_W{1'b0}};
+      pk_prev_beam  <= mf_beam;
+      pk_prev_trial <= mf_trial;
+      job_res       <= mf_res;
+      job_rnd       <= mf_rnd;
+      job_tag       <= mf_tag;
+      job_epoch     <= mf_epoch;
     end
   end
+
+  // ==========================================================================
+  // Centre decision and run compares
+  // ==========================================================================
+  wire    [ SN_W-1:0] ce_snr;
+  wire    [ SN_W-1:0] ce_left_snr;
+  wire    [ SN_W-1:0] ce_right_snr;
+  wire                ce_is_peak;
+  wire                ce_decide;
+  reg     [REACH-1:0] ce_left_ok;
+  reg     [REACH-1:0] ce_right_ok;
+  integer             step;
+
+  assign ce_snr = win_snr[REACH*SN_W+:SN_W];
+  assign ce_left_snr = win_cont[REACH] ? win_snr[(REACH+1)*SN_W+:SN_W] : {SN_W{1'b0}};
+  assign ce_right_snr = win_cont[REACH-1] ? win_snr[(REACH-1)*SN_W+:SN_W] : {SN_W{1'b0}};
+  assign ce_is_peak = win_above[REACH] & (ce_snr > ce_left_snr) & (ce_snr >= ce_right_snr);
+  assign ce_decide = pk_shift & win_valid[REACH];
+
+  // Trial j of a side belongs to the run when it is adjacent to trial j - 1
+  // and at or above the floor. The lengths are counted in the next stage.
+  always @(*) begin
+    for (step = 1; step <= REACH; step = step + 1) begin
+      ce_right_ok[step-1] = win_cont[REACH-step] & (win_snr[(REACH-step)*SN_W+:SN_W] >= win_floor);
+      ce_left_ok[step-1] = win_cont[REACH+step-1] & (win_snr[(REACH+step)*SN_W+:SN_W] >= win_floor);
+    end
+  end
+
+  // ==========================================================================
+  // Run stage
+  // ==========================================================================
+  reg                s1_valid;
+  reg                s1_mark;
+  reg  [ BEAM_W-1:0] s1_beam;
+  reg  [  RES_W-1:0] s1_res;
+  reg  [   DM_W-1:0] s1_trial;
+  reg  [  BOX_W-1:0] s1_box;
+  reg  [   SN_W-1:0] s1_snr;
+  reg  [  RND_W-1:0] s1_rnd;
+  reg  [  TAG_W-1:0] s1_tag;
+  reg  [EPOCH_W-1:0] s1_epoch;
+  reg                s1_gap;
+  reg  [  REACH-1:0] s1_left_ok;
+  reg  [  REACH-1:0] s1_right_ok;
+  wire               s1_emit_point;
+
+  assign s1_emit_point = ce_decide & ce_is_peak;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+    end else if (pk_adv) begin
+      s1_valid <= s1_emit_point | pk_mark_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pk_adv && s1_emit_point) begin
+      s1_mark     <= 1'b0;
+      s1_beam     <= win_beam[REACH];
+      s1_res      <= job_res;
+      s1_trial    <= win_trial[REACH];
+      s1_box      <= win_box[REACH];
+      s1_snr      <= ce_snr;
+      s1_rnd      <= job_rnd;
+      s1_tag      <= job_tag;
+      s1_epoch    <= job_epoch;
+      s1_gap      <= win_gap[REACH];
+      s1_left_ok  <= ce_left_ok;
+      s1_right_ok <= ce_right_ok;
+    end else if (pk_mark_take) begin
+      s1_mark     <= 1'b1;
+      s1_beam     <= {BEAM_W{1'b0}};
+      s1_res      <= mf_res;
+      s1_trial    <= {DM_W{1'b0}};
+      s1_box      <= {BOX_W{1'b0}};
+      s1_snr      <= {SN_W{1'b0}};
+      s1_rnd      <= mf_rnd;
+      s1_tag      <= mf_tag;
+      s1_epoch    <= mf_epoch;
+      s1_gap      <= 1'b0;
+      s1_left_ok  <= {REACH{1'b0}};
+      s1_right_ok <= {REACH{1'b0}};
+    end
+  end
+
+  // centre trial (lo + hi) >> 1 with lo = d - left and hi = d + right
+  wire [REACH_W-1:0] s1_left;
+  wire [REACH_W-1:0] s1_right;
+  // bit 0 is the half that the shift drops
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [  SUM_W-1:0] s1_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign s1_left = run_length(s1_left_ok);
+  assign s1_right = run_length(s1_right_ok);
+  assign s1_sum = {s1_trial, 1'b0} + {{(SUM_W - REACH_W) {1'b0}}, s1_right} -
+      {{(SUM_W - REACH_W) {1'b0}}, s1_left};
 
   // ==========================================================================
   // Output register
   // ==========================================================================
-  reg                pk_out_valid;
-  reg                pk_out_mark;
-  reg  [ BEAM_W-1:0] pk_out_beam;
-  reg  [  RES_W-1:0] pk_out_res;
-  reg  [   DM_W-1:0] pk_out_trial;
-  reg  [  BOX_W-1:0] pk_out_box;
-  reg  [   SN_W-1:0] pk_out_snr;
-  reg  [  RND_W-1:0] pk_out_rnd;
-  reg  [  TAG_W-1:0] pk_out_tag;
-  reg  [EPOCH_W-1:0] pk_out_epoch;
-  reg                pk_out_gap;
-  wire               pk_emit_point;
-  wire               pk_emit_mark;
-
-  assign pk_emit_point = pk_decide & pk_is_peak;
-  assign pk_emit_mark  = pk_take & mf_mark;
+  reg               pk_out_valid;
+  reg               pk_out_mark;
+  reg [ BEAM_W-1:0] pk_out_beam;
+  reg [  RES_W-1:0] pk_out_res;
+  reg [   DM_W-1:0] pk_out_trial;
+  reg [  BOX_W-1:0] pk_out_box;
+  reg [   SN_W-1:0] pk_out_snr;
+  reg [  RND_W-1:0] pk_out_rnd;
+  reg [  TAG_W-1:0] pk_out_tag;
+  reg [EPOCH_W-1:0] pk_out_epoch;
+  reg               pk_out_gap;
+  reg [   DM_W-1:0] pk_out_centre;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pk_out_valid <= 1'b0;
-    end else if (pk_out_free) begin
-      pk_out_valid <= pk_emit_point | pk_emit_mark;
+    end else if (pk_adv) begin
+      pk_out_valid <= s1_valid;
     end
   end
 
   always @(posedge clk) begin
-    if (pk_emit_point) begin
-      pk_out_mark  <= 1'b0;
-      pk_out_beam  <= pk_hold_beam;
-      pk_out_res   <= pk_hold_res;
-      pk_out_trial <= pk_hold_trial;
-      pk_out_box   <= pk_hold_box;
-      pk_out_snr   <= pk_hold_snr;
-      pk_out_rnd   <= pk_hold_rnd;
-      pk_out_tag   <= pk_hold_tag;
-      pk_out_epoch <= pk_hold_epoch;
-      pk_out_gap   <= pk_hold_gap;
-    end else if (pk_emit_mark) begin
-      pk_out_mark  <= 1'b1;
-      pk_out_beam  <= {BEAM_W{1'b0}};
-      pk_out_res   <= mf_res;
-      pk_out_trial <= {DM_W{1'b0}};
-      pk_out_box   <= {BOX_W{1'b0}};
-      pk_out_snr   <= {SN_W{1'b0}};
-      pk_out_rnd   <= mf_rnd;
-      pk_out_tag   <= mf_tag;
-      pk_out_epoch <= mf_epoch;
-      pk_out_gap   <= 1'b0;
+    if (pk_adv && s1_valid) begin
+      pk_out_mark   <= s1_mark;
+      pk_out_beam   <= s1_beam;
+      pk_out_res    <= s1_res;
+      pk_out_trial  <= s1_trial;
+      pk_out_box    <= s1_box;
+      pk_out_snr    <= s1_snr;
+      pk_out_rnd    <= s1_rnd;
+      pk_out_tag    <= s1_tag;
+      pk_out_epoch  <= s1_epoch;
+      pk_out_gap    <= s1_gap;
+      pk_out_centre <= s1_sum[DM_W:1];
     end
   end
 
-  assign pk_valid = pk_out_valid;
-  assign pk_mark  = pk_out_mark;
-  assign pk_beam  = pk_out_beam;
-  assign pk_res   = pk_out_res;
-  assign pk_trial = pk_out_trial;
-  assign pk_box   = pk_out_box;
-  assign pk_snr   = pk_out_snr;
-  assign pk_rnd   = pk_out_rnd;
-  assign pk_tag   = pk_out_tag;
-  assign pk_epoch = pk_out_epoch;
-  assign pk_gap   = pk_out_gap;
+  assign pk_valid  = pk_out_valid;
+  assign pk_mark   = pk_out_mark;
+  assign pk_beam   = pk_out_beam;
+  assign pk_res    = pk_out_res;
+  assign pk_trial  = pk_out_trial;
+  assign pk_box    = pk_out_box;
+  assign pk_snr    = pk_out_snr;
+  assign pk_rnd    = pk_out_rnd;
+  assign pk_tag    = pk_out_tag;
+  assign pk_epoch  = pk_out_epoch;
+  assign pk_gap    = pk_out_gap;
+  assign pk_centre = pk_out_centre;
 
 endmodule

@@ -125,6 +125,9 @@ localparam integer CLU_DELAY_W      = DM_W + 4;
 localparam integer CLU_MEMBERS_W    = 32;
 // estimate margin, a quarter of the peak S/N
 localparam integer EST_SHIFT        = 2;
+// run of a point, a thirty-second of its S/N and eight trials each side
+localparam integer RUN_SHIFT        = 5;
+localparam integer RUN_REACH        = 8;
 
 localparam integer CE_FIRST         = 0;
 localparam integer CE_LAST          = CE_FIRST + RND_W;

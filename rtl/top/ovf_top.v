@@ -313,6 +313,7 @@ module ovf_top #(
   wire [       TAG_W-1:0] pk_tag;
   wire [     EPOCH_W-1:0] pk_epoch;
   wire                    pk_gap;
+  wire [        DM_W-1:0] pk_centre;
 
   // clusterer outputs
   wire [       TAG_W-1:0] clu_time_tag;
@@ -808,7 +809,8 @@ module ovf_top #(
       .pk_rnd      (pk_rnd),
       .pk_tag      (pk_tag),
       .pk_epoch    (pk_epoch),
-      .pk_gap      (pk_gap)
+      .pk_gap      (pk_gap),
+      .pk_centre   (pk_centre)
   );
 
   ovf_cluster #(
@@ -832,6 +834,7 @@ module ovf_top #(
       .pk_tag          (pk_tag),
       .pk_epoch        (pk_epoch),
       .pk_gap          (pk_gap),
+      .pk_centre       (pk_centre),
       .cfg_beam_en     (cfg_beam_en),
       .cfg_thresh      (cfg_thresh),
       .cfg_cluster_ctrl(cfg_cluster_ctrl),

@@ -21,6 +21,8 @@ FLAG_EARLY = 1 << P["REC_FLAG_EARLY"]
 FLAG_TRIGGERED = 1 << P["REC_FLAG_TRIGGERED"]
 RES_LAG = (1 << (N_RES - 1)) - 1
 EST_SHIFT = P["EST_SHIFT"]
+RUN_SHIFT = P["RUN_SHIFT"]
+RUN_REACH = P["RUN_REACH"]
 
 
 # ============================================================================
@@ -125,6 +127,12 @@ class Point:
     rnd: int
     epoch: int
     time: int
+    centre: int = None
+
+    def __post_init__(self):
+        # points of the float64 search carry no run
+        if self.centre is None:
+            self.centre = self.trial
 
     @property
     def width(self):
@@ -150,8 +158,20 @@ def find_peaks(block, mf, config, time=0):
         gap = block.since_gap <= trial + width - 1
         points.append(Point(beam=block.beam, res=block.res, trial=int(trial),
                             box=int(mf.box[trial]), snr=int(snr[trial]), gap=bool(gap),
-                            rnd=block.rnd, epoch=block.epoch, time=time))
+                            rnd=block.rnd, epoch=block.epoch, time=time,
+                            centre=centre_trial(snr, int(trial))))
     return points
+
+
+def centre_trial(snr, trial):
+    """Middle of the run of trials within 2^-RUN_SHIFT of the point's S/N."""
+    floor = snr[trial] - (snr[trial] >> RUN_SHIFT)
+    low = high = trial
+    while low > 0 and trial - low < RUN_REACH and snr[low - 1] >= floor:
+        low -= 1
+    while high < len(snr) - 1 and high - trial < RUN_REACH and snr[high + 1] >= floor:
+        high += 1
+    return (low + high) >> 1
 
 
 # ============================================================================
@@ -300,7 +320,7 @@ class Clusterer:
         cluster.triggered = True
         est = cluster.est
         self.counts["TRIGGERS"] += 1
-        self.triggers.append(Trigger(beam=est.beam, res=est.res, trial=est.trial,
+        self.triggers.append(Trigger(beam=est.beam, res=est.res, trial=est.centre,
                                      width=est.width, snr=cluster.peak.snr, time=est.time,
                                      rnd=est.rnd, peak_time=cluster.peak.time))
 
@@ -311,7 +331,7 @@ class Clusterer:
         flags = ((FLAG_GAP if cluster.gap else 0) | (FLAG_EARLY if cluster.early else 0)
                  | (FLAG_TRIGGERED if cluster.triggered else 0))
         self.records.append(Record(
-            time=est.time, snr=cluster.peak.snr, trial=est.trial, res=est.res, width=est.width,
+            time=est.time, snr=cluster.peak.snr, trial=est.centre, res=est.res, width=est.width,
             beam=est.beam, flags=flags, delay_min=cluster.delay_min,
             delay_max=cluster.delay_max, t_before=est.rnd - cluster.first,
             t_after=cluster.last - est.rnd, members=cluster.members, epoch=est.epoch,

@@ -940,8 +940,6 @@ LONG_TESTS = {
 
 # Tests that fail on the current design, each listed in the README's known issues.
 KNOWN_FAILING = {
-    "test_dma_ring_and_errors": "two of twenty pulses (beam 2) reported 1.2 samples of delay "
-                                "off in DM at x1, every ring check passes",
     "test_dm0_burst_on_pulse": "two of eight pulses reported 1.06 trials off in DM at x1, "
                                "their triggers matching no pulse",
     "test_decimation_boundary": "a width-96 pulse without a matching trigger, six of eight "

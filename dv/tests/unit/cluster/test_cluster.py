@@ -68,7 +68,7 @@ class Job:
         self.res = res
         self.rnd = rnd
         self.tag = tag
-        self.points = points       # list of (beam, trial, box, snr, gap), in beam then trial order
+        self.points = points       # (beam, trial, box, snr, gap[, centre]), beam then trial order
         self.cfg = cfg             # the empty job of a configuration marker
 
 
@@ -76,9 +76,10 @@ def expected_events(jobs):
     model = LoggedClusterer(TEST_SIZE)
     points = 0
     for job in jobs:
-        for beam, trial, box, snr, gap in job.points:
+        for beam, trial, box, snr, gap, *centre in job.points:
             model.point(Point(beam=beam, res=job.res, trial=trial, box=box, snr=snr, gap=bool(gap),
-                              rnd=job.rnd, epoch=job.epoch, time=time_of(job.tag)), job.config)
+                              rnd=job.rnd, epoch=job.epoch, time=time_of(job.tag),
+                              centre=centre[0] if centre else trial), job.config)
             points += 1
         if not job.cfg:
             model.end_of_job(job.rnd, job.config)
@@ -107,7 +108,7 @@ class Bench:
         dut.rst_n.value = 0
         dut.test_en.value = 0
         for name in ("pk_valid", "pk_mark", "pk_beam", "pk_res", "pk_trial", "pk_box", "pk_snr",
-                     "pk_rnd", "pk_tag", "pk_epoch", "pk_gap"):
+                     "pk_rnd", "pk_tag", "pk_epoch", "pk_gap", "pk_centre"):
             getattr(dut, name).value = 0
         dut.cfg_beam_en.value = 0
         dut.cfg_thresh.value = R["RST_THRESH"]
@@ -185,11 +186,12 @@ class Bench:
                 dut.cfg_beam_en.value = job.config.regs["BEAM_EN"]
             common = dict(pk_res=job.res, pk_rnd=job.rnd % RND_MOD, pk_tag=job.tag,
                           pk_epoch=job.epoch)
-            for beam, trial, box, snr, gap in job.points:
+            for beam, trial, box, snr, gap, *centre in job.points:
                 await self.offer(dict(common, pk_mark=0, pk_beam=beam, pk_trial=trial, pk_box=box,
-                                      pk_snr=snr, pk_gap=gap), bubble)
+                                      pk_snr=snr, pk_gap=gap,
+                                      pk_centre=centre[0] if centre else trial), bubble)
             await self.offer(dict(common, pk_mark=1, pk_beam=0, pk_trial=0, pk_box=0, pk_snr=0,
-                                  pk_gap=0), bubble)
+                                  pk_gap=0, pk_centre=0), bubble)
         dut.pk_valid.value = 0
 
     async def run(self, jobs, bubble=0.0):
@@ -320,6 +322,7 @@ async def cluster_random(dut):
     against the model."""
     bench = Bench(dut, 34)
     rng = np.random.default_rng(34)
+    offsets = np.random.default_rng(341)
     await bench.start()
     configs = [make_config(link_t=6, link_d=6, hold=4, trig=0x0A00),
                make_config(link_t=3, link_d=10, hold=0, trig=0x0900),
@@ -344,7 +347,9 @@ async def cluster_random(dut):
                 centre + rng.integers(-12, 13, size=count), 0, (N_DM >> res) - 1)))
             for trial in trials:
                 snr = int(rng.choice([0x0600, 0x0800, 0x0A00, 0x0C00, int(rng.integers(0x600, 0x1800))]))
-                points.append((beam, trial, int(rng.integers(0, 10)), snr, int(rng.random() < 0.05)))
+                centre = int(np.clip(trial + offsets.integers(-4, 5), 0, (N_DM >> res) - 1))
+                points.append((beam, trial, int(rng.integers(0, 10)), snr, int(rng.random() < 0.05),
+                               centre))
         jobs.append(Job(epoch, config, res, rnd, tag, points))
         tag = (tag + 1) % 32
     jobs += flush_jobs(3, configs[2], rnd + 1, 40, tag)
@@ -542,6 +547,68 @@ async def cluster_estimate(dut):
     assert trgs[0][1:5] == (2, 10, 3, 0x1000) and trgs[0][5] == time_of(1)
 
 
+@cocotb.test()
+async def cluster_centre_trial(dut):
+    """The trigger and the record report the estimate point's centre trial,
+    while the linking test and the delay span use the point's own trial: a
+    centre that would link where the trial does not, and a coarser estimate
+    whose centre differs from its trial."""
+    bench = Bench(dut, 40)
+    await bench.start()
+    config = make_config(link_t=8, link_d=4, hold=16, trig=0x0800)
+    jobs = [
+        # beam 0: centres left and right of the trials
+        Job(1, config, 0, 100, 0, [(0, 40, 3, 0x1000, 0, 37)]),
+        Job(1, config, 1, 101, 1, [(0, 21, 2, 0x0F80, 0, 23)]),
+        # beam 1: the centre of the second point lies within LINK_DELAY of the
+        # first, its own trial does not, so it opens a cluster of its own
+        Job(1, config, 0, 110, 2, [(1, 10, 1, 0x0900, 0, 12), (1, 16, 1, 0x0A00, 0, 13)]),
+    ]
+    jobs += flush_jobs(1, config, 120, 40, len(jobs))
+    expected, _, _ = await bench.run(jobs)
+    compare(dut, bench.events, expected)
+    recs = sorted(records(bench.events), key=lambda r: (r.beam, r.delay_min))
+    assert len(recs) == 3
+    assert (recs[0].res, recs[0].trial, recs[0].snr, recs[0].width) == (1, 23, 0x1000, 3)
+    assert (recs[0].delay_min, recs[0].delay_max) == (40, 42)
+    assert (recs[1].trial, recs[1].delay_min) == (12, 10)
+    assert (recs[2].trial, recs[2].delay_min) == (13, 16)
+    trgs = {t[0]: t for t in triggers(bench.events)}
+    assert trgs[0][1:5] == (1, 23, 3, 0x1000)
+
+
+@cocotb.test()
+async def cluster_estimate_open_cases(dut):
+    """Two cases that the estimate rule leaves open, with their specified
+    outcome: a coarser member passed over is not recalled when the peak rises
+    (design review LC-3), and a cluster that links two bursts reports the
+    position of one with the S/N of the other (LC-4)."""
+    bench = Bench(dut, 41)
+    await bench.start()
+    config = make_config(link_t=16, link_d=8, hold=16, trig=0x0800)
+    jobs = [
+        # beam 0: x1 at 12.0, x2 at 11.0 and x4 at 10.0 leave the x4 member as
+        # the estimate. An x1 point at 14.0 lifts the floor to 10.5, so the x4
+        # estimate drops and the x2 member, which would qualify, is gone.
+        Job(1, config, 0, 200, 0, [(0, 40, 2, 0x0C00, 0)]),
+        Job(1, config, 1, 201, 1, [(0, 20, 2, 0x0B00, 0)]),
+        Job(1, config, 2, 203, 2, [(0, 10, 2, 0x0A00, 0)]),
+        Job(1, config, 0, 204, 3, [(0, 41, 3, 0x0E00, 0)]),
+        # beam 1: a burst at x1, delay 40, S/N 20.0, and another at x2, delay
+        # 44, S/N 16.0, eleven rounds later
+        Job(1, config, 0, 300, 4, [(1, 40, 1, 0x1400, 0)]),
+        Job(1, config, 1, 311, 5, [(1, 22, 2, 0x1000, 0)]),
+    ]
+    jobs += flush_jobs(1, config, 312, 60, len(jobs))
+    expected, _, _ = await bench.run(jobs)
+    compare(dut, bench.events, expected)
+    recs = {r.beam: r for r in records(bench.events)}
+    assert (recs[0].res, recs[0].trial, recs[0].snr) == (0, 41, 0x0E00)
+    assert (recs[1].res, recs[1].trial, recs[1].snr) == (1, 22, 0x1400)
+    trgs = {t[0]: t for t in triggers(bench.events)}
+    assert trgs[1][1:3] == (1, 22) and trgs[1][4] == 0x1400
+
+
 # ============================================================================
 # pytest entry point
 # ============================================================================
@@ -553,6 +620,6 @@ def test_cluster():
         test_module="test_cluster",
         build_name="detect/cluster",
         parameters=BUILD_SIZE,
-        extra_sources=[REPO / "dv/sva/ovf_cluster_chk.sv"],
+        extra_sources=[REPO / "dv/sva/ovf_cluster_chk.sv", REPO / "dv/sva/ovf_chk_arm.sv"],
         test_dir=HERE,
     )

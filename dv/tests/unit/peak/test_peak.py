@@ -15,7 +15,7 @@ HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1] / "common"))
 sys.path.insert(0, str(HERE.parents[3] / "dv" / "model"))
 
-from ovfmodel.consts import R, TEST_SIZE  # noqa: E402
+from ovfmodel.consts import P, R, TEST_SIZE  # noqa: E402
 from ovfmodel.detect import MfOutput, find_peaks  # noqa: E402
 from ovfmodel.fdmt import TrialBlock  # noqa: E402
 from ovfmodel.frontend import Config  # noqa: E402
@@ -23,6 +23,7 @@ from ovfmodel.frontend import Config  # noqa: E402
 N_BEAM = TEST_SIZE.n_beam
 N_DM = TEST_SIZE.n_dm
 GAP_MAX = (1 << TEST_SIZE.gap_w) - 1
+RUN_REACH = P["RUN_REACH"]
 
 
 def thresh(cand, trig=0x0800):
@@ -52,7 +53,7 @@ def expected_outputs(jobs):
             for point in find_peaks(block, mf, config):
                 expected.append(dict(mark=0, beam=point.beam, res=point.res, trial=point.trial,
                                      box=point.box, snr=point.snr, rnd=point.rnd, tag=job.tag,
-                                     epoch=point.epoch, gap=int(point.gap)))
+                                     epoch=point.epoch, gap=int(point.gap), centre=point.centre))
         expected.append(dict(mark=1, res=job.res, rnd=job.rnd, tag=job.tag, epoch=job.epoch))
     return expected
 
@@ -125,7 +126,8 @@ class Bench:
                     res=int(dut.pk_res.value), trial=int(dut.pk_trial.value),
                     box=int(dut.pk_box.value), snr=int(dut.pk_snr.value),
                     rnd=int(dut.pk_rnd.value), tag=int(dut.pk_tag.value),
-                    epoch=int(dut.pk_epoch.value), gap=int(dut.pk_gap.value)))
+                    epoch=int(dut.pk_epoch.value), gap=int(dut.pk_gap.value),
+                    centre=int(dut.pk_centre.value)))
 
     async def run(self, jobs, ready_prob=1.0, bubble=0.0):
         expected = expected_outputs(jobs)
@@ -199,7 +201,8 @@ async def peak_random(dut):
 @cocotb.test()
 async def peak_burst(dut):
     """Every trial above the threshold in a zigzag gives N_DM / 2 points per
-    block at one trial per cycle."""
+    block at one trial per cycle, and each end marker waits at most
+    RUN_REACH + 1 cycles for the last runs of its job."""
     bench = Bench(dut, 22)
     await bench.start()
     zigzag = np.array([0x2000 if trial % 2 else 0x1000 for trial in range(N_DM)])
@@ -213,7 +216,7 @@ async def peak_burst(dut):
     assert points == 4 * N_BEAM * N_DM // 2
     beats = 4 * (N_BEAM * N_DM + 1)
     dut._log.info(f"{beats} beats in {bench.cycles} cycles")
-    assert bench.cycles <= beats + 4
+    assert bench.cycles <= beats + 4 * (RUN_REACH + 1) + 4
 
 
 @cocotb.test()
@@ -251,6 +254,59 @@ async def peak_reset_mid_traffic(dut):
     compare(dut, bench.outputs, expected)
 
 
+@cocotb.test()
+async def peak_runs(dut):
+    """Centre trials of hand-built runs: floor equality, a run cut at
+    RUN_REACH, runs at trials 0 and N_DM - 1, an even run, beams that meet
+    in the stream without joining, and a second job that the first job's runs
+    do not see."""
+    bench = Bench(dut, 24)
+    await bench.start()
+    boxes = np.zeros(N_DM, dtype=np.int64)
+    plain = np.zeros(N_DM, dtype=np.int64)
+    plain[5] = 0x0800
+
+    first = np.zeros(N_DM, dtype=np.int64)
+    first[6] = 0x0F7F                  # below the floor 0x0F80
+    first[7:10] = 0x0F80               # at the floor
+    first[10] = 0x1000
+    first[11:13] = 0x0FC0
+    first[30:40] = 0x1F00              # a plateau longer than the reach
+    first[40] = 0x2000
+    first[41:44] = 0x1F00
+
+    edges = np.zeros(N_DM, dtype=np.int64)
+    edges[0] = 0x1800
+    edges[1:4] = 0x1780
+    edges[N_DM - 3:N_DM - 1] = 0x1780
+    edges[N_DM - 1] = 0x1800
+
+    last = np.zeros(N_DM, dtype=np.int64)
+    last[N_DM - 1] = 0x1000
+    last[N_DM - 2] = 0x0FF0
+    after = np.zeros(N_DM, dtype=np.int64)
+    after[0] = 0x1000
+    after[1] = 0x0FF0
+
+    jobs = [Job(1, thresh(0x0600), 0, 10, 1,
+                [(0, first, boxes, True, GAP_MAX), (1, edges, boxes, True, GAP_MAX),
+                 (2, last, boxes, True, GAP_MAX), (3, after, boxes, True, GAP_MAX)]),
+            Job(1, thresh(0x0600), 0, 11, 2, [(2, after, boxes, True, GAP_MAX)]),
+            Job(1, thresh(0x0600), 1, 12, 3, [(0, plain, boxes, True, GAP_MAX)])]
+    expected = await bench.run(jobs, ready_prob=0.6, bubble=0.2)
+    compare(dut, bench.outputs, expected)
+    centres = {(e["rnd"], e["beam"], e["trial"]): e["centre"] for e in expected if not e["mark"]}
+    assert centres[(10, 0, 10)] == 9
+    assert centres[(10, 0, 40)] == (32 + 43) >> 1
+    assert centres[(10, 0, 30)] == (30 + 30 + RUN_REACH) >> 1
+    assert centres[(10, 1, 0)] == 1
+    assert centres[(10, 1, N_DM - 1)] == N_DM - 2
+    assert centres[(10, 2, N_DM - 1)] == N_DM - 2
+    assert centres[(10, 3, 0)] == 0
+    assert centres[(11, 2, 0)] == 0
+    assert centres[(12, 0, 5)] == 5
+
+
 # ============================================================================
 # pytest entry point
 # ============================================================================
@@ -262,6 +318,6 @@ def test_peak():
         test_module="test_peak",
         build_name="detect/peak",
         parameters=BUILD_SIZE,
-        extra_sources=[REPO / "dv/sva/ovf_peak_chk.sv"],
+        extra_sources=[REPO / "dv/sva/ovf_peak_chk.sv", REPO / "dv/sva/ovf_chk_arm.sv"],
         test_dir=HERE,
     )

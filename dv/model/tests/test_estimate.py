@@ -1,0 +1,141 @@
+# ----------------------------------------------------------------------------
+# test_estimate.py: centre trial and reported position of an event
+# ----------------------------------------------------------------------------
+from types import SimpleNamespace
+
+import numpy as np
+import pytest
+
+from ovfmodel.consts import P, R, TEST_SIZE
+from ovfmodel.detect import Clusterer, MfOutput, Point, find_peaks
+from ovfmodel.frontend import Config
+
+N_DM = TEST_SIZE.n_dm
+RUN_SHIFT = P["RUN_SHIFT"]
+RUN_REACH = P["RUN_REACH"]
+CAND = 7 * 256
+TRIG = 10 * 256
+
+
+def config(link_t=8, link_delay=8, hold=16):
+    regs = Config()
+    regs.regs["THRESH"] = (TRIG << R["THR_TRIG_LSB"]) | CAND
+    regs.regs["CLUSTER_CTRL"] = ((hold << R["CLU_HOLD_LSB"]) | (link_delay << R["CLU_LINK_DM_LSB"])
+                                 | (link_t << R["CLU_LINK_T_LSB"]))
+    return regs
+
+
+def points_of(values, res=0, rnd=100):
+    """Points of one stream step whose best S/N per trial is values (Q8.8)."""
+    snr = np.zeros(N_DM, dtype=np.int64)
+    snr[:len(values)] = values
+    block = SimpleNamespace(beam=0, res=res, rnd=rnd, epoch=0, since_gap=1 << 20)
+    out = MfOutput(snr=snr, box=np.zeros(N_DM, dtype=np.int64), live=True, seeded_steps=100)
+    return find_peaks(block, out, config(), time=rnd)
+
+
+def plateau(first, values, length=N_DM):
+    snr = np.zeros(length, dtype=np.int64)
+    snr[first:first + len(values)] = values
+    return snr
+
+
+# ============================================================================
+# Centre trial
+# ============================================================================
+PEAK = 3200
+FLOOR = PEAK - (PEAK >> RUN_SHIFT)
+
+
+def test_constants_as_specified():
+    assert (RUN_SHIFT, RUN_REACH, P["EST_SHIFT"]) == (5, 8, 2)
+
+
+@pytest.mark.parametrize("first, length, centre", [(10, 1, 10), (10, 2, 10), (10, 6, 12),
+                                                   (10, 7, 13)])
+def test_flat_run_centre(first, length, centre):
+    (point,) = points_of(plateau(first, [PEAK] * length))
+    assert point.trial == first
+    assert point.centre == centre
+
+
+def test_run_floor_is_inclusive():
+    # trial 23 runs from 21, exactly at the floor, to 24
+    points = points_of(plateau(20, [FLOOR - 1, FLOOR, FLOOR + 1, PEAK, FLOOR, FLOOR - 1]))
+    assert [(p.trial, p.centre) for p in points] == [(23, 22)]
+
+
+def test_run_stops_below_floor_on_either_side():
+    # trial 33 runs from 32 to 35, whose lower middle is 33
+    values = [PEAK, 1000, FLOOR + 10, PEAK, FLOOR + 20, FLOOR, 1000, PEAK]
+    points = points_of(plateau(30, values))
+    assert [(p.trial, p.centre) for p in points] == [(30, 30), (33, 33), (37, 37)]
+
+
+def test_run_reach():
+    # a plateau of 30 equal trials: the point is its first trial, and its run takes
+    # RUN_REACH trials to the right only
+    (point,) = points_of(plateau(40, [PEAK] * 30))
+    assert point.trial == 40
+    assert point.centre == (40 + 40 + RUN_REACH) >> 1
+
+
+def test_run_reaches_over_a_higher_trial():
+    # trial 54 is a local maximum above trial 51, and the run of 51 takes every trial
+    # at or above its floor, higher or not, while 54's own floor stops at 53
+    higher = PEAK + 200
+    values = [1000, PEAK, FLOOR + 40, FLOOR + 60, higher, FLOOR, 100]
+    assert FLOOR + 60 < higher - (higher >> RUN_SHIFT)
+    points = points_of(plateau(50, values))
+    assert [(p.trial, p.centre) for p in points] == [(51, 53), (54, 54)]
+
+
+def test_run_ends_at_the_trial_range():
+    snr = np.zeros(N_DM, dtype=np.int64)
+    snr[:4] = [PEAK, PEAK, PEAK, 1000]
+    snr[N_DM - 3:] = [PEAK, PEAK, PEAK]
+    points = points_of(snr)
+    assert [(p.trial, p.centre) for p in points] == [(0, 1), (N_DM - 3, N_DM - 2)]
+
+
+# ============================================================================
+# Reported position
+# ============================================================================
+def make_point(trial, centre, snr, res=0, rnd=100):
+    return Point(beam=1, res=res, trial=trial, box=2, snr=snr, gap=False, rnd=rnd, epoch=0,
+                 time=rnd, centre=centre)
+
+
+def test_trigger_and_record_report_the_centre():
+    clusterer = Clusterer(TEST_SIZE)
+    regs = config(hold=4)
+    clusterer.point(make_point(trial=20, centre=23, snr=12 * 256), regs)
+    clusterer.end_of_job(110, regs)
+    (trigger,) = clusterer.triggers
+    assert (trigger.trial, trigger.res, trigger.snr) == (23, 0, 12 * 256)
+    clusterer.end_of_job(200, regs)
+    (record,) = clusterer.records
+    assert record.trial == 23
+    # the delay span comes from the point's own trial
+    assert (record.delay_min, record.delay_max) == (20, 20)
+
+
+def test_linking_uses_the_own_trial():
+    clusterer = Clusterer(TEST_SIZE)
+    regs = config(link_delay=4)
+    clusterer.point(make_point(trial=20, centre=28, snr=9 * 256, rnd=100), regs)
+    # own delay 27 is outside 20 + 4 although the first point's centre is 28
+    clusterer.point(make_point(trial=27, centre=27, snr=8 * 256, rnd=101), regs)
+    assert len(clusterer.slots[1]) == 2
+
+
+def test_estimate_floor():
+    clusterer = Clusterer(TEST_SIZE)
+    regs = config()
+    peak = 16 * 256
+    floor = peak - (peak >> P["EST_SHIFT"])
+    clusterer.point(make_point(trial=40, centre=41, snr=peak, res=0), regs)
+    clusterer.point(make_point(trial=20, centre=21, snr=floor - 1, res=1, rnd=101), regs)
+    assert clusterer.slots[1][0].est.centre == 41
+    clusterer.point(make_point(trial=10, centre=9, snr=floor, res=2, rnd=103), regs)
+    assert clusterer.slots[1][0].est.centre == 9
