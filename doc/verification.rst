@@ -339,7 +339,7 @@ Cover point              Checker          Event
 Formal proofs
 =============
 
-SymbiYosys proves the units below at small sizes. ``make formal`` runs each job in ``dv/formal`` as one sby call, three jobs at a time with up to two tasks of a job at once, and passes only when the status file of every task reads PASS, so a failed, undecided, timed-out or missing proof fails the target. Each property is also written as a concurrent assertion in the unit's bound checker, which runs in every Verilator test of that unit. The table below gives each task with its size, engine and depth, and its run time in the ``make formal`` step of the ``.ci/run`` that gave the coverage figures, on an eight-core machine shared with other jobs, where the whole target took 81 s.
+SymbiYosys proves the units below at small sizes. ``make formal`` runs each job in ``dv/formal`` as one sby call, three jobs at a time with up to two tasks of a job at once, and passes only when the status file of every task reads PASS, so a failed, undecided, timed-out or missing proof fails the target. Each property is also written as a concurrent assertion in the unit's bound checker, which runs in every Verilator test of that unit. The table below gives each task with its size, engine and depth, and its run time in the ``make formal`` step of the ``.ci/run`` that gave the coverage figures, on an eight-core machine shared with other jobs, where the whole target took 81 s. The three state-memory rows come from a later ``make formal`` run with one job at a time (``FORMAL_JOBS=1``) on the same machine at a load average of about 40, where the whole target took 559 s and the state-memory job 371 s.
 
 ======================  ====================================  =============  ======================  ========
 Task                    Unit and size                         Engine         Depth                   Time
@@ -354,12 +354,13 @@ dd_level_fifo order     ``ovf_dd_bank_fifo``, 16 words of 2   abc bmc3       bou
                         bits                                                 reset
 dd_issue                ``ovf_dd_issue``, 2 beams, 64         abc bmc3       bounded, 8 cycles from  22 s
                         channels, 8 trials                                   reset
-state_mem flow          ``ovf_state_mem``, 2 lanes, 4 banks,  abc pdr        unbounded               30 s
-                        read delay 8
-state_mem bank          ``ovf_state_bank``, 2 lanes, read     smtbmc yices   unbounded, k-induction  61 s
+state_mem flow          ``ovf_state_mem``, 2 lanes, 4 banks,  abc pdr        unbounded               371 s
+                        read delay 10
+state_mem bank          ``ovf_state_bank``, 4 lanes, read     smtbmc yices   unbounded, k-induction  273 s
                         delay 10                                             of depth 3
-state_mem data          ``ovf_state_mem`` as in flow, data    abc bmc3       bounded, 13 cycles      31 s
-                        of the tracked read                                  from reset
+state_mem slots         ``ovf_state_mem``, 4 lanes, 4 banks   smtbmc yices   unbounded, k-induction  315 s
+                        reduced to their return contract,                    of depth 4
+                        read delay 10
 ======================  ====================================  =============  ======================  ========
 
 The properties and the checker assertions that carry them in simulation are listed below.
@@ -393,7 +394,13 @@ Unit                    Property                                                
 ``ovf_state_mem``       every accepted read returns once, exactly STATE_READ_DELAY      ``a_return_delay``, ``a_stall_bounded``
                         cycles later, and the stall always clears
 ``ovf_state_bank``      a read reaches its lane and slot once, by STATE_READ_DELAY -    ``a_read_backlog``, ``a_write_buffer``,
-                        1 cycles, with the youngest write accepted before it            ``a_forward_window``
+                        1 cycles, with the youngest write accepted before it            ``a_forward_window``,
+                                                                                        ``a_return_deadline``
+``ovf_state_bank``      a return belongs to a read that the bank accepted on its lane   ``a_return_owner``
+                        4 to STATE_READ_DELAY - 1 cycles before and has not returned,
+                        and no return leaves during reset
+``ovf_state_mem``       no two banks return to one lane and slot in a cycle             ``a_return_slot_once``
+``ovf_state_mem``       two different words never map to one bank and row               ``a_hash_distinct``
 ``ovf_state_mem``       a read returns the youngest write to its word accepted before   ``a_return_data``
                         its own cycle
 ======================  ==============================================================  ========================================
@@ -402,7 +409,27 @@ The inputs of each proof are constrained only as the protocol or the surrounding
 
 The drop count of the DMA is proved with a bound on the drop debt, the pending drop events. The debt plus the number of outstanding bursts, less one while a burst's beats are still read from the FIFO, plus the number of records above 30 in the record FIFO never exceeds 10, so the 6-bit debt never saturates.
 
-The state-memory proofs use two lanes, four banks, two beams and two words per stream, with the chip's one request stage and one read data stage in every RAM. The flow and data tasks take the whole ``ovf_state_mem`` at read delay 8, so a bank's read queue holds up to four reads. The bank task takes one ``ovf_state_bank`` at the chip's read delay of 10, rebuilds the top level's admission, tick and sleep delay around it, and leaves the stall and ready of the other banks free. Its helper invariants follow the tracked read through the read queue, the request stage, the RAM read register, the read data stage and the return tags, and give the tracked word's value as the RAM, the request stage and the write buffer hold it. The proof therefore covers forwarding from the write buffer and the order of reads and writes across the added RAM stages. The data task adds the return slots and the output register to what the bank task proves. A slot holds a read's data only from its return to the cycle before it is due, inside one read delay, so the outcome for a read depends only on the tick at its acceptance and on the cycles up to its delay, while the flow and bank tasks cover every queue and buffer state without bound. A depth of 24 cycles would cover a read accepted at each of the eight tick values, after the two cycles of reset and stall, with its whole delay of 8 cycles and six cycles to spare. The task is run at 13 cycles, which checks reads accepted at the first three tick values only, because abc bmc3 and smtbmc did not complete the fourteenth cycle within 60 minutes on the shared machine, and an abc pdr run did not converge within 50 minutes.
+The state-memory proofs run at the chip's read delay of 10, with write buffers of 8 entries and one request stage and one read data stage in every RAM, as on the chip, and with four banks, two beams and one word per stream, which gives two rows in every bank. The bank and slots tasks use the chip's four lanes and the flow task uses two. All three tasks are unbounded. The flow task takes the whole ``ovf_state_mem`` with its banks. The bank task takes one ``ovf_state_bank``, rebuilds the top level's admission, tick and sleep delay around it, and leaves the stall and ready of the other banks free. Its helper invariants follow the tracked read through the read queue, the request stage, the RAM read register, the read data stage and the return tags, and give the tracked word's value as the RAM, the request stage and the write buffer hold it. They also tie every queued read and every return tag to a read accepted on its lane at its age. The proof therefore covers forwarding from the write buffer and the order of reads and writes across the RAM stages.
+
+The slots task takes ``ovf_state_mem`` with every bank replaced by ``ovf_state_bank_stub``, whose outputs are free apart from the return contract of a bank. A bank returns only a read that it accepted on that lane 4 to 9 cycles before and has not yet returned, on the slot given at acceptance, and it returns every such read by its ninth cycle. The data of the tracked read's return is assumed to be the youngest older write of its word. The bank task proves this contract for a real bank under the same admission. Its ownership assertions give the first part. Its tracked read, which can be any read because the lane, word and start are free, returns exactly once within 9 cycles with the youngest older write of its row and beam in that bank. The slots task proves that the address map is invertible, so that this write is the youngest older write of the word. On that contract the slots task shows that no two banks meet on one return slot and that the output register carries the tracked read's data in its due cycle. Its helper invariants tie every read held by a stub to the acceptance history and the tick, keep each lane and age in one bank at most, and keep the tracked read's data in its slot from its return to the cycle before it is due. The slots task also checks that the data valid of every read comes exactly at the read delay, as the flow task does at two lanes, where it also shows that the stall clears. Together the three tasks show without a bound that the state memory loses, duplicates and reorders no read.
+
+These sizes cover the design for the following reasons. The read delay, the write-buffer depth, the RAM stages, the four-bit tick and, in the bank and slots tasks, the four lanes are those of the chip, so every queue depth, risk level and return window in those proofs is the one that is built. The tracked word, lane and start are free, so each property holds for every read. Four banks give each bank both busy and idle neighbours, and the bank task leaves the other banks free, so its result holds for any bank count. Two beams exercise the beam compare of the forwarding and the sleep of one beam beside an awake one, and two rows give a hit and a miss for every row compare. The flow task runs at two lanes, where a bank raises its risk flags above 5 queued reads or 6 buffered writes, against 3 and 4 with four lanes, because an abc pdr run at four lanes was stopped after eight minutes without a result. That the stall clears at four lanes is therefore checked only in simulation, by ``a_stall_bounded``.
+
+The properties were shown to fail on faults planted in copies of the RTL. Each copy was run as a bounded check (abc bmc3, 24 cycles) at the size of its task with the helper invariants taken out of the proof wrapper, so that the property itself is reached. The last fault was run at two lanes, because at four lanes the check had not reached step 13 after nine minutes. Most copies also ran ``test_state_mem`` with the bound checker. The table below gives the first step at which the property failed and the first checker assertion that failed in simulation, which stops the test.
+
+========================================================  =====  ===================================  ====  =======================
+Fault                                                     Task   Property that failed                 Step  First checker assertion
+========================================================  =====  ===================================  ====  =======================
+``sm_tick`` of ``ovf_state_mem`` held still               slots  no two banks on one return slot      8     not run
+each bank's read select compares the low bank bit only    slots  no two banks on one return slot      7     ``a_return_slot_once``
+the bank bits of the address map leave out the low group  slots  address map invertible               2     ``a_hash_distinct``
+the output reads the slot of the read one cycle younger   slots  youngest older write when due        14    not run
+a return tag carries its read's slot plus one             bank   return 4 to 9 cycles after its read  7     ``a_return_owner``
+a return tag carries lane 0 for every read                bank   return of a read the bank holds      7     ``a_return_slot_once``
+the return-valid stages reset to ones                     bank   no return during reset               2     not run
+a bank issues a read only while two are queued            bank   every read returned by cycle 9       9     ``a_forward_window``
+a read served from the write buffer is not returned       bank   every read returned by cycle 9       13    ``a_return_deadline``
+========================================================  =====  ===================================  ====  =======================
 
 Two proofs are bounded at 8 cycles from reset, because their unbounded versions did not finish within ten minutes. The order proof of the level FIFO (k-induction over a shadow copy of every stored value was tried) carries values through the staging slots, the banks and the prefetch buffer, but wrap-around of the bank and prefetch pointers is not shown to be reached. The scoreboard proof (abc pdr and k-induction over the queue contents were tried) covers groups entering the queue, their issue at stage 1 and the release of their writes, and a copy of the unit without the scoreboard check fails it at step 4. Both rules are checked without a bound in simulation, by ``a_level_head`` and ``a_level_hazard``. The scoreboard proof turns undefined values of the netlist into free inputs (``setundef -anyseq``), which can only widen the behaviours it checks.
 

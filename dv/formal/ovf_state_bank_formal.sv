@@ -210,6 +210,21 @@ module ovf_state_bank_formal #(
   reg [WB_AW:0] track_bound;
   wire track_issued_now;
 
+  // reads accepted on each lane, bit lane * READ_DELAY + age
+  reg [LANES*READ_DELAY-1:0] acc_hist;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_hist <= {(LANES * READ_DELAY) {1'b0}};
+    end else begin
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        acc_hist[lane*READ_DELAY+:READ_DELAY] <= {
+          acc_hist[lane*READ_DELAY+1+:(READ_DELAY-2)], rd_acc[lane], 1'b0
+        };
+      end
+    end
+  end
+
   wire track_hit = rd_acc[track_lane] && (rd_beam[track_lane*BEAM_W+:BEAM_W] == track_beam) &&
       (rd_row[track_lane*ROW_W+:ROW_W] == track_row);
   wire track_ret = ret_valid && (ret_lane == track_lane) && (ret_slot == track_slot);
@@ -393,6 +408,9 @@ module ovf_state_bank_formal #(
         if ((order_age == {TICK_W{1'b0}}) || (order_age_ext + offset[AGE_W-1:0] > RQ_LIMIT)) begin
           order_bad = 1'b1;
         end
+        if (!acc_hist[u_bank.rq_lane[order_index]*READ_DELAY+order_age_ext]) begin
+          order_bad = 1'b1;
+        end
         if (track_busy && !(track_queued && (order_index == track_index))) begin
           if (order_ahead) begin
             if ((order_age_ext < track_age) ||
@@ -416,6 +434,9 @@ module ovf_state_bank_formal #(
         if ((ret_age_ext < stage + 2) || (ret_age_ext > READ_DELAY - LATENCY + stage)) begin
           order_bad = 1'b1;
         end
+        if (!acc_hist[u_bank.ret_lane[stage]*READ_DELAY+ret_age_ext]) begin
+          order_bad = 1'b1;
+        end
         if (track_busy && ret_older) begin
           if ((ret_age_ext < track_age) || (ret_same_lane && (ret_age_ext == track_age))) begin
             order_bad = 1'b1;
@@ -433,6 +454,22 @@ module ovf_state_bank_formal #(
   // ==========================================================================
   // Properties
   // ==========================================================================
+  // Every return belongs to a read that this bank accepted on its lane,
+  // LATENCY + 1 to READ_DELAY - 1 cycles before.
+  wire [TICK_W-1:0] out_age = tick - ret_slot;
+
+  always @(posedge clk) begin
+    if (!init && !rst_n) begin
+      assert (!ret_valid);
+    end
+    if (!init && rst_n && ret_valid) begin
+      assert ((out_age >= LATENCY + 1) && (out_age <= READ_DELAY - 1));
+      if (out_age <= READ_DELAY - 1) begin
+        assert (acc_hist[ret_lane*READ_DELAY+out_age]);
+      end
+    end
+  end
+
   // The data of a read accepted in cycle c must reach the return slots by
   // cycle c + READ_DELAY - 1, exactly once, holding the latest older write.
   always @(posedge clk) begin

@@ -1,45 +1,50 @@
 # ----------------------------------------------------------------------------
 # state_mem.sby: state-memory ordering and fixed-delay proofs
 # ----------------------------------------------------------------------------
-# flow: ovf_state_mem with 2 lanes, 4 banks, read delay 8, one request and
-#       one read data stage in each RAM, write buffers of 8. Every accepted
-#       read returns once at exactly the read delay and the stall always
-#       clears. Unbounded, abc pdr.
-# bank: ovf_state_bank with 2 lanes, read delay 10 as on the chip, and the
-#       top level's stall and ready. Every read reaches its lane and slot by
-#       the read delay, once, with the latest older write, across the RAM
-#       stages. Unbounded, k-induction of depth 3 over the helper invariants
-#       in the wrapper.
-# data: ovf_state_mem as in flow, data of the tracked read. Bounded, 13
-#       cycles from reset, abc bmc3, which checks reads accepted at the
-#       first three tick values.
+# Every task runs at 4 banks, 2 beams, read delay 10, write buffers of 8
+# and one request and one read data stage in each RAM, and every task is
+# unbounded.
+# flow:  ovf_state_mem with 2 lanes. Every accepted read returns once at
+#        exactly the read delay and the stall always clears. abc pdr.
+# bank:  ovf_state_bank with 4 lanes under the top level's stall, ready,
+#        tick and sleep. Every return belongs to a read the bank holds, and
+#        every read reaches its lane and slot once, by the read delay, with
+#        the latest older write. k-induction of depth 3.
+# slots: ovf_state_mem with 4 lanes, each bank replaced by
+#        ovf_state_bank_stub, which keeps only the return contract that
+#        the bank task proves. No two banks meet on one return slot, and a
+#        read leaves with the latest older write. k-induction of depth 4.
 # Paths are relative to the repository root, where sby is started.
 
 [tasks]
 flow
 bank
-data
+slots
 
 [options]
 flow: mode prove
 bank: mode prove
 bank: depth 3
-data: mode bmc
-data: depth 13
+slots: mode prove
+slots: depth 4
 multiclock off
 
 [engines]
 flow: abc pdr
 bank: smtbmc yices
-data: abc bmc3
+slots: smtbmc yices
 
 [script]
-flow: read_slang -DSYNTHESIS -I. ovf_sram_sp.v ovf_xor_hash.v ovf_state_bank.v ovf_state_mem.v ovf_state_mem_formal.sv --top ovf_state_mem_formal -G CHECK_DATA=0
-data: read_slang -DSYNTHESIS -I. ovf_sram_sp.v ovf_xor_hash.v ovf_state_bank.v ovf_state_mem.v ovf_state_mem_formal.sv --top ovf_state_mem_formal -G CHECK_FLOW=0
-bank: read_slang -DSYNTHESIS -I. ovf_sram_sp.v ovf_state_bank.v ovf_state_bank_formal.sv --top ovf_state_bank_formal -G BANKS=4
+flow: read_slang -DSYNTHESIS -I. ovf_sram_sp.v ovf_xor_hash.v ovf_state_bank.v ovf_state_mem.v ovf_state_mem_formal.sv --top ovf_state_mem_formal -G CHECK_SLOTS=0
+bank: read_slang -DSYNTHESIS -I. ovf_sram_sp.v ovf_state_bank.v ovf_state_bank_formal.sv --top ovf_state_bank_formal -G BANKS=4 -G LANES=4
+slots: read_slang -DSYNTHESIS -I. ovf_xor_hash.v ovf_state_bank_stub.sv ovf_state_mem.v ovf_state_mem_formal.sv --top ovf_state_mem_formal -G CHECK_FLOW=0 -G LANES=4
 flow: prep -top ovf_state_mem_formal
-data: prep -top ovf_state_mem_formal
 bank: prep -top ovf_state_bank_formal
+slots: hierarchy -top ovf_state_mem_formal
+slots: proc
+slots: flatten
+slots: setundef -undriven -anyseq
+slots: prep -top ovf_state_mem_formal
 async2sync
 
 [files]
@@ -50,3 +55,4 @@ rtl/state_mem/ovf_state_bank.v
 rtl/state_mem/ovf_state_mem.v
 dv/formal/ovf_state_mem_formal.sv
 dv/formal/ovf_state_bank_formal.sv
+dv/formal/ovf_state_bank_stub.sv

@@ -36,6 +36,9 @@ module ovf_state_mem_chk #(
   localparam integer RQ_LIMIT = READ_DELAY - 2 - STATE_IN_STAGES - STATE_OUT_STAGES;
   localparam integer WORDS = N_RES * STREAM_WORDS;
   localparam integer STALL_MAX = RQ_LIMIT + WB_DEPTH + 4;
+  localparam integer LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
+  localparam integer TICK_W = $clog2(READ_DELAY);
+  localparam integer FIRST_AGE = 2 + STATE_IN_STAGES + STATE_OUT_STAGES;
 
   input logic clk;
   input logic rst_n;
@@ -122,48 +125,52 @@ module ovf_state_mem_chk #(
   // ==========================================================================
   // Interface
   // ==========================================================================
-  // An asynchronous reset that starts low gives the unit no reset edge in
-  // simulation, so its flops clear only at the first clock edge. That edge
-  // is skipped by the reset checks.
-  logic armed = 1'b0;
+  // Armed from the first reset
+  logic reset_seen;
+  logic armed;
 
-  always @(posedge clk) armed <= 1'b1;
+  ovf_chk_arm u_arm (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(reset_seen),
+      .armed     (armed)
+  );
 
   a_reset_quiet :
-  assert property (@(posedge clk) armed && !rst_n |-> sm_rd_stall && (sm_wr_ready == '0));
+  assert property (@(posedge clk) reset_seen && !rst_n |-> sm_rd_stall && (sm_wr_ready == '0));
 
   a_stall_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({sm_rd_stall, sm_wr_ready}));
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown({sm_rd_stall, sm_wr_ready}));
 
   a_stall_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) stall_run <= STALL_MAX);
+  assert property (@(posedge clk) disable iff (!armed) stall_run <= STALL_MAX);
 
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane++) begin : g_lane
       a_return_delay :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!armed)
           sm_rd_data_valid[lane] == expect_valid[lane][READ_DELAY-1]);
 
       a_return_data :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!armed)
           sm_rd_data_valid[lane] && expect_def[lane][READ_DELAY-1] |->
           sm_rd_data[lane*STATE_W+:STATE_W] == expect_data[lane][READ_DELAY-1]);
 
       a_rd_addr_range :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!armed)
           eng_sm_rd_valid[lane] |-> int'(eng_sm_rd_addr[lane*SM_ADDR_W+:SM_ADDR_W]) < WORDS);
 
       a_wr_addr_range :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!armed)
           eng_sm_wr_valid[lane] |-> int'(eng_sm_wr_addr[lane*SM_ADDR_W+:SM_ADDR_W]) < WORDS);
 
       a_rd_awake :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!armed)
           eng_sm_rd_valid[lane] |-> !eng_sm_sleep[eng_sm_rd_beam[lane*BEAM_W+:BEAM_W]]);
 
       a_wr_awake :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!armed)
           eng_sm_wr_valid[lane] |-> !eng_sm_sleep[eng_sm_wr_beam[lane*BEAM_W+:BEAM_W]]);
     end
   endgenerate
@@ -172,20 +179,91 @@ module ovf_state_mem_chk #(
   // Bank invariants
   // ==========================================================================
   genvar bank;
+  genvar other;
   generate
     for (bank = 0; bank < BANKS; bank++) begin : g_bank_chk
       a_read_backlog :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!armed)
           int'(g_bank[bank].u_bank.rq_count) <= RQ_LIMIT);
 
       a_write_buffer :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!armed)
           int'(g_bank[bank].u_bank.wb_count) <= WB_DEPTH);
 
       a_forward_window :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!armed)
           g_bank[bank].u_bank.rd_issue_s1 |->
           g_bank[bank].u_bank.older_count_s1 <= g_bank[bank].u_bank.wb_count);
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Bank returns
+  // ==========================================================================
+  // Bit age of held[bank][lane] is a read of that lane that the bank
+  // accepted age cycles ago and has not returned. The age of a return is
+  // found from its slot and the checker's own tick.
+  logic [    TICK_W-1:0] tick;
+  logic [READ_DELAY-1:0] held    [BANKS][LANES];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tick <= '0;
+    else tick <= tick + 1'b1;
+  end
+
+  generate
+    for (bank = 0; bank < BANKS; bank++) begin : g_held
+      logic [TICK_W-1:0] ret_age;
+      logic [LANE_W-1:0] ret_lane;
+      logic              ret_valid;
+
+      assign ret_valid = g_bank[bank].u_bank.smb_ret_valid_sr;
+      assign ret_lane  = g_bank[bank].u_bank.smb_ret_lane_sr;
+      assign ret_age   = tick - g_bank[bank].u_bank.smb_ret_slot_sr;
+
+      always @(posedge clk or negedge rst_n) begin
+        for (int l = 0; l < LANES; l++) begin
+          if (!rst_n) begin
+            held[bank][l] <= '0;
+          end else begin
+            for (int a = 2; a < READ_DELAY; a++) begin
+              held[bank][l][a] <= held[bank][l][a-1] &&
+                  !(ret_valid && int'(ret_lane) == l && int'(ret_age) == a - 1);
+            end
+            held[bank][l][1] <= g_bank[bank].u_bank.sm_rd_valid_s0[l];
+            held[bank][l][0] <= 1'b0;
+          end
+        end
+      end
+
+      a_return_owner :
+      assert property (@(posedge clk) disable iff (!armed)
+          ret_valid |-> int'(ret_age) >= FIRST_AGE && int'(ret_age) < READ_DELAY &&
+          held[bank][ret_lane][ret_age]);
+
+      for (lane = 0; lane < LANES; lane++) begin : g_deadline
+        a_return_deadline :
+        assert property (@(posedge clk) disable iff (!armed)
+            held[bank][lane][READ_DELAY-1] |->
+            ret_valid && int'(ret_lane) == lane && int'(ret_age) == READ_DELAY - 1);
+      end
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Address map
+  // ==========================================================================
+  // Two read lanes with different words never meet on one bank and row
+  generate
+    for (lane = 0; lane < LANES; lane++) begin : g_hash_chk
+      for (other = lane + 1; other < LANES; other++) begin : g_other
+        a_hash_distinct :
+        assert property (@(posedge clk) disable iff (!armed)
+            eng_sm_rd_addr[lane*SM_ADDR_W+:SM_ADDR_W] !=
+            eng_sm_rd_addr[other*SM_ADDR_W+:SM_ADDR_W] |->
+            {g_hash[lane].u_rd_hash.bank, g_hash[lane].u_rd_hash.row} !=
+            {g_hash[other].u_rd_hash.bank, g_hash[other].u_rd_hash.row});
+      end
     end
   endgenerate
 
@@ -194,12 +272,11 @@ module ovf_state_mem_chk #(
   // ==========================================================================
   // A lane and slot pair names one read in flight, so no two banks return
   // to the same slot in one cycle.
-  genvar other;
   generate
     for (bank = 0; bank < BANKS; bank++) begin : g_slot_chk
       for (other = bank + 1; other < BANKS; other++) begin : g_other
         a_return_slot_once :
-        assert property (@(posedge clk) disable iff (!rst_n)
+        assert property (@(posedge clk) disable iff (!armed)
             g_bank[bank].u_bank.smb_ret_valid_sr && g_bank[other].u_bank.smb_ret_valid_sr |->
             {g_bank[bank].u_bank.smb_ret_lane_sr, g_bank[bank].u_bank.smb_ret_slot_sr} !=
             {g_bank[other].u_bank.smb_ret_lane_sr, g_bank[other].u_bank.smb_ret_slot_sr});
