@@ -138,15 +138,15 @@ LC-2   A box wider than the pulse gives nearly equal S/N along a     medium    T
        ridge of trials and rounds at a fine resolution, so noise               a quarter of the peak S/N (EST_SHIFT = 2), chosen by the      test_cluster.cluster_random (against the model);
        picks the reported point and DM or time is off by more than             ordered rule of the interface specification, and carry the    test_top.test_pulses_full_rate (records against the
        one trial or sample                                                     peak's S/N                                                    model, accuracy failing on one of 16 pulses)
-LC-3   The estimate keeps one candidate, so a coarser member that    low       Open                                                          test_cluster.cluster_estimate_open_cases (the
+LC-3   The estimate keeps one candidate, so a coarser member that    low       Open, and still open under the centre trial (ER-7)            test_cluster.cluster_estimate_open_cases (the
        was passed over is lost. Members at x1 with S/N 12.0, x2                                                                              specified outcome)
        with 11.0 and x4 with 10.0 leave the x4 point as the
        estimate. An x1 point at 14.0 then lifts the floor to 10.5,
        the x4 estimate drops out, and the event is reported at x1
        although the x2 member still qualifies
-LC-4   A cluster that links two events reports the position of one   low       Open. The interface specification states the source of every  test_cluster.cluster_estimate_open_cases (the
-       with the S/N of the other. An x1 point at delay 40, round               field of the trigger and the record                           specified outcome)
-       300 and S/N 20.0 and an x2 point of another burst at delay
+LC-4   A cluster that links two events reports the position of one   low       Open, and still open under the centre trial (ER-6). The       test_cluster.cluster_estimate_open_cases (the
+       with the S/N of the other. An x1 point at delay 40, round               interface specification states the source of every field of   specified outcome)
+       300 and S/N 20.0 and an x2 point of another burst at delay              the trigger and the record
        44, round 311 and S/N 16.0 form one cluster with LINK_T = 16
        and LINK_DELAY = 8, and its trigger and record give the
        second burst's position with S/N 20.0
@@ -162,3 +162,61 @@ LC-6   At x1 only, a width-2 pulse at 20 samples of delay (trial     medium    E
        trials and the local maximum falls near either end                      the record report the estimate point's centre trial
        (test_dma_ring_and_errors, 1.2 samples of delay off)
 =====  ============================================================  ========  ============================================================  ====================================================
+
+Review of the DM estimate rule
+==============================
+
+The centre trial and the estimate rule were reviewed again from the requirements and the interface specification alone, and the table below lists the faults shown.
+
+=====  ============================================================  ========  ============================================================  ========================================================
+Case   Failing case                                                  Severity  Fix                                                           Covered by
+=====  ============================================================  ========  ============================================================  ========================================================
+ER-1   At x1, a plateau on trials 40 to 48 (true centre 44) with     high      Open. The run floor becomes the lower of S - (S >>            test_estimate_review.test_noisy_flat_ridge (model,
+       S/N 10.4, 10.0, 9.9, 10.0, 9.9, 10.0, 10.2, 9.9 and 10.0                RUN_SHIFT) and S less about 1.0 S/N, which gives the run 40   failing)
+       makes trial 40 the peak. Its run floor of 10.07 ends the run            to 48 here
+       at once, so trial 40 is reported, four trials off, while the
+       point at 43 would have given 44
+ER-2   A 20-sample pulse in a 24-sample box at x1 is flat along a    high      Open. Each cluster keeps, per resolution, the lowest and      test_estimate_review.test_diagonal_ridge (model, failing
+       diagonal of trials and rounds, trials 40 + k to 44 + k in               highest run ends of its members within the run margin of the  with the peak in the first or last round)
+       round R + k for k = 0 to 4 (true trial 44). The run looks               best S/N and reports their middle (44 here), which also
+       within one step, so the round that noise makes the peak                 closes ER-1
+       gives a centre of 42 to 46, up to two trials and two samples
+       off
+ER-3   The run ends at trial 0 and at N_DM - 1, so the centre moves  high      Open. A run that ends at the range limit and not at the       test_estimate_review.test_pulse_at_top_of_dm_range;
+       inward. A pulse at trial 127 of the test size, flat over                floor sets a flag (FLAGS bit 4) and reports the limit trial   test_estimate_review.test_zero_dm_burst_at_x16 (model,
+       four trials on each side, is reported at 125. A radar burst             itself, and the accuracy test adds trials 0 and N_DM - 1 to   both failing)
+       at DM 0 that is flat over x16 trials 0 to 8 is reported at              its DM grid
+       trial 4, a delay of 64 samples that passes a host's DM-0 cut
+ER-4   On equal S/N (saturation, or equal integer box sums) the      medium    Open. The right reach is counted from the last trial equal    test_estimate_review.test_equal_plateau (model, failing)
+       local-maximum test places the point at the left end, so its             to the point's S/N
+       run reaches RUN_REACH trials to the right only. Thirteen
+       equal trials on 94 to 106 (centre 100) are reported at 98
+ER-5   A second burst at one DM within LINK_T of a cluster that has  high      Open. A point more than TRIG_HOLD rounds after a triggered    test_estimate_review.test_second_burst_at_one_dm (model,
+       triggered joins it and cannot trigger. A burst at x1 trial              cluster's peak opens a new cluster, so that every crossing    failing)
+       50, round 100 and S/N 9.0 triggers at round 116, and a burst            of THRESH.TRIG raises a trigger
+       at round 125 and S/N 20.0 raises no trigger, leaves the
+       voltage buffer frozen on the first, and gives a record
+       flagged TRIGGERED that describes the second
+ER-6   LC-4 stays open under the centre trial. An x8 point at trial  high      Open. An estimate candidate is taken only within LINK_T       test_estimate_review.test_two_events_in_one_cluster
+       15 (delay 120), round 100 and S/N 9.0 and an x1 point of                rounds and LINK_DELAY of the peak point itself, and the       (model, failing)
+       another event at trial 123, round 110 and S/N 11.0 form one             record carries the estimate's own S/N
+       cluster at the reset LINK_T and LINK_DELAY. The x8 point
+       stays the estimate, so the trigger and the record give S/N
+       11.0 with RES 3, TRIAL 15 and round 100
+ER-7   LC-3 stays open under the centre trial. Members at x1 with    high      Open. Each cluster keeps its best member per resolution and   test_estimate_review.test_passed_over_coarse_member
+       S/N 10.0, x8 with 8.0 and x16 with 7.6 make the x16 point               reports the highest resolution whose best S/N is at or above  (model, failing)
+       the estimate. An x1 point at 10.4 then lifts the floor to               the floor
+       7.80, the x16 estimate drops out, and the x8 member that
+       still qualifies is lost. The x1 point is reported, whose run
+       on a ridge is picked by noise (trial 76 for a pulse at delay
+       80)
+ER-8   The record was not self-consistent in its wording. A single   low       The record format states that TRIAL may differ from the own   test_estimate.test_trigger_and_record_report_the_centre
+       x1 point at trial 100 with the run 100 to 108 reports TRIAL             trial d by up to RUN_REACH/2, and that WIDTH and the delays   (model, delays of the own trial)
+       104 with DELAY_MIN = DELAY_MAX = 100, and the record format             are those of trial d
+       did not say which trial the delays and WIDTH belong to
+ER-9   When every resolution completes in one round, once in 16      low       The latency budget gives the matched filter, peak finder and  None. A worst-case point rate at the chip size is a
+       rounds, the clusterer can receive 4 x 5 x N_DM/2 = 10,240               clusterer two rounds, so the total is 54 rounds, still        budget figure that no model test drives
+       points at four cycles each. That is 40,960 cycles against               within 64
+       36,621 per round at the chip size, or 1.12 rounds, where the
+       latency budget gave one round
+=====  ============================================================  ========  ============================================================  ========================================================

@@ -170,13 +170,15 @@ Word  Bits    Field         Meaning
 ====  ======  ============  =================================================================
 0     63:0    TIME          time of the estimate point (as ``trig_time``)
 1     15:0    SNR           peak S/N, unsigned Q8.8
-1     31:16   TRIAL         centre trial of the estimate point, at its resolution
+1     31:16   TRIAL         centre trial of the estimate point, at its resolution, which may
+                            differ from its own trial d by up to RUN_REACH/2
 1     39:32   RES           estimate resolution index
-1     47:40   WIDTH         estimate box width in samples of its resolution
+1     47:40   WIDTH         box width of the estimate point's own trial d, in samples of its
+                            resolution
 1     55:48   BEAM          beam
 1     63:56   FLAGS         bit 0 GAP, bit 1 EARLY, bit 2 TRIGGERED, bit 3 BLANKED
-2     15:0    DELAY_MIN     smallest member delay, trial x 2^res, base samples
-2     31:16   DELAY_MAX     largest member delay, base samples
+2     15:0    DELAY_MIN     smallest member delay, own trial d x 2^res, base samples
+2     31:16   DELAY_MAX     largest member delay, own trial d x 2^res, base samples
 2     47:32   T_BEFORE      estimate round minus first member round, saturating
 2     63:48   T_AFTER       last member round minus estimate round, saturating
 3     31:0    MEMBERS       points merged into the cluster, saturating
@@ -373,10 +375,12 @@ ingest and normalizer                        1
 RFI block and spectrum decisions             17
 completing a x16 sample                      15
 engine job queue and processing              3
-matched filter, peak finder, clusterer       1
+matched filter, peak finder, clusterer       2
 trigger hold (TRIG_HOLD)                     16
-total                                        53
+total                                        54
 ===========================================  =====================
+
+The clusterer line allows for the round in which every resolution completes a step, once in 16 rounds. Up to N_BEAM x N_RES x N_DM/2 points (10,240 at the chip size) then arrive at four cycles each, which takes 1.12 rounds at 600 MHz.
 
 The hold is counted from the peak point's round by the newest round that the clusterer has processed, so it runs in parallel with the stages behind it only in part. Software that needs a shorter bound lowers TRIG_HOLD or the SK block.
 
