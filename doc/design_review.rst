@@ -125,7 +125,7 @@ RV-18  A bad packet of a disabled beam had two possible counters     low       I
 Findings on later changes
 =========================
 
-Four changes were made while the RTL was written, after the reviews above: the matched-filter hold-off, the estimate rule of the clusterer, the out-of-reset flags of the ready outputs and the centre trial of the peak finder. Each was then worked through with concrete cases against the interface specification as it now stands. The table below gives the case that led to each change and the cases found against the changed rules. A case marked open has no fix yet.
+Five changes were made while the RTL was written, after the reviews above: the matched-filter hold-off, the estimate rule of the clusterer, the out-of-reset flags of the ready outputs, the centre trial of the peak finder and its maximum over time. Each was then worked through with concrete cases against the interface specification as it now stands. The table below gives the case that led to each change and the cases found against the changed rules. A case marked open has no fix yet.
 
 =====  ============================================================  ========  ============================================================  ====================================================
 Case   Failing case                                                  Severity  Fix                                                           Covered by
@@ -161,6 +161,12 @@ LC-6   At x1 only, a width-2 pulse at 20 samples of delay (trial     medium    E
        because its S/N is flat within noise over several adjacent              most RUN_REACH = 8 trials on each side, and the trigger and   test_top.test_dma_ring_and_errors
        trials and the local maximum falls near either end                      the record report the estimate point's centre trial
        (test_dma_ring_and_errors, 1.2 samples of delay off)
+LC-7   A bright wide pulse keeps crossing THRESH.CAND at some local  medium    A point must also reach its trial's S/N at the stream's       test_peak.peak_time_maximum; test_peak.peak_random
+       maximum over DM at every step while its widest coarse box               previous step, kept in two RAMs of the peak finder (even and  (against the model);
+       still holds it, up to BOX_MAX samples of that resolution, so            odd trials). The requirements ask for maxima over time as     test_top_detect.test_sensitivity_grid (both pulse
+       its cluster stays open and swallows the next pulses of the              well as DM and width                                          orders)
+       beam (delay 90, width 32, S/N 40 in the grid: one record 240
+       rounds long)
 =====  ============================================================  ========  ============================================================  ====================================================
 
 Review of the DM estimate rule

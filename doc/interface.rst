@@ -330,7 +330,7 @@ A bright pulse would still raise V near its DM when it leaves the history, so a 
 Peak finder
 -----------
 
-A trial's point is forwarded when its stream is live, its S/N is at or above THRESH.CAND, and it is a local maximum over DM: strictly greater than trial d - 1 and at least trial d + 1, where a missing or not-live neighbour counts as zero. At most N_DM/2 points leave a stream step. A point is flagged GAP when the stream's last gap spectrum lies within the point's sweep and box, that is when the number of steps since it is at most d + w - 1.
+A trial's point is forwarded when its stream is live, its S/N is at or above THRESH.CAND, it is a local maximum over DM, strictly greater than trial d - 1 and at least trial d + 1, and it is at least the S/N of trial d at the stream's previous step. A missing or not-live neighbour counts as zero, and so does the previous step's S/N when that step was not live. The test over time is causal, so it adds no step of latency, and it keeps a pulse's box from forwarding points at every step while the S/N falls after the pulse. At most N_DM/2 points leave a stream step. A point is flagged GAP when the stream's last gap spectrum lies within the point's sweep and box, that is when the number of steps since it is at most d + w - 1.
 
 Each point also carries a centre trial, the middle of the run of near-equal S/N around it. A box wider than the pulse, or a sweep that the pulse only partly fills, gives nearly equal S/N over several adjacent trials, and noise then decides which of them is the local maximum. The run floor is S - (S >> RUN_SHIFT), where S is the point's S/N. From trial d the run takes trials d - 1, d - 2 and so on while their S/N is at or above the floor, and likewise d + 1, d + 2 and so on, at most RUN_REACH trials on each side. A trial below 0 or above N_DM - 1 ends the run. With a trials taken on the left and b on the right, the run covers lo = d - a to hi = d + b, and the centre trial is (lo + hi) >> 1, which is the lower of the two middle trials when the run has an even number of trials. The S/N compared is the same as in the local-maximum test, the best width of each trial of the same stream step, whatever that width is.
 

@@ -49,6 +49,10 @@ module ovf_peak #(
   localparam integer WIN = 2 * REACH + 1;
   localparam integer REACH_W = $clog2(REACH + 1);
   localparam integer SUM_W = DM_W + 1;
+  localparam integer STREAMS = N_BEAM * N_RES;
+  localparam integer STREAM_W = $clog2(STREAMS);
+  localparam integer PREV_DEPTH = STREAMS * N_DM / 2;
+  localparam integer PREV_ADDR_W = STREAM_W + DM_W - 1;
 
   input clk;
   input rst_n;
@@ -175,6 +179,7 @@ module ovf_peak #(
   reg     [WIN*SN_W-1:0] win_snr;
   reg     [     REACH:0] win_above;
   reg     [     REACH:0] win_gap;
+  reg     [     REACH:0] win_rising;
   reg     [  BEAM_W-1:0] win_beam     [0:REACH];
   reg     [    DM_W-1:0] win_trial    [0:REACH];
   reg     [   BOX_W-1:0] win_box      [0:REACH];
@@ -189,11 +194,12 @@ module ovf_peak #(
   wire                   pk_shift;
   wire                   pk_mark_take;
   wire    [    SN_W-1:0] win_next_snr;
+  wire                   pv_stall;
   integer                index;
 
   assign pk_adv = ~pk_valid | pk_ready;
   assign pk_win_busy = |win_valid[REACH:0];
-  assign mf_ready = pk_adv & ~(mf_mark & pk_win_busy);
+  assign mf_ready = pk_adv & ~(mf_mark & pk_win_busy) & ~(~mf_mark & pv_stall);
   assign pk_take = mf_valid & mf_ready;
   assign pk_mark_take = pk_take & mf_mark;
   assign pk_flush = mf_valid & mf_mark & pk_win_busy & pk_adv;
@@ -245,6 +251,112 @@ module ovf_peak #(
   end
 
   // ==========================================================================
+  // Previous step's S/N
+  // ==========================================================================
+  // Each trial's S/N is kept per stream in two banks, even and odd trials, so
+  // that the read of one trial and the write of the trial before it use
+  // different banks. A write waits in its bank's buffer for the next cycle
+  // without a read of that bank. A not-live step stores zero, and every
+  // stream runs not-live steps after reset, enable and blanking, so a live
+  // step never reads a word that was not written.
+  wire [   STREAM_W-1:0] pv_in_stream;
+  wire [PREV_ADDR_W-1:0] pv_in_addr;
+  wire                   pv_take;
+  reg  [            1:0] pv_wr_valid;
+  reg  [PREV_ADDR_W-1:0] pv_wr_addr   [0:1];
+  reg  [       SN_W-1:0] pv_wr_data   [0:1];
+  wire [       SN_W-1:0] pv_rdata     [0:1];
+  reg                    pv_c1_valid;
+  reg                    pv_c1_bank;
+  reg                    pv_c2_valid;
+  reg                    pv_c2_bank;
+  reg                    pv_c2_pos;
+  wire [       SN_W-1:0] pv_c2_snr;
+  wire                   pv_c2_rising;
+
+  assign pv_in_stream = mf_beam * N_RES[STREAM_W-1:0] + {{(STREAM_W - RES_W) {1'b0}}, mf_res};
+  assign pv_in_addr = {pv_in_stream, mf_trial[DM_W-1:1]};
+  assign pv_take = pk_take & ~mf_mark;
+  assign pv_stall = pv_wr_valid[mf_trial[0]];
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
+      wire pv_read;
+
+      assign pv_read = pv_take & (mf_trial[0] == bank);
+
+      ovf_sram_sp #(
+          .WIDTH     (SN_W),
+          .DEPTH     (PREV_DEPTH),
+          .IN_STAGES (1),
+          .OUT_STAGES(0)
+      ) u_prev (
+          .clk  (clk),
+          .sleep(1'b0),
+          .ce   (pv_read | pv_wr_valid[bank]),
+          .we   (~pv_read),
+          .addr (pv_read ? pv_in_addr : pv_wr_addr[bank]),
+          .wdata(pv_wr_data[bank]),
+          .rdata(pv_rdata[bank])
+      );
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pv_wr_valid[bank] <= 1'b0;
+        end else if (pv_read) begin
+          pv_wr_valid[bank] <= 1'b1;
+        end else begin
+          pv_wr_valid[bank] <= 1'b0;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (pv_read) begin
+          pv_wr_addr[bank] <= pv_in_addr;
+          pv_wr_data[bank] <= pk_in_snr;
+        end
+      end
+    end
+  endgenerate
+
+  // The read data arrives two cycles after the take, when the trial sits at
+  // window index 0 or 1, and the result moves with the next shift.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pv_c1_valid <= 1'b0;
+      pv_c2_valid <= 1'b0;
+    end else begin
+      pv_c1_valid <= pv_take;
+      pv_c2_valid <= pv_c1_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    pv_c1_bank <= mf_trial[0];
+    pv_c2_bank <= pv_c1_bank;
+    pv_c2_pos  <= pk_shift;
+  end
+
+  assign pv_c2_snr = pv_c2_pos ? win_snr[SN_W+:SN_W] : win_snr[0+:SN_W];
+  assign pv_c2_rising = (pv_c2_snr >= pv_rdata[pv_c2_bank]);
+
+  always @(posedge clk) begin
+    if (pk_shift) begin
+      win_rising <= {win_rising[REACH-1:0], 1'b0};
+    end
+    if (pv_c2_valid) begin
+      case ({
+        pk_shift, pv_c2_pos
+      })
+        2'b00:   win_rising[0] <= pv_c2_rising;
+        2'b11:   win_rising[2] <= pv_c2_rising;
+        default: win_rising[1] <= pv_c2_rising;
+      endcase
+    end
+  end
+
+  // ==========================================================================
   // Centre decision and run compares
   // ==========================================================================
   wire    [ SN_W-1:0] ce_snr;
@@ -259,7 +371,8 @@ module ovf_peak #(
   assign ce_snr = win_snr[REACH*SN_W+:SN_W];
   assign ce_left_snr = win_cont[REACH] ? win_snr[(REACH+1)*SN_W+:SN_W] : {SN_W{1'b0}};
   assign ce_right_snr = win_cont[REACH-1] ? win_snr[(REACH-1)*SN_W+:SN_W] : {SN_W{1'b0}};
-  assign ce_is_peak = win_above[REACH] & (ce_snr > ce_left_snr) & (ce_snr >= ce_right_snr);
+  assign ce_is_peak = win_above[REACH] & win_rising[REACH] & (ce_snr > ce_left_snr) &
+      (ce_snr >= ce_right_snr);
   assign ce_decide = pk_shift & win_valid[REACH];
 
   // Trial j of a side belongs to the run when it is adjacent to trial j - 1

@@ -34,6 +34,7 @@ class MfOutput:
     box: np.ndarray        # width index of the best box
     live: bool
     seeded_steps: int
+    previous: np.ndarray = None    # S/N per trial at the stream's previous step, zero if not live
 
 
 class MatchedFilter:
@@ -49,6 +50,8 @@ class MatchedFilter:
         self.var = np.zeros(shape, dtype=np.int64)
         self.hold = np.zeros(shape, dtype=np.int64)
         self.since_seed = np.full(shape[:2], -1, dtype=np.int64)
+        self.last_snr = np.zeros(shape, dtype=np.int64)
+        self.last_live = np.zeros(shape[:2], dtype=bool)
 
     def sleep_beam(self, beam, rng=None):
         rng = rng or np.random.default_rng(beam)
@@ -110,7 +113,11 @@ class MatchedFilter:
         self.hist[beam, res] = np.concatenate([values[:, None], hist[:, :-1]], axis=1)
         settle = config.reg_field("MF_CTRL", R["MF_SETTLE_LSB"], 12)
         live = block.warm and since >= BOX_MAX + settle
-        return MfOutput(snr=snr, box=best, live=live, seeded_steps=since)
+        previous = self.last_snr[beam, res].copy() if self.last_live[beam, res] else \
+            np.zeros(self.sizes.n_dm, dtype=np.int64)
+        self.last_snr[beam, res] = snr
+        self.last_live[beam, res] = live
+        return MfOutput(snr=snr, box=best, live=live, seeded_steps=since, previous=previous)
 
 
 # ============================================================================
@@ -151,7 +158,8 @@ def find_peaks(block, mf, config, time=0):
     snr = mf.snr
     below = np.concatenate([[0], snr[:-1]])
     above = np.concatenate([snr[1:], [0]])
-    hits = np.nonzero((snr >= cand) & (snr > below) & (snr >= above))[0]
+    previous = mf.previous if mf.previous is not None else np.zeros_like(snr)
+    hits = np.nonzero((snr >= cand) & (snr > below) & (snr >= above) & (snr >= previous))[0]
     points = []
     for trial in hits:
         width = int(BOX_WIDTHS[mf.box[trial]])

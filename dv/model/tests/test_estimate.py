@@ -7,7 +7,8 @@ import numpy as np
 import pytest
 
 from ovfmodel.consts import P, R, TEST_SIZE
-from ovfmodel.detect import Clusterer, MfOutput, Point, find_peaks
+from ovfmodel.detect import Clusterer, MatchedFilter, MfOutput, Point, find_peaks
+from ovfmodel.fdmt import TrialBlock
 from ovfmodel.frontend import Config
 
 N_DM = TEST_SIZE.n_dm
@@ -25,12 +26,13 @@ def config(link_t=8, link_delay=8, hold=16):
     return regs
 
 
-def points_of(values, res=0, rnd=100):
+def points_of(values, res=0, rnd=100, previous=None):
     """Points of one stream step whose best S/N per trial is values (Q8.8)."""
     snr = np.zeros(N_DM, dtype=np.int64)
     snr[:len(values)] = values
     block = SimpleNamespace(beam=0, res=res, rnd=rnd, epoch=0, since_gap=1 << 20)
-    out = MfOutput(snr=snr, box=np.zeros(N_DM, dtype=np.int64), live=True, seeded_steps=100)
+    out = MfOutput(snr=snr, box=np.zeros(N_DM, dtype=np.int64), live=True, seeded_steps=100,
+                   previous=previous)
     return find_peaks(block, out, config(), time=rnd)
 
 
@@ -96,6 +98,46 @@ def test_run_ends_at_the_trial_range():
     snr[N_DM - 3:] = [PEAK, PEAK, PEAK]
     points = points_of(snr)
     assert [(p.trial, p.centre) for p in points] == [(0, 1), (N_DM - 3, N_DM - 2)]
+
+
+# ============================================================================
+# Maximum over time
+# ============================================================================
+def test_point_needs_the_previous_step():
+    values = plateau(10, [1000, PEAK, 1000])
+    for before, kept in ((PEAK + 1, False), (PEAK, True), (0, True)):
+        previous = np.zeros(N_DM, dtype=np.int64)
+        previous[11] = before
+        previous[12] = PEAK + 500
+        points = points_of(values, previous=previous)
+        assert [p.trial for p in points] == ([11] if kept else [])
+
+
+def test_previous_step_of_the_stream():
+    # the previous S/N is the stream's last step, and zero after a step that was not live
+    filter_ = MatchedFilter(TEST_SIZE)
+    regs = Config()
+    regs.regs["MF_CTRL"] &= ~(0xFFF << R["MF_SETTLE_LSB"])
+    seeds = np.full(N_DM, 64 << 8, dtype=np.int64)
+    factors = np.full((N_DM, 10), 1 << 12, dtype=np.int64)
+    rng = np.random.default_rng(5)
+    outputs = []
+    for step in range(90):
+        warm = step != 70
+        block = TrialBlock(beam=1, res=2, rnd=step, epoch=0, trials=np.arange(N_DM),
+                           values=rng.integers(-8, 8, N_DM), warm=warm, since_gap=1 << 20,
+                           step=step)
+        outputs.append(filter_.process(block, regs, seeds, factors))
+        # another stream in between must not count as the previous step
+        other = TrialBlock(beam=0, res=2, rnd=step, epoch=0, trials=np.arange(N_DM),
+                           values=rng.integers(-8, 8, N_DM), warm=True, since_gap=1 << 20,
+                           step=step)
+        filter_.process(other, regs, seeds, factors)
+    assert any(out.live for out in outputs) and not all(out.live for out in outputs)
+    assert not outputs[0].previous.any()
+    for before, after in zip(outputs, outputs[1:]):
+        expected = before.snr if before.live else np.zeros(N_DM, dtype=np.int64)
+        assert np.array_equal(after.previous, expected)
 
 
 # ============================================================================

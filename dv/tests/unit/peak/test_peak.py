@@ -15,7 +15,7 @@ HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1] / "common"))
 sys.path.insert(0, str(HERE.parents[3] / "dv" / "model"))
 
-from ovfmodel.consts import P, R, TEST_SIZE  # noqa: E402
+from ovfmodel.consts import N_RES, P, R, TEST_SIZE  # noqa: E402
 from ovfmodel.detect import MfOutput, find_peaks  # noqa: E402
 from ovfmodel.fdmt import TrialBlock  # noqa: E402
 from ovfmodel.frontend import Config  # noqa: E402
@@ -42,6 +42,7 @@ class Job:
 
 def expected_outputs(jobs):
     expected = []
+    previous = {}
     for job in jobs:
         config = Config()
         config.regs["THRESH"] = job.thresh
@@ -49,7 +50,9 @@ def expected_outputs(jobs):
             block = TrialBlock(beam=beam, res=job.res, rnd=job.rnd, epoch=job.epoch,
                                trials=np.arange(N_DM), values=np.zeros(N_DM, dtype=np.int64),
                                warm=True, since_gap=since_gap, step=0)
-            mf = MfOutput(snr=np.asarray(snr), box=np.asarray(box), live=live, seeded_steps=0)
+            mf = MfOutput(snr=np.asarray(snr), box=np.asarray(box), live=live, seeded_steps=0,
+                          previous=previous.get((beam, job.res)))
+            previous[(beam, job.res)] = np.asarray(snr) if live else np.zeros(N_DM, dtype=np.int64)
             for point in find_peaks(block, mf, config):
                 expected.append(dict(mark=0, beam=point.beam, res=point.res, trial=point.trial,
                                      box=point.box, snr=point.snr, rnd=point.rnd, tag=job.tag,
@@ -153,6 +156,15 @@ def compare(dut, outputs, expected):
     assert errors == 0, f"{errors} mismatching outputs"
 
 
+def priming_jobs(epoch, thresh_value, rnd):
+    """A not-live step of every stream, as the block runs after reset and
+    blanking, so that every previous S/N is written before it is used."""
+    zeros = np.zeros(N_DM, dtype=np.int64)
+    return [Job(epoch, thresh_value, res, rnd + res, res,
+                [(beam, zeros, zeros, False, GAP_MAX) for beam in range(N_BEAM)])
+            for res in range(N_RES)]
+
+
 def random_snr(rng, style):
     if style == "plateau":
         snr = rng.choice([0, 0x500, 0x600, 0x700], size=N_DM)
@@ -177,7 +189,7 @@ async def peak_random(dut):
     bench = Bench(dut, 21)
     rng = np.random.default_rng(21)
     await bench.start()
-    jobs = []
+    jobs = priming_jobs(1, thresh(0x600), 0)
     styles = ["random", "plateau", "ramp", "edges"]
     for index in range(60):
         epoch = 1 + index // 20
@@ -210,6 +222,9 @@ async def peak_burst(dut):
     jobs = [Job(1, thresh(0x600), 0, step, step,
                 [(beam, zigzag, boxes, True, GAP_MAX) for beam in range(N_BEAM)])
             for step in range(4)]
+    await bench.run(priming_jobs(1, thresh(0x600), 100))
+    bench.outputs = []
+    bench.cycles = 0
     expected = await bench.run(jobs)
     compare(dut, bench.outputs, expected)
     points = sum(1 for e in expected if not e["mark"])
@@ -250,7 +265,7 @@ async def peak_reset_mid_traffic(dut):
     await RisingEdge(dut.clk)
     dut.rst_n.value = 1
     bench.outputs = []
-    expected = await bench.run(sequence(6), ready_prob=0.8)
+    expected = await bench.run(priming_jobs(1, thresh(0x0500), 50) + sequence(6), ready_prob=0.8)
     compare(dut, bench.outputs, expected)
 
 
@@ -288,7 +303,7 @@ async def peak_runs(dut):
     after[0] = 0x1000
     after[1] = 0x0FF0
 
-    jobs = [Job(1, thresh(0x0600), 0, 10, 1,
+    jobs = priming_jobs(1, thresh(0x0600), 0) + [Job(1, thresh(0x0600), 0, 10, 1,
                 [(0, first, boxes, True, GAP_MAX), (1, edges, boxes, True, GAP_MAX),
                  (2, last, boxes, True, GAP_MAX), (3, after, boxes, True, GAP_MAX)]),
             Job(1, thresh(0x0600), 0, 11, 2, [(2, after, boxes, True, GAP_MAX)]),
@@ -305,6 +320,35 @@ async def peak_runs(dut):
     assert centres[(10, 3, 0)] == 0
     assert centres[(11, 2, 0)] == 0
     assert centres[(12, 0, 5)] == 5
+
+
+@cocotb.test()
+async def peak_time_maximum(dut):
+    """A point must reach its trial's S/N at the stream's previous step: a
+    falling step gives none, an equal one does, another resolution and
+    another beam keep their own history, and a not-live step counts as zero."""
+    bench = Bench(dut, 25)
+    await bench.start()
+    boxes = np.zeros(N_DM, dtype=np.int64)
+
+    def single(value, trial=20):
+        snr = np.zeros(N_DM, dtype=np.int64)
+        snr[trial] = value
+        return snr
+
+    steps = [(0, 0x1000, True), (0, 0x0F00, True), (0, 0x0F00, True), (1, 0x0800, True),
+             (0, 0x0E00, True), (0, 0x0E00, False), (0, 0x0900, True)]
+    jobs = priming_jobs(1, thresh(0x0600), 0)
+    for index, (res, value, live) in enumerate(steps):
+        jobs.append(Job(1, thresh(0x0600), res, 10 + index, index,
+                        [(0, single(value), boxes, live, GAP_MAX),
+                         (1, single(0x0700 + 0x80 * index), boxes, True, GAP_MAX)]))
+    expected = await bench.run(jobs, ready_prob=0.7, bubble=0.1)
+    compare(dut, bench.outputs, expected)
+    beam0 = [(e["rnd"], e["snr"]) for e in expected if not e["mark"] and e["beam"] == 0]
+    assert beam0 == [(10, 0x1000), (12, 0x0F00), (13, 0x0800), (16, 0x0900)]
+    beam1 = [e["rnd"] for e in expected if not e["mark"] and e["beam"] == 1]
+    assert beam1 == [10, 11, 12, 13, 14, 15, 16]
 
 
 # ============================================================================
