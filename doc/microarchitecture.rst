@@ -50,7 +50,7 @@ ovf_mf_ram             rtl/detect/ovf_mf_ram.v               history and statist
 ovf_mf_tables          rtl/detect/ovf_mf_tables.v            seed and factor tables
 ovf_mf_box             rtl/detect/ovf_mf_box.v               boxcar sums
 ovf_mf_stats           rtl/detect/ovf_mf_stats.v             reciprocal sigma, statistics update, hold-off
-ovf_mf_snr             rtl/detect/ovf_mf_snr.v               S/N per width and best width
+ovf_mf_snr             rtl/detect/ovf_mf_snr.v               width products, best width, S/N
 ovf_mf_mult            rtl/detect/ovf_mf_mult.v              pipelined multiplier
 ovf_peak               rtl/detect/ovf_peak.v                 local maxima over DM, centre trials
 ovf_cluster            rtl/detect/ovf_cluster.v              friends-of-friends clustering, trigger hold
@@ -282,8 +282,10 @@ Stage      Work
 4          history and statistics registered, seed selected, history row written back
 4 to 7     box sums
 4 to 10    reciprocal square root of V
-7          factor read request on an update step
-10 to 18   S/N of each width, best width
+5          factor read request on an update step
+7 to 11    numerator of each width, limited at zero, times its factor
+11 to 14   largest product and its width, one compare level per stage
+14 to 18   best product times the reciprocal sigma, shift and saturation
 18         output FIFO push, crossing test against THRESH.CAND
 4 to 22    statistics update and hold-off count, statistics written back
 =========  ==========================================================================================
@@ -304,6 +306,8 @@ The history write leaves the bank registers one cycle after stage 4 and the stat
 The seeded flag and the age since the seed of each stream sit in flops behind the beam's clock gate and are updated at trial 0 of every step. The incoming trial selects a precomputed flag for the update decision, and the live test against BOX_MAX + MF_SETTLE runs in stage 0 from a registered age, so neither compare lies on the path from the trial inputs. A new configuration epoch enters only into an empty pipeline, because the later stages read the active shift, clip, floor and threshold. The output FIFO holds 24 words, and the input accepts a trial only while the trials in flight and the FIFO's contents leave room for it.
 
 The hold-off count H of every trial sits in the statistics word beside the mean and the variance, and a seed step reads it as zero. On an update step the best S/N of stage 18 is compared with the active THRESH.CAND (taken from ``cfg_thresh``), and the result travels beside the statistics to stage 22. There a crossing loads H with BOX_MAX and any other step decrements a nonzero H. Statistics are written back on seed and update steps only. An update step that crosses, or that read a nonzero H, writes back the mean and variance it read together with the new H. Factors are read on every update step, live or not, because the crossing test needs the S/N from the first update on.
+
+The reciprocal sigma is positive and common to every width of a trial, so the best width is found on the ten products num_w x F_w, and one multiplier per trial applies the reciprocal to the winner. The S/N stage therefore holds eleven multipliers (ten of POS_W x 16 bits and one of (POS_W + 16) x 16 bits, with POS_W = STATE_W + 13), each cut into four slices and summed over two more stages. The products are POS_W + 16 bits wide (43 on the chip), so the compare tree takes one level per stage and finishes the last three candidates with three compares in parallel. The factor read is issued in stage 5, three stages ahead of the products, to fit this tree into the 18-cycle latency that the statistics update expects.
 
 Peak finder
 ===========

@@ -68,7 +68,7 @@ module ovf_mf #(
   localparam integer SETTLE_W = 12;
   localparam integer S_SEED = 1;
   localparam integer S_DATA = 4;
-  localparam integer S_FACTOR = 7;
+  localparam integer S_FACTOR = 5;
   localparam integer S_OUT = 18;
   localparam integer S_STATS = 22;
   localparam integer OUT_DEPTH = 24;
@@ -530,19 +530,14 @@ module ovf_mf #(
   // ==========================================================================
   // Factors are read on every update step, live or not, because the hold-off
   // compares the S/N from the first update on.
-  reg     [           DM_W-1:0] mf_trial_pipe  [S_DATA+1:S_FACTOR];
-  reg                           mf_score_pipe  [S_DATA+1:S_FACTOR];
-  wire    [       MF_VAR_W-1:0] mf_seed_var_s4;
-  wire    [N_BOX*MF_FACT_W-1:0] mf_factors_s10;
-  integer                       factor_stage;
+  reg  [           DM_W-1:0] mf_trial_s5;
+  reg                        mf_score_s5;
+  wire [       MF_VAR_W-1:0] mf_seed_var_s4;
+  wire [N_BOX*MF_FACT_W-1:0] mf_factors_s8;
 
   always @(posedge clk) begin
-    mf_trial_pipe[S_DATA+1] <= mf_trial_s4;
-    mf_score_pipe[S_DATA+1] <= mf_use_s4 & mf_update_s4;
-    for (factor_stage = S_DATA + 2; factor_stage <= S_FACTOR; factor_stage = factor_stage + 1) begin
-      mf_trial_pipe[factor_stage] <= mf_trial_pipe[factor_stage-1];
-      mf_score_pipe[factor_stage] <= mf_score_pipe[factor_stage-1];
-    end
+    mf_trial_s5 <= mf_trial_s4;
+    mf_score_s5 <= mf_use_s4 & mf_update_s4;
   end
 
   ovf_mf_tables #(
@@ -556,15 +551,15 @@ module ovf_mf #(
       .tab_bank       (mf_bank_act),
       .seed_rd_valid  (mf_vld_pipe[S_SEED] & ~mf_mark_s1 & mf_warm_s1 & mf_seed_s1),
       .seed_rd_trial  (mf_trial_s1),
-      .factor_rd_valid(mf_vld_pipe[S_FACTOR] & mf_score_pipe[S_FACTOR]),
-      .factor_rd_trial(mf_trial_pipe[S_FACTOR]),
+      .factor_rd_valid(mf_vld_pipe[S_FACTOR] & mf_score_s5),
+      .factor_rd_trial(mf_trial_s5),
       .win_wr_valid   (win_wr_valid),
       .win_wr_sel     (win_wr_sel),
       .win_wr_addr    (win_wr_addr),
       .win_wr_data    (win_wr_data),
       .win_wr_bank    (win_wr_bank),
       .seed_var       (mf_seed_var_s4),
-      .factors        (mf_factors_s10)
+      .factors        (mf_factors_s8)
   );
 
   // ==========================================================================
@@ -637,7 +632,7 @@ module ovf_mf #(
       .sn_mean    (mf_mean_s4),
       .sn_mant    (mf_mant_s10),
       .sn_shift   (mf_shift_s10),
-      .sn_factors (mf_factors_s10),
+      .sn_factors (mf_factors_s8),
       .sn_best    (mf_best_s18),
       .sn_best_box(mf_best_box_s18)
   );

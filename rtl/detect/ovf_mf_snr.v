@@ -1,5 +1,5 @@
 // ----------------------------------------------------------------------------
-// ovf_mf_snr.v: boxcar S/N and best width
+// ovf_mf_snr.v: boxcar products, best width and S/N
 // ----------------------------------------------------------------------------
 module ovf_mf_snr #(
     parameter integer N_BEAM       = 4,
@@ -23,18 +23,19 @@ module ovf_mf_snr #(
   // Sizes and stages
   // ==========================================================================
   // Stage numbers follow the matched filter: mean in stage 4, box sums in
-  // stage 7, reciprocal and factors in stage 10, best width out in stage 18.
+  // stage 7, factors in stage 8, reciprocal in stage 10, S/N out in stage 18.
   localparam integer SUM_W = STATE_W + 5;
   localparam integer NUM_W = STATE_W + 14;
   localparam integer POS_W = NUM_W - 1;
-  localparam integer COEF_W = RSQ_MANT_W + MF_FACT_W - 12;
-  localparam integer PROD_W = POS_W + COEF_W;
+  localparam integer PROD_W = POS_W + MF_FACT_W;
+  localparam integer FULL_W = PROD_W + RSQ_MANT_W;
+  localparam integer CAND_W = PROD_W + BOX_W;
   localparam integer S_IN = 4;
-  localparam integer S_SUMS = 7;
+  localparam integer S_WMEAN = 7;
   localparam integer S_RSQ = 10;
-  localparam integer S_NUM = S_RSQ + 1;
-  localparam integer S_COEF = S_RSQ + 2;
-  localparam integer S_PROD = S_COEF + 3;
+  localparam integer S_BEST = 14;
+  localparam integer S_FULL = S_BEST + 3;
+  localparam [RSQ_SHIFT_W:0] SN_SCALE = 23;
 
   localparam [SN_W-1:0] SN_MAX = {SN_W{1'b1}};
 
@@ -82,34 +83,35 @@ module ovf_mf_snr #(
   // ==========================================================================
   // Delay lines
   // ==========================================================================
-  reg     [N_BOX*SUM_W-1:0] sn_sums_pipe [S_SUMS+1:S_NUM];
-  reg     [  MF_MEAN_W-1:0] sn_mean_pipe [  S_IN+1:S_RSQ];
-  reg     [RSQ_SHIFT_W-1:0] sn_shift_pipe[S_RSQ+1:S_PROD];
+  reg     [  MF_MEAN_W-1:0] sn_mean_pipe [S_IN+1:S_WMEAN-1];
+  reg     [ RSQ_MANT_W-1:0] sn_mant_pipe [  S_RSQ+1:S_BEST];
+  reg     [RSQ_SHIFT_W-1:0] sn_shift_pipe[  S_RSQ+1:S_FULL];
+  reg     [      BOX_W-1:0] sn_box_pipe  [ S_BEST+1:S_FULL];
   integer                   stage;
 
   always @(posedge clk) begin
-    sn_sums_pipe[S_SUMS+1] <= sn_sums;
-    for (stage = S_SUMS + 2; stage <= S_NUM; stage = stage + 1) begin
-      sn_sums_pipe[stage] <= sn_sums_pipe[stage-1];
-    end
     sn_mean_pipe[S_IN+1] <= sn_mean;
-    for (stage = S_IN + 2; stage <= S_RSQ; stage = stage + 1) begin
+    for (stage = S_IN + 2; stage <= S_WMEAN - 1; stage = stage + 1) begin
       sn_mean_pipe[stage] <= sn_mean_pipe[stage-1];
     end
+    sn_mant_pipe[S_RSQ+1] <= sn_mant;
+    for (stage = S_RSQ + 2; stage <= S_BEST; stage = stage + 1) begin
+      sn_mant_pipe[stage] <= sn_mant_pipe[stage-1];
+    end
     sn_shift_pipe[S_RSQ+1] <= sn_shift;
-    for (stage = S_RSQ + 2; stage <= S_PROD; stage = stage + 1) begin
+    for (stage = S_RSQ + 2; stage <= S_FULL; stage = stage + 1) begin
       sn_shift_pipe[stage] <= sn_shift_pipe[stage-1];
     end
   end
 
   // ==========================================================================
-  // Per width: numerator, coefficient, product, S/N
+  // Per width: numerator and product with the factor
   // ==========================================================================
-  wire signed [NUM_W-1:0] sn_mean_ext_s10;
-  reg         [ SN_W-1:0] sn_value_s16    [0:N_BOX-1];
+  wire signed [ NUM_W-1:0] sn_mean_ext_s6;
+  wire        [PROD_W-1:0] sn_prod_s11    [0:N_BOX-1];
 
-  assign sn_mean_ext_s10 = $signed(
-      {{(NUM_W - MF_MEAN_W) {sn_mean_pipe[S_RSQ][MF_MEAN_W-1]}}, sn_mean_pipe[S_RSQ]}
+  assign sn_mean_ext_s6 = $signed(
+      {{(NUM_W - MF_MEAN_W) {sn_mean_pipe[S_WMEAN-1][MF_MEAN_W-1]}}, sn_mean_pipe[S_WMEAN-1]}
   );
 
   genvar width;
@@ -117,140 +119,148 @@ module ovf_mf_snr #(
     for (width = 0; width < N_BOX; width = width + 1) begin : g_width
       localparam integer HIGH = high_shift(width);
       localparam integer LOW = low_shift(width);
-      reg signed  [               NUM_W-1:0] sn_wmean_s11;
-      wire signed [               NUM_W-1:0] sn_wmean_s10;
-      wire signed [               SUM_W-1:0] sn_sum_s11;
-      wire signed [               NUM_W-1:0] sn_num_s11;
-      reg         [               POS_W-1:0] sn_pos_s12;
-      // c is the product >> 12 and drops the low bits.
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire        [RSQ_MANT_W+MF_FACT_W-1:0] sn_coef_prod_s12;
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire        [              PROD_W-1:0] sn_prod_s15;
-      wire        [              PROD_W-1:0] sn_scaled_s15;
+      reg signed  [NUM_W-1:0] sn_wmean_s7;
+      wire signed [NUM_W-1:0] sn_wmean_s6;
+      wire signed [SUM_W-1:0] sn_sum_s7;
+      wire signed [NUM_W-1:0] sn_num_s7;
+      reg         [POS_W-1:0] sn_pos_s8;
 
       // w x mu by shifts and at most one add
       if (LOW >= 0) begin : g_two_terms
-        assign sn_wmean_s10 = (sn_mean_ext_s10 <<< HIGH) + (sn_mean_ext_s10 <<< LOW);
+        assign sn_wmean_s6 = (sn_mean_ext_s6 <<< HIGH) + (sn_mean_ext_s6 <<< LOW);
       end else begin : g_one_term
-        assign sn_wmean_s10 = sn_mean_ext_s10 <<< HIGH;
+        assign sn_wmean_s6 = sn_mean_ext_s6 <<< HIGH;
       end
 
       always @(posedge clk) begin
-        sn_wmean_s11 <= sn_wmean_s10;
+        sn_wmean_s7 <= sn_wmean_s6;
       end
 
-      // num = (B << 8) - w x mu, kept only when positive because c >= 0
-      assign sn_sum_s11 = sn_sums_pipe[S_NUM][width*SUM_W+:SUM_W];
-      assign sn_num_s11 = $signed({sn_sum_s11, 8'd0}) - sn_wmean_s11;
+      // num = (B << 8) - w x mu, limited at zero
+      assign sn_sum_s7 = sn_sums[width*SUM_W+:SUM_W];
+      assign sn_num_s7 = $signed({sn_sum_s7, 8'd0}) - sn_wmean_s7;
 
       always @(posedge clk) begin
-        sn_pos_s12 <= sn_num_s11[NUM_W-1] ? {POS_W{1'b0}} : sn_num_s11[POS_W-1:0];
+        sn_pos_s8 <= sn_num_s7[NUM_W-1] ? {POS_W{1'b0}} : sn_num_s7[POS_W-1:0];
       end
 
-      // c = (y x F) >> 12
-      ovf_mf_mult #(
-          .N_BEAM      (N_BEAM),
-          .N_CHAN      (N_CHAN),
-          .N_DM        (N_DM),
-          .STREAM_WORDS(STREAM_WORDS),
-          .A_W         (RSQ_MANT_W),
-          .B_W         (MF_FACT_W),
-          .PARTS       (2)
-      ) u_coef_mult (
-          .clk    (clk),
-          .a      (sn_mant),
-          .b      (sn_factors[width*MF_FACT_W+:MF_FACT_W]),
-          .product(sn_coef_prod_s12)
-      );
-
-      // num x c
+      // P = num x F
       ovf_mf_mult #(
           .N_BEAM      (N_BEAM),
           .N_CHAN      (N_CHAN),
           .N_DM        (N_DM),
           .STREAM_WORDS(STREAM_WORDS),
           .A_W         (POS_W),
-          .B_W         (COEF_W),
+          .B_W         (MF_FACT_W),
           .PARTS       (4)
-      ) u_num_mult (
+      ) u_prod_mult (
           .clk    (clk),
-          .a      (sn_pos_s12),
-          .b      (sn_coef_prod_s12[RSQ_MANT_W+MF_FACT_W-1:12]),
-          .product(sn_prod_s15)
+          .a      (sn_pos_s8),
+          .b      (sn_factors[width*MF_FACT_W+:MF_FACT_W]),
+          .product(sn_prod_s11[width])
       );
+    end
+  endgenerate
 
-      // SN = sat((num x c) >> (11 + k), 0, 65535)
-      assign sn_scaled_s15 = sn_prod_s15 >> (sn_shift_pipe[S_PROD] + 5'd11);
+  // ==========================================================================
+  // Largest product, the smallest width on a tie
+  // ==========================================================================
+  // One compare level per stage. A candidate is {product, width index}, and
+  // every compare keeps the lower indices unless the higher ones are
+  // strictly larger.
+  reg     [CAND_W-1:0] sn_pair_s12      [0:4];
+  reg     [CAND_W-1:0] sn_group_s13     [0:2];
+  reg     [CAND_W-1:0] sn_cand_s14;
+  wire    [PROD_W-1:0] sn_group_prod_s13[0:2];
+  wire                 sn_above_01_s13;
+  wire                 sn_above_02_s13;
+  wire                 sn_above_12_s13;
+  integer              pair;
+
+  generate
+    for (width = 0; width < N_BOX; width = width + 2) begin : g_pair
+      localparam [BOX_W-1:0] EVEN = width;
+      localparam [BOX_W-1:0] ODD = width + 1;
 
       always @(posedge clk) begin
-        if (|sn_scaled_s15[PROD_W-1:SN_W]) begin
-          sn_value_s16[width] <= SN_MAX;
+        if (sn_prod_s11[width+1] > sn_prod_s11[width]) begin
+          sn_pair_s12[width/2] <= {sn_prod_s11[width+1], ODD};
         end else begin
-          sn_value_s16[width] <= sn_scaled_s15[SN_W-1:0];
+          sn_pair_s12[width/2] <= {sn_prod_s11[width], EVEN};
         end
       end
     end
   endgenerate
 
-  // ==========================================================================
-  // Best width, the smallest on a tie
-  // ==========================================================================
-  // Each compare keeps the lower index unless the higher one is strictly
-  // larger. Two levels per stage.
-  wire [SN_W-1:0] sn_l1_value_s16[0:4];
-  wire [BOX_W-1:0] sn_l1_box_s16[0:4];
-  reg [SN_W-1:0] sn_l2_value_s17[0:2];
-  reg [BOX_W-1:0] sn_l2_box_s17[0:2];
-  wire [SN_W-1:0] sn_l3_value_s17;
-  wire [BOX_W-1:0] sn_l3_box_s17;
-  reg [SN_W-1:0] sn_best_s18;
-  reg [BOX_W-1:0] sn_box_s18;
-
-  generate
-    for (width = 0; width < 5; width = width + 1) begin : g_level1
-      localparam [BOX_W-1:0] LOW = 2 * width;
-      localparam [BOX_W-1:0] HIGH = 2 * width + 1;
-      wire sn_take_high;
-
-      assign sn_take_high = sn_value_s16[2*width+1] > sn_value_s16[2*width];
-      assign sn_l1_value_s16[width] = sn_take_high ? sn_value_s16[2*width+1] : sn_value_s16[2*width];
-      assign sn_l1_box_s16[width] = sn_take_high ? HIGH : LOW;
-    end
-  endgenerate
-
   always @(posedge clk) begin
-    if (sn_l1_value_s16[1] > sn_l1_value_s16[0]) begin
-      sn_l2_value_s17[0] <= sn_l1_value_s16[1];
-      sn_l2_box_s17[0]   <= sn_l1_box_s16[1];
-    end else begin
-      sn_l2_value_s17[0] <= sn_l1_value_s16[0];
-      sn_l2_box_s17[0]   <= sn_l1_box_s16[0];
+    for (pair = 0; pair < 2; pair = pair + 1) begin
+      if (sn_pair_s12[2*pair+1][CAND_W-1:BOX_W] > sn_pair_s12[2*pair][CAND_W-1:BOX_W]) begin
+        sn_group_s13[pair] <= sn_pair_s12[2*pair+1];
+      end else begin
+        sn_group_s13[pair] <= sn_pair_s12[2*pair];
+      end
     end
-    if (sn_l1_value_s16[3] > sn_l1_value_s16[2]) begin
-      sn_l2_value_s17[1] <= sn_l1_value_s16[3];
-      sn_l2_box_s17[1]   <= sn_l1_box_s16[3];
-    end else begin
-      sn_l2_value_s17[1] <= sn_l1_value_s16[2];
-      sn_l2_box_s17[1]   <= sn_l1_box_s16[2];
-    end
-    sn_l2_value_s17[2] <= sn_l1_value_s16[4];
-    sn_l2_box_s17[2]   <= sn_l1_box_s16[4];
+    sn_group_s13[2] <= sn_pair_s12[4];
   end
 
-  assign sn_l3_value_s17 = (sn_l2_value_s17[1] > sn_l2_value_s17[0]) ? sn_l2_value_s17[1] :
-      sn_l2_value_s17[0];
-  assign sn_l3_box_s17 = (sn_l2_value_s17[1] > sn_l2_value_s17[0]) ? sn_l2_box_s17[1] :
-      sn_l2_box_s17[0];
+  // last three candidates compared all at once
+  assign sn_group_prod_s13[0] = sn_group_s13[0][CAND_W-1:BOX_W];
+  assign sn_group_prod_s13[1] = sn_group_s13[1][CAND_W-1:BOX_W];
+  assign sn_group_prod_s13[2] = sn_group_s13[2][CAND_W-1:BOX_W];
+  assign sn_above_01_s13 = sn_group_prod_s13[1] > sn_group_prod_s13[0];
+  assign sn_above_02_s13 = sn_group_prod_s13[2] > sn_group_prod_s13[0];
+  assign sn_above_12_s13 = sn_group_prod_s13[2] > sn_group_prod_s13[1];
 
   always @(posedge clk) begin
-    if (sn_l2_value_s17[2] > sn_l3_value_s17) begin
-      sn_best_s18 <= sn_l2_value_s17[2];
-      sn_box_s18  <= sn_l2_box_s17[2];
+    if (sn_above_02_s13 && sn_above_12_s13) begin
+      sn_cand_s14 <= sn_group_s13[2];
+    end else if (sn_above_01_s13) begin
+      sn_cand_s14 <= sn_group_s13[1];
     end else begin
-      sn_best_s18 <= sn_l3_value_s17;
-      sn_box_s18  <= sn_l3_box_s17;
+      sn_cand_s14 <= sn_group_s13[0];
     end
+  end
+
+  // ==========================================================================
+  // Reciprocal sigma, once per trial
+  // ==========================================================================
+  wire [FULL_W-1:0] sn_full_s17;
+  wire [FULL_W-1:0] sn_scaled_s17;
+  reg  [  SN_W-1:0] sn_best_s18;
+  reg  [ BOX_W-1:0] sn_box_s18;
+
+  always @(posedge clk) begin
+    sn_box_pipe[S_BEST+1] <= sn_cand_s14[BOX_W-1:0];
+    for (stage = S_BEST + 2; stage <= S_FULL; stage = stage + 1) begin
+      sn_box_pipe[stage] <= sn_box_pipe[stage-1];
+    end
+  end
+
+  ovf_mf_mult #(
+      .N_BEAM      (N_BEAM),
+      .N_CHAN      (N_CHAN),
+      .N_DM        (N_DM),
+      .STREAM_WORDS(STREAM_WORDS),
+      .A_W         (PROD_W),
+      .B_W         (RSQ_MANT_W),
+      .PARTS       (4)
+  ) u_recip_mult (
+      .clk    (clk),
+      .a      (sn_cand_s14[CAND_W-1:BOX_W]),
+      .b      (sn_mant_pipe[S_BEST]),
+      .product(sn_full_s17)
+  );
+
+  // SN = sat((P x y) >> (23 + k), 0, 65535)
+  assign sn_scaled_s17 = sn_full_s17 >> (sn_shift_pipe[S_FULL] + SN_SCALE);
+
+  always @(posedge clk) begin
+    if (|sn_scaled_s17[FULL_W-1:SN_W]) begin
+      sn_best_s18 <= SN_MAX;
+    end else begin
+      sn_best_s18 <= sn_scaled_s17[SN_W-1:0];
+    end
+    sn_box_s18 <= sn_box_pipe[S_FULL];
   end
 
   assign sn_best     = sn_best_s18;

@@ -30,7 +30,7 @@ module ovf_mf_tables #(
   // ==========================================================================
   // Reads are registered once per table, one stage ahead of the port, and
   // return two stages after it: seeds requested in stage 1 arrive in stage 4
-  // and factors requested in stage 7 arrive in stage 10. Window writes take
+  // and factors requested in stage 5 arrive in stage 8. Window writes take
   // the same registers and reach the port one cycle late.
   localparam integer OUT_STAGES = 1;
   localparam [2:0] WIN_SEL_SEED = 3'd2;
@@ -76,14 +76,14 @@ module ovf_mf_tables #(
   // ==========================================================================
   reg tab_bank_s3;
   reg tab_bank_s4;
-  reg tab_bank_s9;
-  reg tab_bank_s10;
+  reg tab_bank_s7;
+  reg tab_bank_s8;
 
   always @(posedge clk) begin
-    tab_bank_s3  <= tab_bank;
-    tab_bank_s4  <= tab_bank_s3;
-    tab_bank_s9  <= tab_bank;
-    tab_bank_s10 <= tab_bank_s9;
+    tab_bank_s3 <= tab_bank;
+    tab_bank_s4 <= tab_bank_s3;
+    tab_bank_s7 <= tab_bank;
+    tab_bank_s8 <= tab_bank_s7;
   end
 
   // ==========================================================================
@@ -186,6 +186,6 @@ module ovf_mf_tables #(
   endgenerate
 
   assign seed_var = tab_seed_rdata[tab_bank_s4*MF_VAR_W+:MF_VAR_W];
-  assign factors  = tab_factor_rdata[tab_bank_s10*N_BOX*MF_FACT_W+:N_BOX*MF_FACT_W];
+  assign factors  = tab_factor_rdata[tab_bank_s8*N_BOX*MF_FACT_W+:N_BOX*MF_FACT_W];
 
 endmodule

@@ -86,10 +86,10 @@ class MatchedFilter:
         y, k = rsqrt(var)
         factor = np.asarray(factors, dtype=np.int64)
         num = (boxes << 8) - WIDTHS[None, :] * mean[:, None]
-        c = (y[:, None] * factor) >> 12
-        snr_all = sat((num * c) >> (11 + k)[:, None], 0, 65535)
-        best = np.argmax(snr_all, axis=1)
-        snr = snr_all[np.arange(len(best)), best]
+        products = np.maximum(num, 0) * factor
+        best = np.argmax(products, axis=1)
+        peak = products[np.arange(len(best)), best]
+        snr = sat((peak * y) >> (23 + k), 0, 65535)
 
         # statistics from the departing value, held off around crossings
         if since >= HIST_DEPTH:

@@ -416,6 +416,65 @@ async def mf_repeat_pulse(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def mf_width_ties(dut):
+    """Equal products pick the smallest width, saturated widths report the
+    one of the largest product, and boxes that are all negative report width
+    0 at S/N 0, bit-exact against the model."""
+    bench = Bench(dut, 20)
+    await bench.start()
+
+    # factor rows by trial mod 4: all equal, equal from width index 5 on,
+    # rising with the width, and white noise
+    rows = ([2048] * 10, [1024] * 5 + [2048] * 5, [1024 + 256 * index for index in range(10)],
+            white_tables()[1][0])
+    factors = [list(rows[trial % 4]) for trial in range(N_DM)]
+
+    # the upper half of the trials has a tiny variance, so its boxes saturate
+    seeds = [16 * 256 if trial < N_DM // 2 else 16 for trial in range(N_DM)]
+    await bench.load_tables(0, seeds, factors)
+
+    # Every trial is zero apart from one spike, so the mean stays zero and
+    # the spike's own step gives equal numerators in all ten boxes. Every
+    # eighth trial has a negative spike behind a small positive one. The
+    # longest shift keeps the variance fixed over the run.
+    epoch = Epoch(1, make_config(shift=15, clip=0x30, settle=0, beams=0b0100), 0, seeds, factors)
+    spike = {trial: 36 + (trial * 7) % 44 for trial in range(N_DM)}
+    negative = [trial for trial in range(N_DM) if trial % 8 == 7]
+    jobs = []
+    for step in range(84):
+        values = np.zeros(N_DM, dtype=np.int64)
+        for trial, at in spike.items():
+            if trial in negative:
+                values[trial] = -VALUE_LIMIT if step == at else (100 if step == at - 1 else 0)
+            elif step == at:
+                values[trial] = VALUE_LIMIT
+        jobs.append(JobStim(epoch, 0, step, step % 32, [(2, values, step >= 3, 255)]))
+    expected = await bench.run(jobs, ready_prob=0.9, bubble=0.02)
+    live = compare(dut, bench.outputs, expected)
+
+    # the cases, read from the model's outputs at each spike
+    per_job = N_DM + 1
+    at_spike = {trial: expected[spike[trial] * per_job + trial] for trial in range(N_DM)}
+    assert all(out["live"] for out in at_spike.values())
+    cases = {
+        "all equal, index 0": (0, False, 0),
+        "equal from index 5": (1, False, 5),
+        "rising": (2, False, 9),
+        "saturated, all equal": (0, True, 0),
+        "saturated, equal from index 5": (1, True, 5),
+        "saturated, rising": (2, True, 9),
+    }
+    for name, (row, saturated, box) in cases.items():
+        outs = [out for trial, out in at_spike.items()
+                if trial % 4 == row and (trial >= N_DM // 2) == saturated and trial not in negative]
+        assert outs and all(out["box"] == box for out in outs), f"{name}: {outs[:2]}"
+        assert all((out["snr"] == 65535) == saturated and out["snr"] > 0 for out in outs), name
+    assert all(at_spike[trial]["snr"] == 0 and at_spike[trial]["box"] == 0 for trial in negative)
+    dut._log.info(f"{live} live trials checked, {len(cases)} tie cases and "
+                  f"{len(negative)} negative boxes at their spikes")
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def mf_sleep_wake(dut):
     """A beam disabled, slept and enabled again reseeds and matches the model."""
     bench = Bench(dut, 14)
@@ -574,7 +633,7 @@ async def mf_var_saturation(dut):
 # pytest entry points
 # ============================================================================
 TEST_SIZE_TESTS = ["mf_throughput", "mf_exact", "mf_bright_pulse", "mf_repeat_pulse",
-                   "mf_sleep_wake", "mf_reset_mid_traffic"]
+                   "mf_width_ties", "mf_sleep_wake", "mf_reset_mid_traffic"]
 
 
 def test_mf():
