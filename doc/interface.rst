@@ -234,6 +234,30 @@ live                     from BOX_MAX + MF_SETTLE steps after the seed the peak 
 
 WARMUP is the plan header's warm-up count, which the plan compiler sets to the largest sum of lags along any path through the plan plus one. A stream's history is therefore built only from samples taken after its blanking started before any of its values reaches a statistic or the peak finder. The normalizer and the RFI spectrum statistics seed per beam in the same way (section `Normalizer`_).
 
+Deployed values
+---------------
+
+The reset values of the shadowed registers only make the block safe to enable. A search runs with the values below, and every top-level test uses them. Each running statistic gets a time constant several times the widest box searched where the statistic is kept, so that a pulse moves its own noise estimate little. The table below gives the values and their reasons.
+
+=========  =======  ===========  =========================================================================================
+Register   Field    Value        Reason
+=========  =======  ===========  =========================================================================================
+NORM_CTRL  SHIFT    12           4,096 spectra, eight times the widest box at x16 (512 spectra). By the end of a pulse of
+                                 96 spectra the mean has taken up 2% of its amplitude, against 31% at SHIFT = 8.
+NORM_CTRL  CLIP     6.0 (0x60)   a pulse of S/N 100 spread over a box of 96 spectra and 64 channels stays below 1.3 sigma
+                                 per sample, so only RFI is limited
+REQ_CTRL   GAIN     1.5 (0x180)  the rounding noise of a 4-bit sample (1/12) is 3.7% of its variance, and the clamp acts
+                                 only beyond 5 sigma
+REQ_CTRL   ZERO_DM  1            removes broadband RFI and the common gain drift of the spectrum
+MF_CTRL    SHIFT    8            256 steps, eight times BOX_MAX at every resolution
+MF_CTRL    CLIP     4.0 (0x40)   limits what a missed RFI burst adds to the trial variance
+MF_CTRL    SETTLE   16           steps after the box fill before points are taken
+=========  =======  ===========  =========================================================================================
+
+SEED and FACTOR are compiled for the requantized noise variance GAIN^2, which is 2.25 at the deployed gain.
+
+The matched filter reaches its time constant at its first warm step, because the seed loads each trial's variance from SEED. The normalizer has no seed. After a blank its shift is floor(log2(n + 1)), so its mean follows the average of every spectrum so far, and it reaches SHIFT after 2^SHIFT spectra (0.25 s at the chip's rate). Until then the clip does not act, so RFI in the first 4,096 spectra after a blank enters the statistics in full. A run that needs the deployed time constant at a pulse therefore sends 2^SHIFT spectra after the blank first.
+
 Processing
 ==========
 

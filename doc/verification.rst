@@ -159,6 +159,7 @@ warm trials independent of unwritten ring words            test_fdmt.py test_war
 ring lengths, fit check, plan fields, APB list             test_plan.py                                          passing
 ring length codes above 2^10 and 3 x 2^9 suppressed        test_fdmt.py test_long_ring_codes_suppressed          passing
 SEED and FACTOR against simulated zero-DM noise            test_plan.py test_seed_matches_simulated_noise        passing
+loss chain equals the matched filter, exact chain optimum  test_loss.py                                          passing
 rsqrt error bound                                          test_frontend.py test_rsqrt_error_bound               passing
 every spectrum enters dedispersion once per resolution     Bench.check_jobs (descriptors and samples), all       passing in every
                                                            traffic tests                                         scenario
@@ -269,6 +270,43 @@ Sensitivity
 -----------
 
 The grid of ``test_sensitivity_grid`` run through the model gives a mean ratio of about 0.78 of the float64 optimum, with about ten of forty pulses below 0.75. Narrow pulses lose 15 to 25% to the plan's integer path delays (the largest path delay error was 1.35 samples) and to 4-bit requantization. Wide pulses lose more when an earlier pulse of the same beam has passed through the matched filter's history less than about 2^MF_SHIFT steps before, because its clipped values raise the trial variance and shift the mean near its DM. Low-DM wide pulses keep only the edges of the pulse after zero-DM subtraction, which a boxcar matches poorly. The straddling pulses of ``test_decimation_boundary`` reach 0.72 to 0.80 when narrow and 0.48 to 0.80 when wide.
+
+Loss attribution
+----------------
+
+``dv/tests/top/loss_table.py`` runs the eight pulses of ``test_decimation_boundary`` and the five weakest pulses of the sensitivity grid with template scaling (``grid_scenario(scaling="template")``) through the search chain of ``ovfmodel.loss``. With every stage at its block arithmetic the chain equals the model's matched filter bit for bit (``test_loss.py``). A setting replaces stages by their exact float counterparts: the generator's mean and sigma in the normalizer, no RFI excision, the exact zero-DM mean, no rounding or clamp in the requantizer and in the decimator, nearest-sample delays, and in the matched filter the true trial mean and variance, a float reciprocal and float factors, or the true spread of every box. True statistics are measured on 8,192 rounds of noise through the same chain. A ratio is the best live S/N within the optimum's window over the float64 optimum. The table below gives the means with NORM_CTRL.SHIFT = 8 and a gain of 1.5 (``loss_table.py NORM_CTRL=0x608``). "Only" rows keep one stage at its block arithmetic and make the others exact.
+
+=====================  ===========  ===========  ===========  =====  ======
+Setting                Boundary,    Boundary,    Grid, five   Mean   Lowest
+                       width 2, 4   width 48,96  weakest
+=====================  ===========  ===========  ===========  =====  ======
+block                  1.007        0.674        0.829        0.836  0.55
+exact normalizer       1.009        0.736        0.864        0.869  0.67
+no RFI excision        1.007        0.674        0.828        0.836  0.55
+exact zero-DM mean     1.005        0.667        0.835        0.836  0.53
+exact requantizer      0.972        0.689        0.841        0.835  0.55
+exact decimator        0.971        0.656        0.829        0.820  0.54
+nearest delays         1.034        0.699        0.835        0.854  0.58
+true MF statistics     0.910        0.638        0.802        0.785  0.50
+float precision        1.006        0.674        0.824        0.834  0.55
+true box spread        0.911        0.592        0.803        0.771  0.45
+every stage exact      0.997        1.016        0.995        1.002  0.98
+only normalizer        0.986        0.915        0.933        0.944  0.86
+only RFI excision      0.997        1.016        0.995        1.002  0.98
+only zero-DM mean      0.994        0.829        0.940        0.923  0.73
+only requantizer       0.967        0.789        0.896        0.885  0.72
+only decimator         0.981        0.797        0.995        0.930  0.73
+only delays            0.976        1.008        0.988        0.991  0.95
+only matched filter    1.005        0.758        0.891        0.885  0.69
+=====================  ===========  ===========  ===========  =====  ======
+
+With every stage exact the chain reaches the optimum, which checks the substitutes. The narrow pulses lose nothing that the table resolves. The wide pulses at low DM lose to three roundings: the Q7.4 zero-DM mean, the 4-bit requantizer and the decimator's requantizer each cost 17 to 21% of the wide boundary pulses' S/N in an otherwise exact chain, the normalizer 8% and the path delays nothing. Zero-DM subtraction cancels most of the Gaussian noise of a wide box at low DM but none of these roundings, so they make up most of that box's noise. For the width-96 pulse at x4, trial 13 and width 24 the rounding variance is 2.2 times the Gaussian residual. Making one stage of the block exact therefore gains little while the other roundings remain.
+
+True matched-filter statistics lower the ratios (mean 0.785 against 0.836). SEED and FACTOR leave out the decimator's rounding, so the block underestimates the noise of low-DM boxes at x2 and coarser and reports their S/N high, by 6% on average over the thirteen pulses and by 14% for the wide boundary pulses.
+
+A gain of 2.0 instead of 1.5 lowers the rounding noise against the signal. In the same chain it raises the mean over the thirteen pulses from 0.836 to 0.875 and the lowest from 0.55 to 0.67, and from 0.771 to 0.825 with true box spreads, with the narrow pulses unchanged. It is not deployed, because on the RTL and the model it moves the reported DM of two width-12 pulses at x1 in ``test_beam_sleep_and_wake`` by two trials, and it lets the leading edge of the width-48 pulse in ``test_decimation_boundary`` trigger 22 rounds before the pulse ends. Raising NORM_CTRL.SHIFT from 8 to 12 changes no boundary pulse's S/N by more than 0.3 in the model, because a pulse 420 to 570 spectra after the blank still meets the normalizer's warm-up shift of 8 or 9.
+
+The rounding-error carry and the Q7.8 zero-DM mean of the interface specification (section Zero-DM subtraction and requantization) answer the three roundings. The loss chain with ``carry=True`` and an exact zero-DM mean, at a gain of 2.0, gives the thirteen pulses a mean of 0.968 and a lowest of 0.87 with true box spreads (0.825 and 0.56 without them). With the Q7.4 mean kept the boundary pulses reach only 0.866 and 0.69. These runs cover the model chain only. The RTL, the bit-exact model and the plan compiler's noise model do not have the carry yet, and a gain of 1.5 with the carry was not run.
 
 Accuracy
 --------

@@ -3,6 +3,7 @@
 # ----------------------------------------------------------------------------
 import sys
 from collections import Counter
+from dataclasses import replace
 from pathlib import Path
 
 import numpy as np
@@ -24,7 +25,7 @@ from ovfmodel.consts import N_RES, R, TEST_SIZE                       # noqa: E4
 from ovfmodel.detect import Record                                    # noqa: E402
 from ovfmodel.dma import DmaModel                                     # noqa: E402
 from ovfmodel.frontend import SHADOWED, Config                        # noqa: E402
-from ovfmodel.plan import compile_plan                                # noqa: E402
+from ovfmodel.plan import ZERO_DM_STEPS, compile_plan, mf_tables     # noqa: E402
 from ovfmodel.stimulus import Pulse, make_spectra                     # noqa: E402
 from ovfmodel.top import TopModel, spectrum_beats                     # noqa: E402
 
@@ -40,6 +41,11 @@ N_BEAM = TEST_SIZE.n_beam
 N_DM = TEST_SIZE.n_dm
 SNR_ONE = 256
 LINK_DELAY = 8
+
+# Deployed register values (interface specification, section Deployed values)
+DEPLOYED_NORM_SHIFT = 12
+DEPLOYED_GAIN = 1.5
+DEPLOYED_MF_SHIFT = 8
 
 
 def reg(name):
@@ -81,6 +87,7 @@ class Bench:
         self.sent_packets = 0
         self.register_events = []          # (cycle, name, value) of ring register writes
         self.latencies = []                # trigger latency of each pulse found, in rounds
+        self.pulse_latency = {}            # id(pulse) -> latency in rounds, or None
         dut.test_en.value = 0
 
     async def start(self, monitors=True):
@@ -284,6 +291,7 @@ class Bench:
         """
         misses = []
         self.latencies = []
+        self.pulse_latency = {}
         for pulse in pulses:
             latency = None
             for event in self.triggers.events:
@@ -296,6 +304,7 @@ class Bench:
                         self.round_cycle[done] <= event["cycle"] <= self.deadline(done):
                     rounds = (event["cycle"] - self.round_cycle[done]) / self.period
                     latency = rounds if latency is None else min(latency, rounds)
+            self.pulse_latency[id(pulse)] = latency
             if latency is None:
                 misses.append(pulse)
             else:
@@ -442,20 +451,31 @@ def event_near(event, pulse, slack=48):
 
 
 def config_for(plan, beams=0xF, resolutions=0x7, settle=16, cand=7.0, trig=10.0, **regs):
-    """Test configuration: reset matched-filter statistics, thresholds in S/N."""
-    config = Config(plan=plan, plan_swap=True)
+    """Deployed configuration with thresholds in S/N, and the plan's tables for its gain."""
+    config = Config(plan=for_gain(plan, DEPLOYED_GAIN), plan_swap=True)
     config.regs.update({
         "BEAM_EN": beams,
         "RES_EN": resolutions,
-        "NORM_CTRL": (0x60 << R["NORM_CLIP_LSB"]) | 8,
+        "NORM_CTRL": (0x60 << R["NORM_CLIP_LSB"]) | DEPLOYED_NORM_SHIFT,
+        "REQ_CTRL": (1 << R["REQ_ZERO_DM"]) | q88(DEPLOYED_GAIN),
         "RFI_CTRL": (0x060 << R["RFI_CHAN_THR_LSB"]) | 0x1 | (3 << R["RFI_SK_M_LSB"]),
-        "MF_CTRL": (settle << R["MF_SETTLE_LSB"]) | (0x40 << R["MF_CLIP_LSB"]) | 8,
+        "MF_CTRL": (settle << R["MF_SETTLE_LSB"]) | (0x40 << R["MF_CLIP_LSB"])
+                   | DEPLOYED_MF_SHIFT,
         "THRESH": (q88(trig) << R["THR_TRIG_LSB"]) | q88(cand),
         "CLUSTER_CTRL": (16 << R["CLU_HOLD_LSB"]) | (LINK_DELAY << R["CLU_LINK_DM_LSB"]) | 8,
     })
     for name, number in regs.items():
         config.regs[name.upper()] = number
     return config
+
+
+def for_gain(plan, gain):
+    """The plan with SEED and FACTOR for requantized noise of variance gain^2."""
+    if plan is None:
+        return None
+    noise_var = gain * gain
+    seed, factor = mf_tables(plan.delays, noise_var, True, noise_var / ZERO_DM_STEPS)
+    return replace(plan, seed=seed, factor=factor)
 
 
 def q88(snr):

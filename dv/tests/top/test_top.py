@@ -257,10 +257,13 @@ async def test_decimation_boundary(dut):
     for pulse, res in zip(pulses, placed):
         found = [r for r in bench.model.records if event_near(r, pulse, slack=64)]
         best = max(found, key=lambda r: r.snr, default=None)
-        ratio = best.snr / 256.0 / pulse.optimum if best else 0.0
-        dut._log.info("delay %5.1f width %4.1f placed at x%d: found at x%s, ratio %.2f",
-                      pulse.dm_delay, pulse.width, 1 << res,
-                      (1 << best.res) if best else "-", ratio)
+        optimum = search.pulse_optimum(data, plan, pulse, resolutions=(0, 1, 2))[0]
+        ratio = best.snr / 256.0 / optimum if best else 0.0
+        latency = bench.pulse_latency.get(id(pulse))
+        dut._log.info("delay %5.1f width %4.1f placed at x%d: found at x%s, optimum %.2f, "
+                      "ratio %.2f, trigger latency %s spectra", pulse.dm_delay, pulse.width,
+                      1 << res, (1 << best.res) if best else "-", optimum, ratio,
+                      "none" if latency is None else f"{latency:.1f}")
         if ratio < 0.75:
             weak.append((pulse.dm_delay, pulse.width, round(ratio, 2)))
         if pulse.dm_delay > 31 * (1 << (res - 1)) and (best is None or best.res < res):
