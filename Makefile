@@ -156,6 +156,31 @@ PNR_PARAMS_ovf_cluster     := N_BEAM 2 N_CHAN 64 N_DM 128 STREAM_WORDS 6144
 PNR_PARAMS_ovf_dd_engine   := N_BEAM 2 N_CHAN 32 N_DM 64 STREAM_WORDS 1536
 PNR_PARAMS_ovf_mf          := N_BEAM 2 N_CHAN 32 N_DM 32 STREAM_WORDS 512
 
+# Units past the machine's memory at every legal size are laid out as the
+# modules of their own hierarchy, each alone from the unit's file list,
+# layout parameters, configuration and SDC. Each module is laid out once,
+# whatever its number of instances. The logic of the unit's own top module
+# around them is not laid out.
+PNR_SPLIT_UNITS := ovf_dd_engine ovf_mf
+
+SUB_BLOCKS_ovf_dd_engine := ovf_dd_jobbuf ovf_dd_plan ovf_dd_seq ovf_dd_issue ovf_dd_lane \
+                            ovf_dd_bank_fifo ovf_dd_trial_out
+SUB_BLOCKS_ovf_mf        := ovf_mf_ram ovf_mf_tables ovf_mf_box ovf_mf_stats ovf_mf_snr
+
+define SUB_BLOCK
+UNIT_LIST_$(1)  := $$(UNIT_LIST_$(2))
+PNR_PARAMS_$(1) := $$(PNR_PARAMS_$(2))
+endef
+$(foreach unit,$(PNR_SPLIT_UNITS),$(foreach block,$(SUB_BLOCKS_$(unit)),$(eval $(call SUB_BLOCK,$(block),$(unit)))))
+
+# ovf_dd_bank_fifo alone is the engine's level FIFO, sized as the engine
+# sizes it at its layout parameters (STATE_W by 2 * N_BEAM * N_DM). The
+# trial FIFO inside ovf_dd_trial_out is laid out with that module.
+PNR_PARAMS_ovf_dd_bank_fifo += WIDTH 9 DEPTH 256
+
+PNR_BLOCKS = $(filter-out $(PNR_SPLIT_UNITS),$(PNR_UNITS)) \
+             $(foreach unit,$(filter $(PNR_SPLIT_UNITS),$(PNR_UNITS)),$(SUB_BLOCKS_$(unit)))
+
 PNR_HOME = $(CURDIR)/$(BUILD)/pnr
 UNIT_FLOW = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk OVF_TOP=$* \
             OVF_FILELIST=$(UNIT_LIST_$*) OVF_SIZE=test OVF_PARAMS="$(PNR_PARAMS_$*)" \
@@ -174,12 +199,29 @@ PNR_FRESH = stamp=$(PNR_HOME)/$*.params; \
 # A unit whose flow stopped keeps older reports, so it is failed by name.
 pnr:
 	@failed=""; \
-	for unit in $(PNR_UNITS); do \
+	for unit in $(PNR_BLOCKS); do \
 	  $(MAKE) pnr-$$unit || failed="$$failed $$unit"; \
 	done; \
-	$(PYTHON) scripts/check_pnr.py --summary $(PNR_HOME) $(PNR_UNITS); \
+	$(PYTHON) scripts/check_pnr.py --summary $(PNR_HOME) $(PNR_BLOCKS); \
 	if [ -n "$$failed" ]; then echo "pnr: FAIL ($$failed )"; exit 1; fi
-	@echo "pnr: passed ($(PNR_UNITS))"
+	@echo "pnr: passed ($(PNR_BLOCKS))"
+
+# Sub-blocks of one split unit
+pnr-sub-%:
+	@test -n "$(SUB_BLOCKS_$*)" || { echo "error: $* is not laid out as sub-blocks"; exit 1; }
+	@failed=""; \
+	for block in $(SUB_BLOCKS_$*); do \
+	  $(MAKE) pnr-$$block || failed="$$failed $$block"; \
+	done; \
+	$(PYTHON) scripts/check_pnr.py --summary $(PNR_HOME) $(SUB_BLOCKS_$*); \
+	if [ -n "$$failed" ]; then echo "pnr-sub-$*: FAIL ($$failed )"; exit 1; fi
+	@echo "pnr-sub-$*: passed ($(SUB_BLOCKS_$*))"
+
+pnr-synth-sub-%:
+	@test -n "$(SUB_BLOCKS_$*)" || { echo "error: $* is not laid out as sub-blocks"; exit 1; }
+	@for block in $(SUB_BLOCKS_$*); do \
+	  $(MAKE) pnr-synth-$$block || exit 1; \
+	done
 
 pnr-%:
 	@test -d $(FLOW_HOME) || { echo "error: FLOW_HOME $(FLOW_HOME) not found"; exit 1; }
@@ -247,17 +289,32 @@ power-%:
 # ovf_top is synthesized at the test size with its hierarchy kept, so that
 # synth_stat.txt gives the cells of every module. scripts/run_gls.py checks
 # its lean cell models against the platform's models, rewrites the netlist
-# onto them and runs dv/gls/test_gls.py from X in Icarus.
-GLS_HOME = $(CURDIR)/$(BUILD)/gls
+# onto them and runs dv/gls/test_gls.py from X in Icarus. GLS_ARGS=--verilator
+# stops Icarus after the check at reset and runs the whole test in Verilator
+# on the same netlist. make gls-sim runs the test on the netlist already in
+# GLS_NETLIST.
+GLS_HOME    = $(CURDIR)/$(BUILD)/gls
+GLS_NETLIST ?= $(GLS_HOME)/results/asap7/$(TOP)_test/base/1_2_yosys.v
+GLS_ARGS    ?=
 
-gls: check-filelist
+.PHONY: gls-sim gls-tools
+
+gls: check-filelist gls-tools
 	@test -d $(FLOW_HOME) || { echo "error: FLOW_HOME $(FLOW_HOME) not found"; exit 1; }
-	@for tool in iverilog vvp; do \
+	OVF_DATA_PINS_ONLY=1 $(ORFS) WORK_HOME=$(GLS_HOME) OVF_SIZE=test SYNTH_HIERARCHICAL=1 synth
+	$(MAKE) gls-sim GLS_NETLIST=$(GLS_HOME)/results/asap7/$(TOP)_test/base/1_2_yosys.v
+
+gls-sim: gls-tools
+	@test -f $(GLS_NETLIST) || { echo "error: netlist $(GLS_NETLIST) not found"; exit 1; }
+	$(PYTHON) scripts/run_gls.py $(GLS_ARGS) $(GLS_NETLIST) \
+	  $(FLOW_HOME)/platforms/asap7/verilog/stdcell $(GLS_HOME)/sim
+
+gls-tools:
+	@tools="iverilog vvp"; \
+	if [[ " $(GLS_ARGS) " == *" --verilator "* ]]; then tools="$$tools verilator"; fi; \
+	for tool in $$tools; do \
 	  command -v $$tool > /dev/null || { echo "error: $$tool not found"; exit 1; }; \
 	done
-	OVF_DATA_PINS_ONLY=1 $(ORFS) WORK_HOME=$(GLS_HOME) OVF_SIZE=test SYNTH_HIERARCHICAL=1 synth
-	$(PYTHON) scripts/run_gls.py $(GLS_HOME)/results/asap7/$(TOP)_test/base/1_2_yosys.v \
-	  $(FLOW_HOME)/platforms/asap7/verilog/stdcell $(GLS_HOME)/sim
 
 # ============================================================================
 # Mutants

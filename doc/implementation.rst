@@ -47,7 +47,28 @@ core utilization          40%
 placement density         0.55
 macro halo                2 um by 2 um
 hold repair margin        20 ps (``HOLD_SLACK_MARGIN``)
+hold buffer allowance     100% of the instance count on ovf_dma, 20% elsewhere
+state memory core         55% utilization, aspect ratio 0.5 (height to width)
 ========================  =============================================================
+
+The state memory's 16 fakeram7_2048x39 macros are 166.6 um high, so on a square core two rows of them need about 341 um of height and the core grows to about 141,000 um^2. Its flat core of about 455 um by 228 um (102,754 um^2) takes them in one row and leaves a band for the cells.
+
+The fakeram Liberty gives every macro input a hold time of 50 ps at both corners, and that figure is kept. The flow calls ``repair_timing`` without a buffer limit of its own, so hold repair stops once it has inserted buffers for 20% of the instances. On ovf_dma the data pins of the ten record RAMs need more than that. For the units in ``OVF_HOLD_BUFFER_UNITS`` the configuration therefore sets ``OVF_MAX_BUFFER_PERCENT``, and ``syn/repair_buffers.tcl``, sourced through the flow's ``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL`` hooks, passes it to every timing repair of those two steps as ``-max_buffer_percent``.
+
+Sub-blocks
+==========
+
+ovf_dd_engine and ovf_mf are past the router's memory on this machine at every parameter set that the RTL accepts. They are laid out as the modules of their own hierarchy instead, each module alone with the unit's file list, layout parameters, configuration and SDC. ``make pnr-sub-<unit>`` lays out the modules of one unit, and ``make pnr`` lays out the modules in place of the unit. A module instantiated more than once (the four engine lanes) is laid out once. The modules are listed below.
+
+=============  ================================================================================
+Unit           Modules laid out alone
+=============  ================================================================================
+ovf_dd_engine  ovf_dd_jobbuf, ovf_dd_plan, ovf_dd_seq, ovf_dd_issue, ovf_dd_lane,
+               ovf_dd_bank_fifo (the level FIFO), ovf_dd_trial_out
+ovf_mf         ovf_mf_ram, ovf_mf_tables, ovf_mf_box, ovf_mf_stats, ovf_mf_snr
+=============  ================================================================================
+
+Every module's ports are timed with the port delays of the SDC, as a unit's are. The logic of the unit's own top module between these modules (its job and row FIFOs and glue registers) is not laid out.
 
 Sign-off checks
 ===============
@@ -77,3 +98,5 @@ Gate-level test
 The netlist keeps its hierarchy, so the synthesis report gives the cells of every module. Icarus needs about 11 kB of elaboration memory for every instance of the platform's cell models, which puts the test-size netlist near 10 GB. ``scripts/gls_netlist.py`` therefore simulates each combinational cell output as a user-defined primitive holding that cell's four-state table, and places the primitives of every flop and latch directly in the netlist with 1 ps from clock to output, so that gated clocks and the macro models do not race their data in a zero-delay simulation. Nets with more than 32 loads get buffer trees. Before every run a bench compares these primitives with the platform's models, X values included, and the run stops on any mismatch.
 
 Every flop and macro starts from X. The test holds reset for eight cycles and checks, four cycles after its release, that every control output is known: ``trig_valid``, ``irq``, ``pready``, ``pslverr``, ``s_axis_tready``, ``m_axi_awvalid``, ``m_axi_wvalid`` and ``m_axi_bready``. It then checks them on every further cycle, while it reads the identification and reset values, takes PSLVERR on a read-only and an unmapped address, loads a plan, commits a configuration and sends four rounds of spectra on all beams, after which CNT_SPECTRA must count every spectrum and CNT_DISABLED none. The test drives the stream from the falling edge, because the top-level bench's source, which drives just after the rising edge, loses beats of back-to-back packets in Icarus.
+
+``make gls-sim`` runs the same test on a netlist that has already been synthesized (``GLS_NETLIST``). Icarus runs about four cycles per second on the test-size netlist. With ``GLS_ARGS=--verilator`` Icarus therefore stops after the check at reset, and Verilator (with ``--timing``, because the flops keep their 1 ps delay) builds the same rewritten netlist, primitives and macro models and runs the whole test from random initial state. Verilator is two-state, so the check of unknown control outputs holds trivially there, and the X check at reset stays with Icarus.

@@ -2,13 +2,18 @@
 # ----------------------------------------------------------------------------
 # gls_netlist.py: lean cell models and netlist rewrite for Icarus
 # ----------------------------------------------------------------------------
-"""Usage: gls_netlist.py CELL_MODEL_DIR NETLIST OUT_DIR
+"""Usage: gls_netlist.py [--two-state] CELL_MODEL_DIR NETLIST OUT_DIR
 
 Icarus needs about 11 kB of elaboration memory for every instance of a
 platform cell model, too much for the test-size netlist. Every combinational
 cell output therefore becomes a user-defined primitive whose table is the
 four-state behaviour of the cell's own gate network, and the primitives of
 every sequential cell are placed in the netlist without its timing checks.
+
+With --two-state the models suit Verilator: each combinational output is a
+module holding the cell's own gates, the platform's flop and latch tables
+are replaced by clocked processes, and flop outputs get no delay, because
+Verilator evaluates gated clocks before it updates any flop.
 """
 import itertools
 import random
@@ -21,6 +26,77 @@ TRITS = (0, 1, "x")
 SEQUENCE_STEPS = 40000
 PREFIX = "ovf_gls_"
 FANOUT = 32
+
+# Two-state stand-ins for the platform's flop and latch tables, with the same
+# ports in the same order. The notifier and clock-check inputs only produce
+# X, so they are ignored, and the check primitives drive 0. A flop with set
+# and reset both asserted takes the other one's value when one is released,
+# as the tables do, hence the second process.
+TWO_STATE_SEQUENTIAL = """
+module {prefix}altos_dff (q, v, clk, d, xcr);
+  output reg q;
+  input v, clk, d, xcr;
+  always @(posedge clk) q <= d;
+endmodule
+
+module {prefix}altos_dff_r (q, v, clk, d, r, xcr);
+  output reg q;
+  input v, clk, d, r, xcr;
+  always @(posedge clk or posedge r) q <= r ? 1'b0 : d;
+endmodule
+
+module {prefix}altos_dff_s (q, v, clk, d, s, xcr);
+  output reg q;
+  input v, clk, d, s, xcr;
+  always @(posedge clk or posedge s) q <= s ? 1'b1 : d;
+endmodule
+
+module {prefix}altos_dff_sr_0 (q, v, clk, d, s, r, xcr);
+  output reg q;
+  input v, clk, d, s, r, xcr;
+  always @(posedge clk or posedge s or posedge r) q <= r ? 1'b0 : (s ? 1'b1 : d);
+  always @(negedge r) if (s) q <= 1'b1;
+endmodule
+
+module {prefix}altos_dff_sr_1 (q, v, clk, d, s, r, xcr);
+  output reg q;
+  input v, clk, d, s, r, xcr;
+  always @(posedge clk or posedge s or posedge r) q <= s ? 1'b1 : (r ? 1'b0 : d);
+  always @(negedge s) if (r) q <= 1'b0;
+endmodule
+
+module {prefix}altos_latch (q, v, clk, d);
+  output reg q;
+  input v, clk, d;
+  always @(clk or d) if (clk) q <= d;
+endmodule
+
+module {prefix}altos_latch_r (q, v, clk, d, r);
+  output reg q;
+  input v, clk, d, r;
+  always @(clk or d or r) if (r) q <= 1'b0; else if (clk) q <= d;
+endmodule
+
+module {prefix}altos_latch_s (q, v, clk, d, s);
+  output reg q;
+  input v, clk, d, s;
+  always @(clk or d or s) if (s) q <= 1'b1; else if (clk) q <= d;
+endmodule
+
+module {prefix}altos_latch_sr_0 (q, v, clk, d, s, r);
+  output reg q;
+  input v, clk, d, s, r;
+  always @(clk or d or s or r) if (r) q <= 1'b0; else if (s) q <= 1'b1; else if (clk) q <= d;
+endmodule
+
+module {prefix}altos_latch_sr_1 (q, v, clk, d, s, r);
+  output reg q;
+  input v, clk, d, s, r;
+  always @(clk or d or s or r) if (s) q <= 1'b1; else if (r) q <= 1'b0; else if (clk) q <= d;
+endmodule
+"""
+TWO_STATE_CHECKS = {"altos_dff_err": 3, "altos_dff_r_err": 4, "altos_dff_s_err": 4,
+                    "altos_dff_sr_err": 5}
 
 
 # ============================================================================
@@ -169,8 +245,9 @@ class Rewriter:
     change 1 ps after the clock, so the tree cannot move a capture.
     """
 
-    def __init__(self, cells):
+    def __init__(self, cells, two_state=False):
         self.cells = cells
+        self.two_state = two_state
         self.nets = 0
         self.trees = 0
         self.counts = {"primitive": 0, "inlined": 0, "buffer": 0}
@@ -201,7 +278,9 @@ class Rewriter:
         # capture depends on the order of delta cycles between the gated and
         # ungated clock branches or the macro models.
         for number, (kind, args) in enumerate(cell.primitives):
-            if cell.sequential and kind == "buf" and args[0] in cell.outputs:
+            if self.two_state and kind.startswith("altos_"):
+                kind = PREFIX + kind
+            elif cell.sequential and kind == "buf" and args[0] in cell.outputs and not self.two_state:
                 kind = "buf #1"
             self.primitives.append(
                 [kind, suffixed(instance, f"__{number}"), [self.net(pins, a) for a in args]])
@@ -269,19 +348,24 @@ class Rewriter:
 # ============================================================================
 # Equivalence bench
 # ============================================================================
-def gray_code(width):
-    """Every ternary vector of the width, one trit changing per step."""
+def gray_code(width, trits=(0, 1, 2)):
+    """Every vector of the width over the trits, one changing per step."""
     if width == 0:
         return [()]
-    lower = gray_code(width - 1)
-    return [(trit,) + rest for trit in (0, 1, 2)
-            for rest in (lower if trit % 2 == 0 else lower[::-1])]
+    lower = gray_code(width - 1, trits)
+    return [(trit,) + rest for number, trit in enumerate(trits)
+            for rest in (lower if number % 2 == 0 else lower[::-1])]
 
 
-def write_bench(cells, udps, folder):
+def write_bench(cells, udps, folder, two_state=False):
     """Compare the rewrite with the platform models on every ternary input
-    vector, one input changing per step, then on random single-input steps."""
-    write_models(cells, udps, cells, Path(folder, "eq_cells.v"))
+    vector, one input changing per step, then on random single-input steps.
+    The two-state models are compared on 0 and 1 only."""
+    trits = (0, 1) if two_state else (0, 1, 2)
+    if two_state:
+        write_two_state_models(cells, cells, Path(folder, "eq_cells.v"))
+    else:
+        write_models(cells, udps, cells, Path(folder, "eq_cells.v"))
     width = max(len(cell.inputs) for cell in cells.values())
     combinational = [c for c in cells.values() if c.combinational]
     sequential = [c for c in cells.values() if not c.combinational]
@@ -299,18 +383,24 @@ def write_bench(cells, udps, folder):
         Path(folder, f"eq_{name}.v").write_text(
             f"module {PREFIX}eq_{name} (\n    stim,\n    out\n);\n"
             f"  input [{width - 1}:0] stim;\n  output [{outputs - 1}:0] out;\n{netlist}endmodule\n")
-    Rewriter(cells).rewrite(Path(folder, "eq_new.v"), Path(folder, "eq_new_rewritten.v"))
+    Rewriter(cells, two_state).rewrite(Path(folder, "eq_new.v"), Path(folder, "eq_new_rewritten.v"))
 
-    vectors = gray_code(width)
+    vectors = gray_code(width, trits)
     rng = random.Random(1)
     vector = list(vectors[-1])
     for _ in range(SEQUENCE_STEPS):
         index = rng.randrange(width)
-        vector[index] = rng.choice([t for t in (0, 1, 2) if t != vector[index]])
+        vector[index] = rng.choice([t for t in trits if t != vector[index]])
         vectors.append(tuple(vector))
     with open(Path(folder, "eq_stim.mem"), "w") as handle:
         for vector in vectors:
             handle.write("".join("01x"[t] for t in reversed(vector)) + "\n")
+    # Flops that start at X in the platform models start at random values in
+    # a two-state simulator, so only outputs known in the reference count.
+    if two_state:
+        known = "ref_out[bit] !== 1'bx && "
+    else:
+        known = ""
     Path(folder, "eq_bench.v").write_text(f"""`timescale 1ns/10ps
 module {PREFIX}eq_bench;
   localparam integer STEPS = {len(vectors)};
@@ -318,8 +408,14 @@ module {PREFIX}eq_bench;
   reg  [{width - 1}:0] stim;
   wire [{outputs - 1}:0] ref_out;
   wire [{outputs - 1}:0] new_out;
+  wire [{outputs - 1}:0] bad;
   integer step;
   integer errors;
+  genvar bit;
+
+  for (bit = 0; bit < {outputs}; bit = bit + 1) begin : g_bit
+    assign bad[bit] = {known}new_out[bit] !== ref_out[bit];
+  end
 
   {PREFIX}eq_ref u_ref (.stim(stim), .out(ref_out));
   {PREFIX}eq_new u_new (.stim(stim), .out(new_out));
@@ -330,7 +426,7 @@ module {PREFIX}eq_bench;
     for (step = 0; step < STEPS; step = step + 1) begin
       stim = mem[step];
       #1;
-      if (new_out !== ref_out) begin
+      if (|bad) begin
         errors = errors + 1;
         if (errors <= 10) $display("mismatch at step %0d: %b against %b", step, new_out, ref_out);
       end
@@ -351,16 +447,43 @@ def write_models(cells, udps, used, path):
                 write_udps(cells[name], handle)
 
 
+def write_two_state_models(cells, used, path):
+    with open(path, "w") as handle:
+        handle.write("`timescale 1ns/10ps\n")
+        for name in sorted(used):
+            cell = cells[name]
+            if not cell.combinational:
+                continue
+            nets = {arg for _, args in cell.primitives for arg in args}
+            for output in cell.outputs:
+                internal = sorted(nets - set(cell.inputs) - {output, "1'b0", "1'b1"})
+                handle.write(f"module {udp_name(cell, output)} ({output}, {', '.join(cell.inputs)});\n"
+                             f"  output {output};\n  input {', '.join(cell.inputs)};\n")
+                if internal:
+                    handle.write(f"  wire {', '.join(internal)};\n")
+                for number, (kind, args) in enumerate(cell.primitives):
+                    handle.write(f"  {kind} g{number} ({', '.join(args)});\n")
+                handle.write("endmodule\n\n")
+        handle.write(TWO_STATE_SEQUENTIAL.format(prefix=PREFIX))
+        for name, ports in TWO_STATE_CHECKS.items():
+            inputs = [f"i{number}" for number in range(1, ports)]
+            handle.write(f"\nmodule {PREFIX}{name} (q, {', '.join(inputs)});\n  output q;\n"
+                         f"  input {', '.join(inputs)};\n  assign q = 1'b0;\nendmodule\n")
+
+
 # ============================================================================
 # Main
 # ============================================================================
-def main(cell_dir, netlist, out_dir):
+def main(cell_dir, netlist, out_dir, two_state=False):
     out_dir = Path(out_dir)
     out_dir.mkdir(parents=True, exist_ok=True)
     cells, udps = read_cells(cell_dir)
-    rewriter = Rewriter(cells)
+    rewriter = Rewriter(cells, two_state)
     rewriter.rewrite(netlist, out_dir / "netlist.v")
-    write_models(cells, udps, rewriter.used, out_dir / "cells.v")
+    if two_state:
+        write_two_state_models(cells, rewriter.used, out_dir / "cells.v")
+    else:
+        write_models(cells, udps, rewriter.used, out_dir / "cells.v")
     counts = rewriter.counts
     print(f"gls_netlist: {counts['primitive']} cells as primitives, "
           f"{counts['inlined']} sequential cells inlined, {rewriter.nets} internal nets, "
@@ -369,6 +492,9 @@ def main(cell_dir, netlist, out_dir):
 
 
 if __name__ == "__main__":
-    if len(sys.argv) != 4:
+    arguments = sys.argv[1:]
+    two_state = "--two-state" in arguments
+    arguments = [a for a in arguments if a != "--two-state"]
+    if len(arguments) != 3:
         raise SystemExit(__doc__)
-    main(*sys.argv[1:])
+    main(*arguments, two_state=two_state)

@@ -1,8 +1,14 @@
 #!/usr/bin/env python3
 # ----------------------------------------------------------------------------
-# run_gls.py: gate-level test of the synthesized top in Icarus
+# run_gls.py: gate-level test of the synthesized top
 # ----------------------------------------------------------------------------
-"""Usage: run_gls.py NETLIST CELL_MODEL_DIR BUILD_DIR"""
+"""Usage: run_gls.py [--verilator] NETLIST CELL_MODEL_DIR BUILD_DIR
+
+Icarus runs dv/gls/test_gls.py from X. With --verilator, Icarus stops after
+the check at reset, and Verilator runs the whole test on the same netlist
+from random initial state, with the two-state cell models of gls_netlist.py.
+"""
+import argparse
 import logging
 import multiprocessing
 import resource
@@ -17,6 +23,14 @@ import gls_netlist
 
 REPO = Path(__file__).resolve().parents[1]
 TOP = "ovf_top"
+
+sys.path.insert(0, str(REPO / "dv" / "tests" / "common"))
+from ovf_build import _public_control, _Verilator  # noqa: E402
+
+# The netlist is not lint-clean Verilog (unused cell outputs, latches), so
+# Verilator is given its simulation waivers only.
+VERILATOR_ARGS = ["--x-assign", "unique", "--x-initial", "unique",
+                  "-Wno-fatal", "-Wno-lint", "-Wno-style"]
 
 
 def measured(step, *args):
@@ -44,9 +58,9 @@ def measured(step, *args):
 # ============================================================================
 # Steps
 # ============================================================================
-def check_models(cell_dir, folder):
+def check_models(cell_dir, folder, two_state=False):
     cells, udps = gls_netlist.read_cells(cell_dir)
-    gls_netlist.write_bench(cells, udps, folder)
+    gls_netlist.write_bench(cells, udps, folder, two_state)
     originals = sorted(Path(cell_dir).glob("*_RVT_*.v"))
     sources = [str(p) for p in originals] + ["eq_cells.v", "eq_ref.v", "eq_new_rewritten.v",
                                              "eq_bench.v"]
@@ -74,11 +88,28 @@ def build(sources, build_dir):
     return True
 
 
-def run(build_dir):
+def build_verilator(sources, build_dir):
+    # Only the top's own signals are public, so that the netlist below it
+    # can be optimized.
+    runner = _Verilator()
+    runner.public_control = _public_control(Path(build_dir), [TOP])
+    runner.build(
+        sources=sources,
+        hdl_toplevel=TOP,
+        build_dir=build_dir,
+        build_args=VERILATOR_ARGS,
+        timescale=("1ps", "1ps"),
+        always=True,
+    )
+    return True
+
+
+def run(build_dir, simulator="icarus", part="all"):
     # The cocotb runner hands this process's sys.path to the simulator.
     for folder in ("dv/model", "dv/bfm", "dv/gls"):
         sys.path.insert(0, str(REPO / folder))
-    runner = get_runner("icarus")
+    runner = _Verilator() if simulator == "verilator" else get_runner("icarus")
+    plusargs = ["+verilator+rand+reset+2", "+verilator+seed+1"] if simulator == "verilator" else []
     results = runner.test(
         test_module="test_gls",
         hdl_toplevel=TOP,
@@ -86,6 +117,8 @@ def run(build_dir):
         build_dir=build_dir,
         test_dir=build_dir,
         seed=1,
+        plusargs=plusargs,
+        extra_env={"OVF_GLS_PART": part},
     )
     return get_results(results)
 
@@ -93,8 +126,8 @@ def run(build_dir):
 # ============================================================================
 # Main
 # ============================================================================
-def main(netlist, cell_dir, build_dir):
-    # The runner reports its iverilog and vvp commands at this level.
+def main(netlist, cell_dir, build_dir, verilator=False):
+    # The runner reports its build and run commands at this level.
     logging.basicConfig(level=logging.INFO, format="gls: %(message)s")
     netlist, cell_dir, build_dir = Path(netlist), Path(cell_dir), Path(build_dir)
     for path in (netlist, cell_dir):
@@ -106,17 +139,37 @@ def main(netlist, cell_dir, build_dir):
     if not measured(check_models, cell_dir, models):
         raise SystemExit("run_gls: the lean cell models differ from the platform models")
     gls_netlist.main(cell_dir, netlist, models)
+    macros = REPO / "dv" / "gls" / "fakeram7_models.v"
+    runs = [("icarus", "reset" if verilator else "all", build_dir,
+             [models / "netlist.v", models / "cells.v", macros])]
 
-    sources = [models / "netlist.v", models / "cells.v", REPO / "dv" / "gls" / "fakeram7_models.v"]
-    measured(build, sources, build_dir)
-    total, failed = measured(run, build_dir)
-    if total == 0:
-        raise SystemExit("run_gls: no test ran")
-    print(f"gls: {total - failed} of {total} tests passed")
-    return 1 if failed else 0
+    if verilator:
+        two_state = build_dir / "verilator" / "models"
+        two_state.mkdir(parents=True, exist_ok=True)
+        if not measured(check_models, cell_dir, two_state, True):
+            raise SystemExit("run_gls: the two-state cell models differ from the platform models")
+        gls_netlist.main(cell_dir, netlist, two_state, two_state=True)
+        runs.append(("verilator", "all", build_dir / "verilator",
+                     [two_state / "netlist.v", two_state / "cells.v", macros]))
+
+    failures = 0
+    for simulator, part, folder, sources in runs:
+        measured(build_verilator if simulator == "verilator" else build, sources, folder)
+        total, failed = measured(run, folder, simulator, part)
+        if total == 0:
+            raise SystemExit(f"run_gls: no test ran in {simulator}")
+        what = "check at reset" if part == "reset" else "whole test"
+        print(f"gls: {simulator}, {what}: {total - failed} of {total} tests passed")
+        failures += failed
+    return 1 if failures else 0
 
 
 if __name__ == "__main__":
-    if len(sys.argv) != 4:
-        raise SystemExit(__doc__)
-    sys.exit(main(*sys.argv[1:]))
+    parser = argparse.ArgumentParser(usage=__doc__.splitlines()[0][len("Usage: "):])
+    parser.add_argument("--verilator", action="store_true")
+    parser.add_argument("netlist")
+    parser.add_argument("cell_dir")
+    parser.add_argument("build_dir")
+    arguments = parser.parse_args()
+    sys.exit(main(arguments.netlist, arguments.cell_dir, arguments.build_dir,
+                  arguments.verilator))

@@ -83,6 +83,30 @@ export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 endif
 
+# ovf_state_mem holds 16 fakeram7_2048x39 macros of 20.3 um by 166.6 um
+# (53,700 um^2) beside 2,400 um^2 of cells. On a square core at 40% two rows
+# of macros with their halos need 341 um of height, so the core came out at
+# 141,000 um^2, and its detailed routing ran out of memory. A core twice as
+# wide as high at 55% (about 455 um by 228 um) takes the macros in one row
+# of 16 and leaves a band of about 57 um for the cells.
+ifeq ($(OVF_TOP),ovf_state_mem)
+export CORE_UTILIZATION  = 55
+export CORE_ASPECT_RATIO = 0.5
+endif
+
+# The fakeram Liberty gives every macro input a hold time of 50 ps at both
+# corners. On ovf_dma the 280 data pins of its ten record RAMs took the whole
+# default allowance of hold buffers (20% of the instances) and were left
+# failing, so units listed here may insert buffers up to their instance count.
+OVF_HOLD_BUFFER_UNITS = ovf_dma
+
+ifneq ($(filter $(OVF_TOP),$(OVF_HOLD_BUFFER_UNITS)),)
+export OVF_MAX_BUFFER_PERCENT = 100
+endif
+
+export PRE_CTS_TCL          = $(OVF_ROOT)/syn/repair_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(OVF_ROOT)/syn/repair_buffers.tcl
+
 # ============================================================================
 # Sign-off report
 # ============================================================================

@@ -1,6 +1,8 @@
 # ----------------------------------------------------------------------------
 # test_gls.py: gate-level reset, register and spectrum test
 # ----------------------------------------------------------------------------
+import os
+
 import numpy as np
 import cocotb
 from cocotb.clock import Clock
@@ -95,6 +97,9 @@ async def test_gate_level(dut):
     bad = unknown_controls(dut)
     assert not bad, f"control outputs unknown after reset: {bad}"
     dut._log.info("every control output known after reset")
+    # The functional part can run in a faster simulator on the same netlist
+    if os.environ.get("OVF_GLS_PART") == "reset":
+        return
     errors = []
     cocotb.start_soon(watch_controls(dut, errors))
 
