@@ -53,20 +53,36 @@ lint: check-filelist
 # scenarios at a time from their single build. Four workers peak under 4 GB.
 TEST_JOBS ?= 4
 
+# make test builds every simulator with line, branch and cover point coverage
+# and leaves one data file a run in COVERAGE_DATA. The file tests.status holds
+# pytest's exit status, or "running" until pytest returns, so that make
+# coverage can tell finished, failed and interrupted runs apart.
+COVERAGE_HOME = $(or $(OVF_BUILD_ROOT),$(CURDIR)/$(BUILD))/coverage
+COVERAGE_DATA = $(COVERAGE_HOME)/data
+COVERAGE_ARGS ?=
+
 test:
-	$(PYTHON) -m pytest dv/model/tests dv/tests -q -ra -m "not long" \
-	  -n $(TEST_JOBS) --dist loadgroup $(PYTEST_ARGS)
+	rm -rf $(COVERAGE_DATA) $(COVERAGE_HOME)/tests.status
+	mkdir -p $(COVERAGE_DATA)
+	echo running > $(COVERAGE_HOME)/tests.status
+	status=0; OVF_COVERAGE_DATA=$(COVERAGE_DATA) \
+	  $(PYTHON) -m pytest dv/model/tests dv/tests -q -ra -m "not long" \
+	  -n $(TEST_JOBS) --dist loadgroup $(PYTEST_ARGS) || status=$$?; \
+	echo $$status > $(COVERAGE_HOME)/tests.status; \
+	exit $$status
 
 # Detection-target scenarios (sensitivity grid, false alarms), outside the CI budget
 test-long:
 	$(PYTHON) -m pytest dv/tests/top -q -ra -m long $(PYTEST_ARGS)
 
-# Unit tests and short top-level tests with Verilator line, branch and cover
-# point coverage, in their own build folder, checked against the targets.
-COVERAGE_ARGS ?=
-
+# Merges and checks the data of the last make test, and runs make test first
+# only when no run has left data.
 coverage:
-	$(PYTHON) scripts/run_coverage.py --jobs $(TEST_JOBS) $(COVERAGE_ARGS)
+	@if [ ! -f $(COVERAGE_HOME)/tests.status ]; then \
+	  echo "coverage: no data from make test in $(COVERAGE_HOME), running make test first"; \
+	  $(MAKE) test || true; \
+	fi
+	$(PYTHON) scripts/run_coverage.py --home $(COVERAGE_HOME) $(COVERAGE_ARGS)
 
 # ============================================================================
 # Elaboration

@@ -2,19 +2,17 @@
 # ----------------------------------------------------------------------------
 # run_coverage.py: Verilator coverage run, merge and checks
 # ----------------------------------------------------------------------------
-"""Run the tests with Verilator coverage, merge the data and check the figures.
+"""Merge the Verilator coverage data of make test and check the figures.
 
-Every unit test folder and the short top-level tests run as their own pytest
-process under build/coverage/sim/<group>, several at a time. Each simulation
-leaves coverage.dat in its build folder, which is moved to build/coverage/data
-after every pytest entry, because the top-level entries share one build.
-verilator_coverage merges the data and writes an lcov trace, the exclusions of
-dv/coverage/exclusions.txt are taken out of the rtl/ records, and lcov sums
-lines and branches. The cover points are the names in the cover point table of
-doc/verification.rst, looked up in the merged data. The exit status is
-non-zero when a test fails, a figure is below the target, a cover point is
-missed, or an exclusion no longer matches its line. OVF_BUILD_ROOT moves
-build/ to another folder.
+make test builds every simulator with coverage and leaves one data file a
+simulation run in build/coverage/data, with pytest's exit status in
+build/coverage/tests.status. verilator_coverage merges the data and writes an
+lcov trace, the exclusions of dv/coverage/exclusions.txt are taken out of the
+rtl/ records, and lcov sums lines and branches. The cover points are the names
+in the cover point table of doc/verification.rst, looked up in the merged
+data. The exit status is non-zero when the data or its status is missing, the
+tests that wrote it failed or did not finish, a figure is below the target, a
+cover point is missed, or an exclusion no longer matches its line.
 """
 import argparse
 import os
@@ -22,92 +20,15 @@ import re
 import shutil
 import subprocess
 import sys
-import time
-from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 REPO = Path(__file__).resolve().parents[1]
-# OVF_COVERAGE_ROOT passes the folder to the group processes, whose own
-# OVF_BUILD_ROOT points into it.
-BUILD = Path(os.environ.get("OVF_COVERAGE_ROOT")
-             or Path(os.environ.get("OVF_BUILD_ROOT", REPO / "build")) / "coverage")
-DATA = BUILD / "data"
-LOGS = BUILD / "logs"
 RTL = REPO / "rtl"
 EXCLUSIONS = REPO / "dv" / "coverage" / "exclusions.txt"
 PLAN = REPO / "doc" / "verification.rst"
 TARGET = 90.0
-BUILD_ARGS = "--coverage-line --coverage-user"
 LCOV_RC = ["--rc", "branch_coverage=1"]
-
-
-# ============================================================================
-# Test groups
-# ============================================================================
-def groups():
-    """The top level first, because it runs longest, then every unit folder."""
-    unit_root = REPO / "dv" / "tests" / "unit"
-    units = sorted(path.name for path in unit_root.iterdir()
-                   if path.is_dir() and any(path.glob("test_*.py")))
-    return ["top"] + units
-
-
-def group_folder(group):
-    if group == "top":
-        return REPO / "dv" / "tests" / "top"
-    return REPO / "dv" / "tests" / "unit" / group
-
-
-class Collector:
-    """pytest plugin that moves each entry's coverage.dat out of the build."""
-
-    def __init__(self, group, root):
-        self.group = group
-        self.root = root
-        self.count = 0
-
-    def pytest_runtest_logfinish(self, nodeid, location):
-        for path in sorted(self.root.rglob("coverage.dat")):
-            self.count += 1
-            path.rename(DATA / f"{self.group}_{self.count:03d}.dat")
-
-
-def collect(group):
-    """Worker: one pytest run of a group, inside its own process."""
-    import pytest
-    root = Path(os.environ["OVF_BUILD_ROOT"])
-    args = [str(group_folder(group)), "-q", "-ra", "-m", "not long", "-p", "no:cacheprovider"]
-    return int(pytest.main(args, plugins=[Collector(group, root)]))
-
-
-def run_group(group):
-    root = BUILD / "sim" / group
-    root.mkdir(parents=True, exist_ok=True)
-    env = dict(os.environ, OVF_BUILD_ROOT=str(root), OVF_COVERAGE_ROOT=str(BUILD),
-               OVF_EXTRA_BUILD_ARGS=BUILD_ARGS, PYTHONDONTWRITEBYTECODE="1")
-    start = time.monotonic()
-    with open(LOGS / f"{group}.log", "w") as log:
-        result = subprocess.run([sys.executable, __file__, "--collect", group], cwd=REPO,
-                                env=env, stdout=log, stderr=subprocess.STDOUT)
-    return group, result.returncode, time.monotonic() - start
-
-
-def run_tests(selected, jobs):
-    """Run the groups; each replaces its own data files only."""
-    DATA.mkdir(parents=True, exist_ok=True)
-    LOGS.mkdir(parents=True, exist_ok=True)
-    for group in selected:
-        for path in DATA.glob(f"{group}_*.dat"):
-            path.unlink()
-    failed = []
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        for future in as_completed([pool.submit(run_group, group) for group in selected]):
-            group, code, seconds = future.result()
-            state = "passed" if code == 0 else f"FAILED (pytest status {code})"
-            print(f"coverage: tests {group:<10} {state}, {seconds:.0f} s")
-            if code != 0:
-                failed.append(group)
-    return failed
+BUILD = Path(os.environ.get("OVF_BUILD_ROOT", REPO / "build")) / "coverage"
 
 
 # ============================================================================
@@ -259,10 +180,23 @@ def cover_hits(merged):
 # ============================================================================
 # Main
 # ============================================================================
-def check():
-    dat_files = sorted(DATA.glob("*.dat")) if DATA.is_dir() else []
+def tests_status():
+    """Why the tests that wrote the data do not count, or None when they passed."""
+    path = BUILD / "tests.status"
+    if not path.is_file():
+        raise SystemExit(f"coverage: no {path.name} in {BUILD}, run make test first")
+    text = path.read_text().strip()
+    if text == "running":
+        return "the make test run that wrote the data did not finish"
+    if text != "0":
+        return f"the make test run that wrote the data failed (pytest status {text})"
+    return None
+
+
+def check(data):
+    dat_files = sorted(data.glob("*.dat")) if data.is_dir() else []
     if not dat_files:
-        raise SystemExit(f"coverage: no coverage data in {DATA}")
+        raise SystemExit(f"coverage: no coverage data in {data}, run make test first")
     merged = BUILD / "merged.dat"
     info = BUILD / "merged.info"
     tool(["verilator_coverage", "--write", str(merged)] + [str(path) for path in dat_files])
@@ -310,32 +244,21 @@ def check():
 
 
 def main():
+    global BUILD
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--collect", help=argparse.SUPPRESS)
-    parser.add_argument("--jobs", type=int, default=min(4, os.cpu_count() or 1))
-    parser.add_argument("--group", action="append", default=[],
-                        help="run these groups only (top or a unit folder)")
-    parser.add_argument("--check-only", action="store_true", help="merge and check the data held")
+    parser.add_argument("--home", type=Path, help="folder of the data and status (build/coverage)")
     args = parser.parse_args()
-    if args.collect:
-        return collect(args.collect)
+    if args.home:
+        BUILD = args.home.resolve()
     for command in ("verilator_coverage", "lcov"):
         if not shutil.which(command):
             raise SystemExit(f"coverage: {command} is not installed")
 
-    failed = []
-    if not args.check_only:
-        selected = args.group or groups()
-        if not args.group and DATA.exists():
-            shutil.rmtree(DATA)
-        unknown = [group for group in selected if not group_folder(group).is_dir()]
-        if unknown:
-            raise SystemExit(f"coverage: no test folder for {', '.join(unknown)}")
-        failed = run_tests(selected, args.jobs)
-    ok = check()
-    if failed:
-        print(f"coverage: tests failed in {', '.join(failed)}, see {LOGS}")
-    passed = ok and not failed
+    problem = tests_status()
+    if problem:
+        print(f"coverage: {problem}")
+    ok = check(BUILD / "data")
+    passed = ok and not problem
     print(f"coverage: {'passed' if passed else 'FAILED'}")
     return 0 if passed else 1
 

@@ -4,16 +4,21 @@
 # ----------------------------------------------------------------------------
 """Run the rows of dv/mutants/mutants.tsv.
 
-Each row is applied to its own copy of the tree in build/mutants/<id>/ by exact
+Each distinct test command of the selected rows first runs on an unmutated
+copy in build/mutants/baseline_<n>/. A row whose command fails there, or
+passes no pytest entry, is "baseline failed" and is not mutated, because a
+test that does not run or fails already would kill every mutant. Each other
+row is applied to its own copy of the tree in build/mutants/<id>/ by exact
 replacement of its old text on its line, and its test command runs there. A
 failing test (a testbench cycle watchdog included) kills the mutant. A mutant
 that does not build, whose line is gone, or whose test runs past the wall-clock
 limit is undecided, never killed. Results go to build/mutants/results.tsv. The
-exit status is non-zero when a selected mutant survives or is undecided.
-OVF_BUILD_ROOT moves build/ to another folder.
+exit status is non-zero when a selected mutant survives, is undecided or has a
+failed baseline. OVF_BUILD_ROOT moves build/ to another folder.
 """
 import argparse
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -140,6 +145,46 @@ def builds(tree, folder, log):
     return result.returncode == 0
 
 
+def passed_entries(log_path):
+    """pytest entries passed, or None when a test failed or no summary was printed."""
+    text = log_path.read_text(errors="replace") if log_path.is_file() else ""
+    summaries = [line for line in text.splitlines()
+                 if re.search(r"\b\d+ (passed|failed|errors?|skipped|deselected|xfailed)\b", line)
+                 and " in " in line]
+    if not summaries:
+        return None
+    last = summaries[-1]
+    if re.search(r"\b\d+ (failed|errors?|xpassed)\b", last):
+        return None
+    found = re.search(r"\b(\d+) passed\b", last)
+    return int(found.group(1)) if found else 0
+
+
+def run_baseline(number, command, timeout):
+    """Run one test command on an unmutated copy; return (ok, reason, seconds)."""
+    name = f"baseline_{number}"
+    tree = BUILD / name
+    copy_tree(tree)
+    log_path = BUILD / f"{name}.log"
+    env = dict(os.environ, PYTHONDONTWRITEBYTECODE="1", OVF_BUILD_ROOT=str(tree / "build"))
+    start = time.monotonic()
+    with open(log_path, "w") as log:
+        log.write(f"$ {command}\n")
+        log.flush()
+        try:
+            result = subprocess.run(command, shell=True, cwd=tree, env=env, stdout=log,
+                                    stderr=subprocess.STDOUT, timeout=timeout)
+        except subprocess.TimeoutExpired:
+            return False, "timeout", time.monotonic() - start
+    elapsed = time.monotonic() - start
+    passed = passed_entries(log_path)
+    if result.returncode != 0:
+        return False, f"exit status {result.returncode}", elapsed
+    if not passed:
+        return False, "no test passed", elapsed
+    return True, f"{passed} passed", elapsed
+
+
 def run_row(row, timeout):
     tree = BUILD / row["id"]
     copy_tree(tree)
@@ -209,9 +254,31 @@ def main():
 
     waived = waivers()
     BUILD.mkdir(parents=True, exist_ok=True)
+    proved = equivalence_rows()
+    commands = sorted({row["test"] for row in rows
+                       if row["id"] not in waived and row["id"] not in proved})
+
+    # The baselines are queued ahead of every row, so a row that waits for
+    # its baseline never holds up one that has not started.
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = list(pool.map(
-            lambda row: ("waived", 0.0) if row["id"] in waived else run_row(row, args.timeout), rows))
+        baselines = {command: pool.submit(run_baseline, number, command, args.timeout)
+                     for number, command in enumerate(commands)}
+
+        def outcome(row):
+            if row["id"] in waived:
+                return "waived", 0.0
+            if row["id"] not in proved and not baselines[row["test"]].result()[0]:
+                return "baseline failed", 0.0
+            return run_row(row, args.timeout)
+
+        futures = [pool.submit(outcome, row) for row in rows]
+        for number, command in enumerate(commands):
+            ok, reason, seconds = baselines[command].result()
+            print(f"baseline_{number}  {'passed' if ok else 'FAILED'} ({reason}, {seconds:.0f} s): "
+                  f"{command}")
+            if ok and not args.keep:
+                shutil.rmtree(BUILD / f"baseline_{number}", ignore_errors=True)
+        outcomes = [future.result() for future in futures]
 
     lines = ["id\tunit\tclass\toperator\tresult\tseconds"]
     counts = {}

@@ -3,6 +3,8 @@
 # ----------------------------------------------------------------------------
 import fcntl
 import os
+import re
+import uuid
 from contextlib import contextmanager
 from pathlib import Path
 
@@ -16,6 +18,16 @@ TEST_SIZE = {"N_BEAM": 4, "N_CHAN": 64, "N_DM": 128, "STREAM_WORDS": 6144}
 SIM_WAIVERS = ["-Wno-fatal", "-Wno-DECLFILENAME", "-Wno-UNUSEDPARAM", "-Wno-UNUSEDSIGNAL"]
 
 BASE_BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique", "-O2"]
+
+# Coverage builds
+# OVF_COVERAGE_DATA names a folder. Every build then adds these options and
+# every run writes its own data file there, for make coverage to merge.
+COVERAGE_BUILD_ARGS = ["--coverage-line", "--coverage-user"]
+
+
+def coverage_data():
+    folder = os.environ.get("OVF_COVERAGE_DATA", "").strip()
+    return Path(folder).absolute() if folder else None
 
 
 def read_filelist(name):
@@ -89,8 +101,7 @@ def build_sim(toplevel, filelists, build_name, parameters=None, extra_sources=()
 
     public_modules limits VPI access to the signals of the given modules.
     timing=False leaves out --timing, which a bench without delays in HDL
-    does not need. OVF_EXTRA_BUILD_ARGS adds Verilator options (coverage,
-    tracing).
+    does not need. OVF_EXTRA_BUILD_ARGS adds Verilator options (tracing).
     """
     sources, includes = [], []
     for filelist in filelists:
@@ -103,6 +114,8 @@ def build_sim(toplevel, filelists, build_name, parameters=None, extra_sources=()
     if public_modules:
         runner.public_control = _public_control(build_dir, public_modules)
     args = list(BASE_BUILD_ARGS) + (["--timing"] if timing else []) + SIM_WAIVERS
+    if coverage_data() is not None:
+        args += COVERAGE_BUILD_ARGS
     args += os.environ.get("OVF_EXTRA_BUILD_ARGS", "").split()
     with build_lock(build_dir):
         runner.build(
@@ -138,6 +151,14 @@ def run_sim(toplevel, test_module, build_name, testcase=None, seed=1, plusargs=(
     work.mkdir(parents=True, exist_ok=True)
     runner = _Verilator()
     results_xml = work / "results.xml" if run_dir is not None else None
+
+    # One data file a run, because several runs share a build folder
+    data = coverage_data()
+    if data is not None:
+        data.mkdir(parents=True, exist_ok=True)
+        label = re.sub(r"[^\w.-]+", "_", f"{build_name}-{testcase or 'all'}-{seed}")
+        plusargs = [f"+verilator+coverage+file+{data / f'{label}-{uuid.uuid4().hex[:8]}.dat'}"] \
+            + list(plusargs)
     try:
         results = runner.test(
             test_module=test_module,

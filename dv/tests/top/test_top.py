@@ -1025,7 +1025,7 @@ def top_param(testcase):
     if testcase in LONG_TESTS:
         marks.append(pytest.mark.long)
     if testcase in KNOWN_FAILING:
-        marks.append(pytest.mark.xfail(reason=KNOWN_FAILING[testcase], strict=False,
+        marks.append(pytest.mark.xfail(reason=KNOWN_FAILING[testcase], strict=True,
                                        raises=ScenarioFailure))
     return pytest.param(testcase, marks=marks, id=testcase)
 
