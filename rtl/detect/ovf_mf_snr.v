@@ -88,6 +88,7 @@ module ovf_mf_snr #(
   reg     [RSQ_SHIFT_W-1:0] sn_shift_pipe[  S_RSQ+1:S_FULL];
   reg     [      BOX_W-1:0] sn_box_pipe  [ S_BEST+1:S_FULL];
   integer                   stage;
+  integer                   box_stage;
 
   always @(posedge clk) begin
     sn_mean_pipe[S_IN+1] <= sn_mean;
@@ -231,8 +232,8 @@ module ovf_mf_snr #(
 
   always @(posedge clk) begin
     sn_box_pipe[S_BEST+1] <= sn_cand_s14[BOX_W-1:0];
-    for (stage = S_BEST + 2; stage <= S_FULL; stage = stage + 1) begin
-      sn_box_pipe[stage] <= sn_box_pipe[stage-1];
+    for (box_stage = S_BEST + 2; box_stage <= S_FULL; box_stage = box_stage + 1) begin
+      sn_box_pipe[box_stage] <= sn_box_pipe[box_stage-1];
     end
   end
 
