@@ -49,6 +49,8 @@ macro halo                2 um by 2 um
 hold repair margin        20 ps (``HOLD_SLACK_MARGIN``)
 hold buffer allowance     100% of the instance count on ovf_dma, 20% elsewhere
 state memory core         55% utilization, aspect ratio 0.5 (height to width)
+flop-memory units         30% utilization, placement density 0.45, one site of padding
+                          on each side of every cell (ovf_ingest, ovf_norm_stats)
 ========================  =============================================================
 
 The state memory's 16 fakeram7_2048x39 macros are 166.6 um high, so on a square core two rows of them need about 341 um of height and the core grows to about 141,000 um^2. Its flat core of about 455 um by 228 um (102,754 um^2) takes them in one row and leaves a band for the cells.

@@ -23,6 +23,7 @@ dma.py         host-ring protocol checker                                      b
 top.py         whole block from packets to triggers and records                bit-exact
 stimulus.py    Gaussian noise spectra with dispersed pulses                    float64
 search.py      float64 pulse optimum, expected false events                    float64
+loss.py        one beam's search chain with any stage made exact               float64
 =============  ==============================================================  ==========
 
 Plan compiler

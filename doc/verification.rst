@@ -16,10 +16,10 @@ Model                  Behaviour
 =====================  ==========================================================================
 AxisSource             spectra from prepared beat lists, random source gaps, full-rate pacing
 ApbMaster              APB4 reads and writes, PSLVERR returned and checked
-AxiWriteSlave          host memory, random AWREADY, WREADY and BVALID, response delays and errors,
-                       address and response times for the ring checker, reset with the block, and
-                       optionally stalls of each channel on their own, long response delays, BVALID
-                       held until BREADY and checks of the AW and W handshakes
+AxiWriteSlave          host memory, random AWREADY, WREADY and BVALID, BVALID held with its response
+                       until BREADY, response delays and errors, address and response times for the
+                       ring checker, reset with the block, and optionally stalls of each channel on
+                       their own, long response delays and checks of the AW and W handshakes
 TriggerMonitor         every ``trig_valid`` cycle with its payload
 HandshakeMonitor       accepted beats of a valid/ready bus (``dec_job``, and ``eng_tr`` in a window)
 WriteMonitor           every write of the job buffer (``dec_jb``)
@@ -28,9 +28,9 @@ WriteMonitor           every write of the job buffer (``dec_jb``)
 Top-level tests
 ===============
 
-Every scenario is one cocotb test and one pytest entry. The first entry builds ``ovf_top`` once, and the selected scenarios then run as parallel simulator processes from that build, longest first, each in its own folder under ``build/top/runs``. ``OVF_TOP_JOBS`` sets the number of processes (by default the number of cores, at most eight), and ``OVF_BUILD_ROOT`` moves the build folder, so that two runs with different roots never share a build. Only the signals of ``ovf_top`` itself are public to VPI, through a Verilator control file written by the build helper, because the runner's default of making every signal public slows the model almost fourfold. Each scenario carries a cycle watchdog of twice its simulated length.
+Every scenario is one cocotb test and one pytest entry. The first entry builds ``ovf_top`` once, and the selected scenarios then run as parallel simulator processes from that build, longest first, each in its own folder under ``build/top/runs``. ``OVF_TOP_JOBS`` sets the number of processes (by default the number of cores, at most eight), and ``OVF_BUILD_ROOT`` moves the build folder, so that two runs with different roots never share a build. Only the signals of ``ovf_top`` itself are public to VPI, through a Verilator control file written by the build helper, because the runner's default of making every signal public slows the model almost fourfold. Each scenario carries a cycle watchdog of twice its simulated length. A scenario that searches commits the deployed register values of the interface specification (section Deployed values) with its own beams, resolutions and thresholds, and loads SEED and FACTOR compiled for the deployed gain.
 
-The table below gives each scenario with its traffic, its simulated length and its wall time in the last run. Every scenario with pulses checks each pulse it can find for a trigger within 64 rounds and for the reported point (the record, or the trigger where the cluster has not closed) within one trial in DM and one sample in time at the reported resolution. Where the plan's trials are closer than one sample of delay (the 31-sample plan of the shorter scenarios has 0.24 samples per trial), one sample of delay at the reported resolution stands for the trial, because no plan resolves DM more finely than that. The wall times were measured with four or five scenarios in parallel on a machine whose load stayed between 50 and 70, where each process got about 12% of a core, so they are about eight times what an idle machine gives. The longest scenario of ``make test`` (``test_pulses_full_rate``, 2.8 million cycles) needs about 190 s of CPU time with the reference model included, and ``test_sensitivity_grid`` (10.8 million cycles) about 700 s, which is why it stays in ``make test-long``.
+The table below gives each scenario with its traffic, its simulated length and its wall time. Every scenario with pulses checks each pulse it can find for a trigger within 64 rounds and for the reported point (the record, or the trigger where the cluster has not closed) within one trial in DM and one sample in time at the reported resolution. Where the plan's trials are closer than one sample of delay (the 31-sample plan of the shorter scenarios has 0.24 samples per trial), one sample of delay at the reported resolution stands for the trial, because no plan resolves DM more finely than that. The wall times were measured with four or five scenarios in parallel on a machine whose load stayed between 50 and 70, where each process got about 12% of a core, so they are about eight times what an idle machine gives. They were measured on earlier RTL, the grid rows before the run-centre estimate and every other row before the deployed register values and the carried rounding, and were not measured again. The longest scenario of ``make test`` (``test_pulses_full_rate``, 2.8 million cycles) needs about 190 s of CPU time with the reference model included, and ``test_sensitivity_grid`` (10.8 million cycles) about 700 s, which is why it stays in ``make test-long``.
 
 ==============================  ===================================================================  ======  ==========
 Test                            Traffic                                                              Rounds  Wall time
@@ -74,7 +74,7 @@ Trigger latency
 
 ``Bench.check_pulses`` measures the latency of each pulse from the round that completes the pulse at the resolution of its trigger to the first trigger that matches the pulse in beam, DM and time. It logs the largest value in spectra, so every scenario that checks pulses reports it. ``Bench.check_trigger_latency`` checks the third invariant on every trigger, including those of noise. The model gives each trigger the round of its cluster's peak point, which is the crossing of the trigger threshold that the trigger answers, and every block trigger, paired in order with the model trigger of equal payload, must come within 64 spectra of that round. Every cluster whose peak reaches the trigger threshold triggers in the model, and ``Bench.check_triggers`` requires the same triggers from the block. The grid and false-alarm scenarios run this check. The bound is taken from the peak and not from the first crossing, because a dispersed pulse already crosses the threshold at partial sweeps while it is still arriving, and a wide one does so for longer than the bound.
 
-The table below gives the figures of the grid runs. The first two rows were measured on the RTL that reported each point's own trial, and the next two on the RTL with the run-centre estimate, all with the matched-filter and normalizer settings at their reset values. The last two come from the reference model with the run-centre estimate, the deployed register values and the matched filter's S/N from the largest product. Model figures stand for the RTL's because the block's records equal the model's in every grid run, but the latency needs the RTL.
+The table below gives the figures of the grid runs. The first two rows were measured on the RTL that reported each point's own trial, and the next two on the RTL with the run-centre estimate, all with the matched-filter and normalizer settings at their reset values. The last two come from the reference model with the run-centre estimate, the deployed register values and the matched filter's S/N from the largest product. No row includes the carried rounding of the requantizer and the decimator. Model figures stand for the RTL's because the block's records equal the model's in every grid run, but the latency needs the RTL.
 
 =========================  ============  =====  ======  ==========  ===  ==========  =======  ==============================
 Configuration              Order         Mean   Lowest  Below 0.75  Off  No trigger  Latency  Source
@@ -87,7 +87,7 @@ run centre, deployed       narrow first  0.920  0.777   0 of 38     3    3      
 run centre, deployed       shuffled      0.864  0.000   3 of 38     7    7           \-       model
 =========================  ============  =====  ======  ==========  ===  ==========  =======  ==============================
 
-Two block limitations set these figures. Pulses of a beam that follow a bright or wide pulse within about 32 samples of the coarse resolution that found it are merged into its cluster and get no record or trigger of their own. The widest box of that resolution holds the earlier pulse for 32 of its samples (256 rounds at x8), so points keep crossing THRESH.CAND over a widening DM span and link within LINK_T. The shuffled order puts a delay-30 and a delay-6 pulse of beam 2 behind the delay-90 bright pulse, whose record spans delays 2 to 252 and 240 rounds after its estimate, and the low-DM pulse of delay 16 on beam 1 behind the delay-40 bright pulse. With the reset values the same happens in the narrow-first order to the low-DM pulse of delay 12 and width 16 on beam 2, which scores 0.347 from a stray record. A maximum over time in the peak finder (a point at least its trial's S/N of the stream's previous step), tried in the model, clears that case but not the shuffled ones, because on the falling plateau of a wide box some trial of the wide DM span still meets its previous step at nearly every step. Apart from merged pulses the lowest ratio is 0.76 to 0.80. The other limitation is the estimate point, which is up to 3 trials or 2 samples off for the other pulses counted under Off.
+Two block limitations set these figures. Pulses of a beam that follow a bright or wide pulse within about 32 samples of the coarse resolution that found it are merged into its cluster and get no record or trigger of their own. The widest box of that resolution holds the earlier pulse for 32 of its samples (256 rounds at x8), so points keep crossing THRESH.CAND over a widening DM span and link within LINK_T. The shuffled order puts a delay-30 and a delay-6 pulse of beam 2 behind the delay-90 bright pulse, whose record spans delays 2 to 252 and 240 rounds after its estimate, and the low-DM pulse of delay 16 on beam 1 behind the delay-40 bright pulse. With the reset values the same happens in the narrow-first order to the low-DM pulse of delay 12 and width 16 on beam 2, which scores 0.347 from a stray record. The peak finder's test over time (a point at least its trial's S/N at the stream's previous step), first tried in the model, clears that case but not the shuffled ones, because on the falling plateau of a wide box some trial of the wide DM span still meets its previous step at nearly every step. Apart from merged pulses the lowest ratio is 0.76 to 0.80. The other limitation is the estimate point, which is up to 3 trials or 2 samples off for the other pulses counted under Off.
 
 Host ring stress
 ----------------
@@ -151,7 +151,7 @@ These builds held no bound checker. The top build now compiles every checker of 
 Checks
 ======
 
-The table below maps each requirement and corner case to the test that covers it and gives its state. "Model" means the check runs against the reference model only. "Written" means the top-level test exists but has not yet finished a run on the RTL. Where a test fails on a target while the RTL equals the model bit for bit, the state says so.
+The table below maps each requirement and corner case to the test that covers it and gives its state. "Model" means the check runs against the reference model only. "Expected failure" means that the test is marked as a strict expected failure. A top-level scenario so marked (``dv/tests/top/test_top.py``) is listed with its measured figures among the README's known issues, and a review finding with its reason in the design review.
 
 =========================================================  ====================================================  ==================
 Requirement or case                                        Test                                                  State
@@ -162,54 +162,64 @@ ring lengths, fit check, plan fields, APB list             test_plan.py         
 ring length codes above 2^10 and 3 x 2^9 suppressed        test_fdmt.py test_long_ring_codes_suppressed          passing
 SEED and FACTOR against simulated zero-DM noise            test_plan.py test_seed_matches_simulated_noise        passing
 loss chain equals the matched filter, exact chain optimum  test_loss.py                                          passing
+carried rounding of the requantizer and the decimator      test_frontend.py test_requantize_carry_worked,        passing (model)
+                                                           test_requantize_carry_cancels,
+                                                           test_decimator_carry_worked
+SEED and FACTOR with the carried roundings                 test_plan.py test_box_variances_carry                 passing
+centre trial, run floor and reach, test over the           test_estimate.py                                      passing (model)
+previous step, centre in trigger and record
+estimate rule review findings ER-1 to ER-7                 test_estimate_review.py                               expected failure
+                                                                                                                 (model), 9 cases
 rsqrt error bound                                          test_frontend.py test_rsqrt_error_bound               passing
 every spectrum enters dedispersion once per resolution     Bench.check_jobs (descriptors and samples), all       passing in every
                                                            traffic tests                                         scenario
-the integer transform equals the model's                   Bench.check_trials in a window of warm steps          passing (144 blocks
-                                                                                                                 at full rate)
+the integer transform equals the model's                   Bench.check_trials in a window of warm steps          passing on earlier
+                                                                                                                 RTL (144 blocks at
+                                                                                                                 full rate)
 a trigger follows each crossing within its bound           Bench.check_triggers and check_pulses, and            triggers equal
                                                            check_trigger_latency in test_sensitivity_grid,       the model's in
-                                                           test_sensitivity_grid_shuffled and                    every scenario,
-                                                           test_false_alarm_rate                                 latency after the
+                                                           test_sensitivity_grid_shuffled and                    every scenario.
+                                                           test_false_alarm_rate                                 On earlier RTL,
+                                                                                                                 latency after the
                                                                                                                  peak at most 35.5
                                                                                                                  spectra (shuffled
                                                                                                                  grid) and 20.3
                                                                                                                  (noise)
-four beams at full rate, random DMA backpressure,          test_pulses_full_rate                                 passing, input
-no spectrum dropped                                                                                              counters zero
-trigger within 64 spectra of the completing spectrum       Bench.check_pulses in every scenario with pulses      15 of 16 at full
-                                                                                                                 rate, largest
-                                                                                                                 18.9 spectra, grid
-                                                                                                                 35.5
-arrival time to one sample and DM to one trial at the      Bench.check_accuracy in every scenario with pulses    failing in four
-resolution of the reported point                                                                                 scenarios, 1 of 16
-                                                                                                                 at full rate
-sensitivity grid, mean 90% and floor 75% of the optimum    test_sensitivity_grid,                                failing, mean
-                                                           test_sensitivity_grid_shuffled                        0.901 and 0.850,
-                                                                                                                 pulses merged
-                                                                                                                 into earlier ones
-bright wide and low-DM wide pulses at 75%                  test_sensitivity_grid,                                failing, a low-DM
-                                                           test_sensitivity_grid_shuffled                        pulse merged into
-                                                                                                                 an earlier one
-false events on Gaussian noise within a factor of two      test_false_alarm_rate                                 passing, 129
-                                                                                                                 events against
-                                                                                                                 100 expected
-pulse straddling a decimation boundary                     test_decimation_boundary                              failing on S/N and
-                                                                                                                 DM (5.1), RTL
-                                                                                                                 equals the model
-broadband burst at DM 0 on a real pulse                    test_dm0_burst_on_pulse                               failing, two DM
-                                                                                                                 misses, RTL
-                                                                                                                 equals the model
+four beams at full rate, random DMA backpressure,          test_pulses_full_rate                                 expected failure,
+no spectrum dropped                                                                                              see the README's
+                                                                                                                 known issues
+trigger within 64 spectra of the completing spectrum       Bench.check_pulses in every scenario with pulses      expected failure
+                                                                                                                 in the scenarios
+                                                                                                                 of the README's
+                                                                                                                 known issues
+arrival time to one sample and DM to one trial at the      Bench.check_accuracy in every scenario with pulses    expected failure
+resolution of the reported point                                                                                 in the scenarios
+                                                                                                                 of the README's
+                                                                                                                 known issues
+sensitivity grid, mean 90% and floor 75% of the optimum    test_sensitivity_grid,                                expected failure,
+                                                           test_sensitivity_grid_shuffled                        see the README's
+                                                                                                                 known issues
+bright wide and low-DM wide pulses at 75%                  test_sensitivity_grid,                                expected failure,
+                                                           test_sensitivity_grid_shuffled                        see the README's
+                                                                                                                 known issues
+false events on Gaussian noise within a factor of two      test_false_alarm_rate                                 passing on earlier
+                                                                                                                 RTL, 129 events
+                                                                                                                 against 100
+                                                                                                                 expected
+pulse straddling a decimation boundary                     test_decimation_boundary                              expected failure,
+                                                                                                                 see the README's
+                                                                                                                 known issues
+broadband burst at DM 0 on a real pulse                    test_dm0_burst_on_pulse                               expected failure,
+                                                                                                                 see the README's
+                                                                                                                 known issues
 input gap in a sweep, GAP flag in records                  test_gaps_and_restart                                 passing
 DM-plan change with sweeps in flight                       test_plan_change_in_flight                            passing
 beam re-enabled from sleep                                 test_beam_sleep_and_wake                              passing
 commit with every beam disabled                            test_commit_rules                                     passing
 beams enabled after reset without a plan swap              test_beams_without_plan                               passing
-second pulse at one DM 96 spectra after the first          test_repeat_pulse                                     failing, 3 of 8
-                                                                                                                 pulses 2 to 3
-                                                                                                                 trials off at x1,
-                                                                                                                 RTL equals the
-                                                                                                                 model
+second pulse at one DM 96 spectra after the first          test_repeat_pulse                                     expected failure,
+                                                                                                                 see the README's
+                                                                                                                 known issues
 committed threshold against a later shadow write           test_commit_rules                                     passing
 second commit while pending, plan write while pending      test_commit_rules                                     passing
 register reset values and access types                     test_register_reset_and_access                        passing
@@ -218,13 +228,10 @@ reset alone and in mid-traffic, outputs low and known in   test_reset_release, t
 reset, ready from the second cycle after it, APB access                                                          can show only in
 in the first cycle after it                                                                                      a four-state
                                                                                                                  simulator
-DMA ring nearly full, four bursts outstanding, error       test_dma_ring_and_errors                              ring checks
-response in mid-stream, random backpressure                                                                      passing (four
-                                                                                                                 outstanding, ring
+DMA ring nearly full, four bursts outstanding, error       test_dma_ring_and_errors                              passing (four
+response in mid-stream, random backpressure                                                                      outstanding, ring
                                                                                                                  full, error
-                                                                                                                 clear), 2 of 20
-                                                                                                                 pulses 1.2 samples
-                                                                                                                 off in DM
+                                                                                                                 clear)
 every trial above the candidate threshold                  test_every_trial_crosses                              passing
 host ring under random AW, W and B stalls, software        test_top_host.py test_host_ring_stress, seeds 1 to 6  passing
 moving DMA_RD_IDX, counters and interrupts over APB
@@ -243,19 +250,23 @@ DR-1   test_gaps_and_restart, restart at 0                         passing
 DR-2   test_gaps_and_restart, lost packet and silent beam          passing
 DR-3   test_frontend.py test_normalizer_follows_level_step         passing (model)
 DR-4   test_beam_sleep_and_wake                                    passing
-DR-5   test_sensitivity_grid and test_sensitivity_grid_shuffled,   bright wide pulses at 0.84 to 0.94 in
-       bright wide pulses                                          both orders
-DR-6   test_sensitivity_grid and test_sensitivity_grid_shuffled,   failing, a low-DM pulse merged into an
-       low-DM wide pulses, test_false_alarm_rate by DM range       earlier pulse's cluster in each order,
-                                                                   every DM range within a factor of two
+DR-5   test_sensitivity_grid and test_sensitivity_grid_shuffled,   expected failure, see the README's
+       bright wide pulses                                          known issues
+DR-6   test_sensitivity_grid and test_sensitivity_grid_shuffled,   expected failure in both grid
+       low-DM wide pulses, test_false_alarm_rate by DM range       orders, see the README's known
+                                                                   issues. Every DM range within a
+                                                                   factor of two on earlier RTL
 DR-7   test_dma_ring_and_errors                                    passing, four outstanding reached
 DR-8   test_commit_rules                                           passing
 DR-9   test_commit_rules                                           passing
-DR-10  wall time of each top test                                  measured (section 2)
+DR-10  wall time of each top test                                  measured on earlier RTL
+                                                                   (section 2)
 DR-11  synthesis report                                            outside this plan
 DR-12  test_every_trial_crosses                                    passing
-DR-13  test_pulses_full_rate, longest TREADY stall logged          passing, CNT_STALL zero
-SR-1   test_pulses_full_rate (trigger from the held peak)          passing, triggers equal the model's
+DR-13  test_pulses_full_rate, longest TREADY stall logged          expected failure, see the README's
+                                                                   known issues
+SR-1   test_pulses_full_rate (trigger from the held peak)          expected failure, see the README's
+                                                                   known issues
 SR-2   test_beam_sleep_and_wake (warm flag at the trial bus)       passing
 SR-3   test_commit_rules                                           passing
 SR-4   unit test of the normalizer                                 outside this plan
@@ -266,17 +277,17 @@ SR-6   unit test of the DMA                                        outside this 
 Findings of the model runs
 ==========================
 
-These runs used the plan compiler before it corrected the rounding of its children at every merge, when the largest path delay error was 1.35 samples. The plan tests now give 0.99 samples (largest) and 0.28 samples (mean) at the test size. The figures of the RTL on the current plan are in the Checks table.
+The runs of this section were made before the rounding-error carry and the Q7.8 zero-DM mean entered the RTL and the bit-exact model, and were not repeated since. The grid figures are given under Trigger latency and the state of every target in the Checks table. The plan tests (``test_plan.py``, ``make test``) give a largest path delay error of 0.99 samples and a mean of 0.28 samples at the test size.
 
 Sensitivity
 -----------
 
-The grid of ``test_sensitivity_grid`` run through the model gives a mean ratio of about 0.78 of the float64 optimum, with about ten of forty pulses below 0.75. Narrow pulses lose 15 to 25% to the plan's integer path delays (the largest path delay error was 1.35 samples) and to 4-bit requantization. Wide pulses lose more when an earlier pulse of the same beam has passed through the matched filter's history less than about 2^MF_SHIFT steps before, because its clipped values raise the trial variance and shift the mean near its DM. Low-DM wide pulses keep only the edges of the pulse after zero-DM subtraction, which a boxcar matches poorly. The straddling pulses of ``test_decimation_boundary`` reach 0.72 to 0.80 when narrow and 0.48 to 0.80 when wide.
+The losses of the weakest grid pulses and of the straddling pulses of ``test_decimation_boundary`` are attributed to the stages of the chain below. With the block arithmetic before the carry (``loss_table.py``), these thirteen pulses reach a mean of 0.836 of the float64 optimum and a lowest of 0.55, the boundary pulses of widths 2 and 4 a mean of 1.007 and those of widths 48 and 96 a mean of 0.674. The wide pulses at low DM lose most, to the roundings that zero-DM subtraction does not cancel.
 
 Loss attribution
 ----------------
 
-``dv/tests/top/loss_table.py`` runs the eight pulses of ``test_decimation_boundary`` and the five weakest pulses of the sensitivity grid with template scaling (``grid_scenario(scaling="template")``) through the search chain of ``ovfmodel.loss``. With every stage at its block arithmetic the chain equals the model's matched filter bit for bit (``test_loss.py``). A setting replaces stages by their exact float counterparts: the generator's mean and sigma in the normalizer, no RFI excision, the exact zero-DM mean, no rounding or clamp in the requantizer and in the decimator, nearest-sample delays, and in the matched filter the true trial mean and variance, a float reciprocal and float factors, or the true spread of every box. True statistics are measured on 8,192 rounds of noise through the same chain. A ratio is the best live S/N within the optimum's window over the float64 optimum. The table below gives the means with NORM_CTRL.SHIFT = 8 and a gain of 1.5 (``loss_table.py NORM_CTRL=0x608``). "Only" rows keep one stage at its block arithmetic and make the others exact.
+``dv/tests/top/loss_table.py`` runs the eight pulses of ``test_decimation_boundary`` and the five weakest pulses of the sensitivity grid with template scaling (``grid_scenario(scaling="template")``) through the search chain of ``ovfmodel.loss``. With every stage at its block arithmetic, which includes the carry and the Q7.8 zero-DM mean, the chain equals the model's matched filter bit for bit (``test_loss.py``). A setting replaces stages by their exact float counterparts: the generator's mean and sigma in the normalizer, no RFI excision, the exact zero-DM mean, no rounding or clamp in the requantizer and in the decimator, nearest-sample delays, and in the matched filter the true trial mean and variance, a float reciprocal and float factors, or the true spread of every box. True statistics are measured on 8,192 rounds of noise through the same chain. A ratio is the best live S/N within the optimum's window over the float64 optimum. The table below gives the means with NORM_CTRL.SHIFT = 8 and a gain of 1.5 (``loss_table.py NORM_CTRL=0x608``), measured before the carry. "Only" rows keep one stage at its block arithmetic and make the others exact.
 
 =====================  ===========  ===========  ===========  =====  ======
 Setting                Boundary,    Boundary,    Grid, five   Mean   Lowest
@@ -304,31 +315,31 @@ only matched filter    1.005        0.758        0.891        0.885  0.69
 
 With every stage exact the chain reaches the optimum, which checks the substitutes. The narrow pulses lose nothing that the table resolves. The wide pulses at low DM lose to three roundings: the Q7.4 zero-DM mean, the 4-bit requantizer and the decimator's requantizer each cost 17 to 21% of the wide boundary pulses' S/N in an otherwise exact chain, the normalizer 8% and the path delays nothing. Zero-DM subtraction cancels most of the Gaussian noise of a wide box at low DM but none of these roundings, so they make up most of that box's noise. For the width-96 pulse at x4, trial 13 and width 24 the rounding variance is 2.2 times the Gaussian residual. Making one stage of the block exact therefore gains little while the other roundings remain.
 
-True matched-filter statistics lower the ratios (mean 0.785 against 0.836). SEED and FACTOR leave out the decimator's rounding, so the block underestimates the noise of low-DM boxes at x2 and coarser and reports their S/N high, by 6% on average over the thirteen pulses and by 14% for the wide boundary pulses.
+True matched-filter statistics lower the ratios (mean 0.785 against 0.836). SEED and FACTOR then left out the decimator's rounding, so the block underestimated the noise of low-DM boxes at x2 and coarser and reported their S/N high, by 6% on average over the thirteen pulses and by 14% for the wide boundary pulses. The tables now count the carried roundings of both stages (reference model, section Matched-filter tables).
 
 A gain of 2.0 instead of 1.5 lowers the rounding noise against the signal. In the same chain it raises the mean over the thirteen pulses from 0.836 to 0.875 and the lowest from 0.55 to 0.67, and from 0.771 to 0.825 with true box spreads, with the narrow pulses unchanged. It is not deployed, because on the RTL and the model it moves the reported DM of two width-12 pulses at x1 in ``test_beam_sleep_and_wake`` by two trials, and it lets the leading edge of the width-48 pulse in ``test_decimation_boundary`` trigger 22 rounds before the pulse ends. Raising NORM_CTRL.SHIFT from 8 to 12 changes no boundary pulse's S/N by more than 0.3 in the model, because a pulse 420 to 570 spectra after the blank still meets the normalizer's warm-up shift of 8 or 9.
 
-The rounding-error carry and the Q7.8 zero-DM mean of the interface specification (section Zero-DM subtraction and requantization) answer the three roundings. The loss chain with ``carry=True`` and an exact zero-DM mean, at a gain of 2.0, gives the thirteen pulses a mean of 0.968 and a lowest of 0.87 with true box spreads (0.825 and 0.56 without them). With the Q7.4 mean kept the boundary pulses reach only 0.866 and 0.69. These runs cover the model chain only. The RTL, the bit-exact model and the plan compiler's noise model do not have the carry yet, and a gain of 1.5 with the carry was not run.
+The rounding-error carry and the Q7.8 zero-DM mean of the interface specification (section Zero-DM subtraction and requantization) answer the three roundings. The loss chain with ``carry=True`` and an exact zero-DM mean, at a gain of 2.0, gives the thirteen pulses a mean of 0.968 and a lowest of 0.87 with true box spreads (0.825 and 0.56 without them). With the Q7.4 mean kept the boundary pulses reach only 0.866 and 0.69. These runs cover the loss chain only, before the carry entered the RTL, the bit-exact model and the plan compiler's noise model. A gain of 1.5 with the carry, which the block deploys, was not run in the loss chain, so the figures of this paragraph do not stand for the block.
 
 Accuracy
 --------
 
-With the full-range plan and the reset matched-filter settings, the full-rate scenario misses 2 of 16 pulses in the model, each by 1.4 to 1.5 trials (and one also by two samples in time, for a pulse whose last sample holds only 3% of a sample). The plan's path delay error of up to 1.35 samples and the flat top of the S/N over DM for a box wider than the pulse account for both. The first verifier's scenario missed about half of 24 pulses because its short-DM plan spaced trials 0.24 samples apart and its matched-filter shift of 4 let noise in the running mean inflate wide boxes.
+With the full-range plan, the reset matched-filter settings and the plan compiler before it corrected the rounding of its children at every merge (largest path delay error 1.35 samples), the full-rate scenario missed 2 of 16 pulses in the model, each by 1.4 to 1.5 trials (and one also by two samples in time, for a pulse whose last sample holds only 3% of a sample). The path delay error and the flat top of the S/N over DM for a box wider than the pulse account for both. The peak finder's centre trial was added for the flat top, and this scenario has not been run on the model with it. A short-DM plan that spaces trials 0.24 samples apart, with a matched-filter shift of 4, missed about half of 24 pulses, because noise in the running mean inflated wide boxes.
 
 False events
 ------------
 
-At 1,200 rounds of noise and the threshold at which the float64 search expects 100 events (3.74), the model reports about 146 events, within a factor of two. The split by delay (below 16, 16 to 63, 64 and above) is 37, 32 and 77 against 16, 20 and 64, so the lowest range fails. The floor shift in the matched filter's mean update accounts for most of the excess, because replacing it with rounding gives 23 events in that range.
+At 1,200 rounds of noise and the threshold at which the float64 search expects 100 events (3.74), the model reported about 146 events, within a factor of two, while the matched filter's mean update took the floor of the shifted step. The split by delay (below 16, 16 to 63, 64 and above) was 37, 32 and 77 against 16, 20 and 64, so the lowest range failed. Rounding the step instead gave 23 events in that range, and the mean update now rounds (interface specification, section Matched filter). ``test_false_alarm_rate`` measured 129 events on the RTL of an earlier release, before the deployed register values and the carried rounding, with every DM range within a factor of two.
 
 Coverage
 ========
 
-``make coverage`` runs every unit test folder and the short top-level tests once more with Verilator line coverage and cover points (``--coverage-line --coverage-user``), each folder as its own pytest process in ``build/coverage``, four at a time. verilator_coverage merges the data into one lcov trace, and lcov counts the lines and branches of the files under ``rtl/`` only, so the testbenches and checkers do not count. A branch is one arm of an ``if``, a ``case`` or a ``?:`` as Verilator records it. The target is 90% of the lines and 90% of the branches of the RTL as a whole, with every cover point below hit. A failing test, a figure below its target, a missed cover point or an exclusion that no longer matches its line fails the target. The HTML report is written to ``build/coverage/html``.
+``make test`` builds every simulator with Verilator line coverage and cover points (``--coverage-line --coverage-user``) in addition to the assertions, and every simulation run writes its own data file to ``build/coverage/data``. ``make coverage`` runs no test. verilator_coverage merges the data of the last ``make test`` into one lcov trace, and lcov counts the lines and branches of the files under ``rtl/`` only, so the testbenches and checkers do not count. A branch is one arm of an ``if``, a ``case`` or a ``?:`` as Verilator records it. The target is 90% of the lines and 90% of the branches of the RTL as a whole, with every cover point below hit. Missing data, a ``make test`` run that failed or did not finish (``build/coverage/tests.status``), a figure below its target, a missed cover point or an exclusion that no longer matches its line fails the target. The HTML report is written to ``build/coverage/html``.
 
 Figures
 -------
 
-The table below gives the figures of ``make coverage`` in a ``.ci/run`` on a fresh clone, over every unit test folder and the short top-level tests (54 data files), with the 20 exclusions below applied. The rows are the folders of ``rtl/``. All 15 cover points of the table further down were hit in the same run.
+The table below gives the figures of ``make coverage`` in a ``.ci/run`` on a fresh clone, over every unit test folder and the short top-level tests (54 data files), with the 20 exclusions below applied. They were measured on an earlier release, with the former ``make coverage`` that ran the tests again, before the matched filter's largest-product S/N, the run-centre estimate, the peak finder's test over time, ``ovf_cluster_emit`` and the carried rounding, and were not measured again. The rows are the folders of ``rtl/``. All 15 cover points of the table further down were hit in the same run.
 
 =========  =======================  =========================
 Unit       Lines                    Branches
@@ -353,6 +364,8 @@ A line leaves the figures only through a row of ``dv/coverage/exclusions.txt``, 
 
 Cover points
 ------------
+
+Every bound checker except that of ``ovf_sram_sp`` instantiates ``ovf_chk_arm``. Its armed output rises when ``rst_n`` is high after a clock edge with ``rst_n`` low, and falls with ``rst_n``. Every assertion is disabled while it is low, so random initial state before the first reset fires nothing. Checks of outputs in reset use ``reset_seen`` and hold from the second clock edge in reset. ``ovf_sram_sp`` has no reset, so its checker starts at the second clock edge.
 
 The cover points are ``cover property`` statements of the bound checkers, so they are counted wherever the checker is bound. The top-level build compiles every checker as well, so the unit tests and the top-level tests both count toward them. The longest TREADY stall, the most bursts outstanding and the resolution of every reported peak are also logged by the top-level tests. Every cover point of the table below was hit in the run of the figures above.
 
@@ -476,9 +489,9 @@ Two proofs are bounded at 8 cycles from reset, because their unbounded versions 
 Mutants
 =======
 
-``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to its own copy of the tree and runs the row's unit test there. A row gives the file, the line, the old text, the new text and the test. The 30 rows were drawn across the units with shuf, half of them in control logic. A row leaves the table only when it does not build or its line is gone, and later draws only add rows. A row applies to the line nearest its line number that holds its old text, so edits above a drawn line do not lose it. A row whose test fails is killed. A row that does not build, whose text is gone or whose test runs past the time limit is undecided and fails the target. Rows listed in ``dv/mutants/equivalent.tsv`` are checked with eqy against the unmutated module at the test size instead, and at most two rows may be waived with a reason in ``dv/mutants/waivers.tsv``.
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to its own copy of the tree and runs the row's unit test there. A row gives the file, the line, the old text, the new text and the test. The 30 rows were drawn across the units with shuf, half of them in control logic. A row leaves the table only when it does not build or its line is gone, and later draws only add rows. A row applies to the line nearest its line number that holds its old text, so edits above a drawn line do not lose it. Before any mutant runs, each distinct test command of the selected rows runs on an unmutated copy of the tree. A row whose command fails there or passes no pytest entry is marked "baseline failed" and fails the target, because a renamed test (``COCOTB_TEST_FILTER`` matching nothing) or a test that already fails would otherwise count the mutant as killed. A row whose test fails is killed. A row that does not build, whose text is gone or whose test runs past the time limit is undecided and fails the target. Rows listed in ``dv/mutants/equivalent.tsv`` are checked with eqy against the unmutated module at the test size instead, and at most two rows may be waived with a reason in ``dv/mutants/waivers.tsv``.
 
-The table below gives the outcome of ``make mutants`` in the same ``.ci/run`` as the coverage and formal figures.
+The table below gives the outcome of ``make mutants`` in the same ``.ci/run`` as the coverage and formal figures, on the same earlier release and before the check on the unmutated tree.
 
 ========================  ====  ============
 Outcome                   Rows  Mutants
