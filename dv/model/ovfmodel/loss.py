@@ -13,7 +13,7 @@ Name       Block                                         Exact
 =========  ============================================  ================================
 norm       running mean and variance, Q7.4 z             the generator's mean and sigma
 rfi        channel clip                                  off
-zero_dm    zero-DM mean rounded to Q7.8                  exact channel mean
+zero_dm    zero-DM mean rounded to Q7.4                  exact channel mean
 requant    4-bit requantization                          no rounding or clamp
 decimate   requantized sum of 2^r samples                sum / sqrt(2^r)
 delays     path delays of the plan                       nearest-sample exact delays
@@ -24,9 +24,9 @@ box_sigma  trial variance times the FACTOR noise model   true spread of every bo
 
 With every stage at its block setting the S/N equals the bit-exact
 matched filter (test_loss.py). True statistics and box spreads are measured
-on noise alone through the same chain. The requantizer and the decimator
-carry each rounding error into the next channel, as the block does, and
-carry=False rounds every sample on its own instead.
+on noise alone through the same chain. carry=True carries each rounding
+error of the requantizer and the decimator into the next channel, which is
+a candidate change of the block, not its current arithmetic.
 """
 import numpy as np
 
@@ -89,20 +89,19 @@ def excise(z, config, exact=False):
     return np.abs(z) > field_of(ctrl, R["RFI_CHAN_THR_LSB"], 12)
 
 
-def _carried(values, shift, keep=None):
-    """sat(rnd(v, shift), -8, 7) along channels, each carrying the last kept one's rounding error."""
+def _carried(values, shift):
+    """sat(rnd(v, shift), -8, 7) along channels, each carrying the last one's rounding error."""
     out = np.zeros(values.shape, dtype=np.int64)
     carry = np.zeros(values.shape[0])
     half = 1 << (shift - 1)
     for channel in range(values.shape[1]):
         wanted = values[:, channel] + carry
         out[:, channel] = np.clip(_rnd(wanted, shift), -8, 7)
-        step = np.clip(wanted - out[:, channel] * float(1 << shift), -half, half)
-        carry = step if keep is None else np.where(keep[:, channel], step, carry)
+        carry = np.clip(wanted - out[:, channel] * float(1 << shift), -half, half)
     return out
 
 
-def requantize(z, mask, config, exact=False, exact_mean=False, carry=True):
+def requantize(z, mask, config, exact=False, exact_mean=False, carry=False):
     """Requantized samples, [round, channel]."""
     gain = config.reg_field("REQ_CTRL", R["REQ_GAIN_LSB"], 16)
     zero_dm = config.reg_field("REQ_CTRL", R["REQ_ZERO_DM"], 1)
@@ -110,21 +109,20 @@ def requantize(z, mask, config, exact=False, exact_mean=False, carry=True):
     count = keep.sum(axis=1)
     total = np.where(keep, z, 0).sum(axis=1)
     if exact_mean:
-        m0 = total * 16.0 / np.maximum(count, 1)
+        m0 = total / np.maximum(count, 1)
     else:
-        m0 = _rnd(total * np.array(RECIP)[count], 12)
+        m0 = _rnd(total * np.array(RECIP)[count], 16)
     m0 = np.where((count > 0) & bool(zero_dm), m0, 0)
-    scaled = (z * 16 - m0[:, None]) * gain
     if exact:
-        q = scaled / 65536.0
+        q = (z - m0[:, None]) * gain / 4096.0
     elif carry:
-        q = _carried(np.where(keep, scaled, 0), 16, keep)
+        q = _carried(np.where(keep, (z - m0[:, None]) * gain, 0), 12)
     else:
-        q = np.clip(_rnd(scaled, 16), -8, 7)
+        q = np.clip(_rnd((z - m0[:, None]) * gain, 12), -8, 7)
     return np.where(keep, q, 0)
 
 
-def decimate(q, res, exact=False, carry=True):
+def decimate(q, res, exact=False, carry=False):
     """Samples of resolution res, [step, channel], step t ending at round t 2^res + 2^res - 1."""
     span = 1 << res
     steps = q.shape[0] // span
@@ -254,7 +252,7 @@ def trial_statistics(series):
 # ============================================================================
 # Whole search
 # ============================================================================
-def _series(raw, plan, config, res, exact, carry=True):
+def _series(raw, plan, config, res, exact, carry=False):
     z = normalize(raw, config, "norm" in exact)
     mask = excise(z, config, "rfi" in exact)
     q = requantize(z, mask, config, "requant" in exact, "zero_dm" in exact, carry)
@@ -264,7 +262,7 @@ def _series(raw, plan, config, res, exact, carry=True):
 
 
 def stream_planes(raw, plan, config, resolutions, exact=frozenset(), noise=None, cache=None,
-                  carry=True):
+                  carry=False):
     """S/N planes of one beam: res -> (snr [step, trial], live [step], end round [step]).
 
     raw is [round, channel] from the round of the beam's blank. noise is
@@ -305,7 +303,7 @@ def pulse_snr(planes, pulse, slack=48):
 
 
 def attribute(raw, plan, config, pulses, resolutions, settings, judged=None, noise_seed=99,
-              carry=True):
+              carry=False):
     """Ratio to the float64 optimum of every judged pulse under every setting.
 
     raw is [round, beam, channel], settings maps a label to a set of exact
