@@ -308,21 +308,19 @@ Spectral kurtosis works on blocks of M = RFI_CTRL.SK_M + 1 rounds. Blocks start 
 Zero-DM subtraction and requantization
 --------------------------------------
 
-For each spectrum, the requantizer takes the sum S of z over unmasked non-gap samples and their count n. When REQ_CTRL.ZERO_DM is set and n > 0, the zero-DM mean is m0 = rnd(S x RECIP[n], 12) in Q7.8, with RECIP[n] = round(2^16 / n) rounding half up. Otherwise m0 = 0. Each sample then becomes a 4-bit signed value, with the gain G = REQ_CTRL.GAIN (unsigned Q8.8). The channels are taken in order, and the rounding error e of each unmasked non-gap sample is carried into the next one:
+For each spectrum, the requantizer takes the sum S of z over unmasked non-gap samples and their count n. When REQ_CTRL.ZERO_DM is set and n > 0, the zero-DM mean is m0 = rnd(S x RECIP[n], 16) in Q7.4, with RECIP[n] = round(2^16 / n) rounding half up. Otherwise m0 = 0. Each sample then becomes a 4-bit signed value, with the gain G = REQ_CTRL.GAIN (unsigned Q8.8):
 
-* masked or gap samples: q = 0, and e is unchanged;
-* other samples: w = ((z << 4) - m0) x G + e, q = sat(rnd(w, 16), -8, 7) and e' = sat(w - (q << 16), -2^15, 2^15).
-
-e is 0 at channel 0 of every spectrum. Where no clamp acts, the rounding errors of a spectrum therefore sum to the last carry, which is at most half a step. Zero-DM subtraction cancels most of the Gaussian noise of a wide box at low DM, and the carry makes the rounding noise cancel in the same way, where independent roundings would dominate that box's noise. The Q7.8 mean keeps the rounding that every channel of the spectrum shares small for the same reason.
+* masked or gap samples: q = 0;
+* other samples: q = sat(rnd((z - m0) x G, 12), -8, 7).
 
 Decimation
 ----------
 
 The decimator counts rounds from reset in a round index R (24 bits, wrapping). For resolution r (0 to 4) and each beam and channel it forms A_r = the sum of q over rounds R - 2^r + 1 to R, and completes a sample at every round with R mod 2^r = 2^r - 1. The sample is requantized to
 
-  w_r = A_r x G_r + e_r,   q_r = sat(rnd(w_r, F_r), -8, 7),   e_r' = sat(w_r - (q_r << F_r), -2^(F_r - 1), 2^(F_r - 1))
+  q_r = sat(rnd(A_r x G_r, F_r), -8, 7)
 
-with G_r = 181 for odd r and 128 for even r, and F_r = 8 + floor((r - 1) / 2), so that every resolution keeps the base noise level (q_0 = q). The rounding error e_r is carried along the channels of one beam's sample as in the requantizer, and is 0 at channel 0. The sample is a gap when any of its spectra was a gap, and it starts blanking when any of its spectra did.
+with G_r = 181 for odd r and 128 for even r, and F_r = 8 + floor((r - 1) / 2), so that every resolution keeps the base noise level (q_0 = q). The sample is a gap when any of its spectra was a gap, and it starts blanking when any of its spectra did.
 
 When a round completes samples of enabled resolutions, the decimator queues one job per such resolution in ascending order, each carrying the round's spectra at that resolution for every beam in the round, the round index R, the round's time and its epoch. A round that queues no job, and every configuration marker, queue an empty job so that epoch markers keep flowing. A beam disabled within a decimation period is absent from the completing round and so is left out of that period's coarse sample. The invariant that every spectrum enters dedispersion once per resolution holds for spectra of beams that stay enabled until the sample completes.
 
@@ -444,7 +442,7 @@ WIN_PLAN_HDR + 0                 WARMUP, steps of warm-up after blanking (bits 1
 WIN_PLAN_HDR + 4 + 4l            LEVEL_END[l], index of the last entry of level l
 ===============================  ==========================================================
 
-The matched-filter tables are part of the plan bank. SEED[d] is written at WIN_MF_SEED + 4d (unsigned Q24.8 variance). FACTOR[d][w] for width index w (0 to 9) is written at WIN_MF_FACTOR + 64d + 4w (bits 15:0, unsigned Q4.12). The plan compiler computes SEED[d] as the expected trial variance, including the rounding of the zero-DM mean that every channel of a spectrum shares and the carried roundings of the requantizer and the decimator (each a variance of 1/6 per sample and a covariance of -1/12 between neighbouring channels of one sample), and FACTOR[d][w] as 1/sqrt(w x c) where c is the variance of the width-w box divided by w times the trial variance, which corrects the box noise for the anti-correlation that zero-DM subtraction leaves in low-DM trials.
+The matched-filter tables are part of the plan bank. SEED[d] is written at WIN_MF_SEED + 4d (unsigned Q24.8 variance). FACTOR[d][w] for width index w (0 to 9) is written at WIN_MF_FACTOR + 64d + 4w (bits 15:0, unsigned Q4.12). The plan compiler computes SEED[d] as the expected trial variance, including the rounding of the zero-DM mean that every channel of a spectrum shares, and FACTOR[d][w] as 1/sqrt(w x c) where c is the variance of the width-w box divided by w times the trial variance, which corrects the box noise for the anti-correlation that zero-DM subtraction leaves in low-DM trials.
 
 Sensitivity reference
 =====================

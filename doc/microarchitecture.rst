@@ -244,25 +244,6 @@ clu_time_tag       TAG_W       tag whose time is wanted
 dec_time           TIME_W      time of that tag (from the decimator)
 =================  ==========  =============================================================
 
-Requantizer and decimator
-=========================
-
-The requantizer fills one bank of its two-bank spectrum buffer while it emits the other, and computes the zero-DM mean of a filled spectrum in the three cycles after its last sample. It emits one channel per cycle in the stages below.
-
-=========  ==========================================================================================
-Stage      Work
-=========  ==========================================================================================
-e1         spectrum buffer read
-e2         read data registered
-e3         (z << 4) - m0, with the mean of the bank read
-e4, e5     product with the gain in two 8-bit halves, sum of the halves
-e6         carried rounding, saturation, output FIFO push
-=========  ==========================================================================================
-
-The rounding error carried from one channel to the next closes a loop within one cycle, because consecutive channels of a spectrum leave in consecutive cycles. Only the low 16 bits of the product and the carry enter this loop. Their sum gives a carry of -1, 0 or 1 into the high part and the residue. The high part is compared with the saturation limits for each possible step k = carry + round-up (-1 to 2) in parallel with that add, so the loop holds one 18-bit add, the round-up decision and two small multiplexers. A saturated sample sets the carry to the limit of its sign, which is the clamped residue. The carry is zero at channel 0 and holds over masked and gap samples.
-
-The decimator reads and updates the running sums in stage d1, writes them back and forms the products A_r x G_r in stage d2, and rounds all four coarse resolutions in stage d3 with one carry each, built like the requantizer's on the low F_r bits. A beam's channels arrive whole and in order, which the bound checker asserts at the decimator input, so a single carry per resolution serves every beam.
-
 Dedispersion engine
 ===================
 

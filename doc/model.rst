@@ -64,9 +64,7 @@ With one target per sample for every node (lower_steps = 1) the plans keep the e
 Matched-filter tables
 ---------------------
 
-SEED and FACTOR assume that a requantized sample is q = a - mean(a) + m + e over the n channels of its spectrum, with a, m and e independent. e is the carried rounding of the requantizer and of the decimator. Each of the two stages adds 1/6 to its variance and -1/12 to the covariance of neighbouring channels, as the interface specification gives, and the tables count both stages at every resolution. m is the rounding of the Q7.8 zero-DM mean, which every channel of the spectrum shares, of variance (G/256)^2/12 for the gain G, that is Var(q)/786,432 on unit z. Var(q) is the given noise variance (2.25 by default, the reset gain of 1.5 on unit z). Other channels of one spectrum are then correlated with covariance Var(m) - Var(a)/n, and spectra are independent. For each trial the variance of a box of width w follows from the number of channel-samples that meet at each time offset and the number of neighbouring channel pairs that meet. SEED[d] is the trial variance in Q24.8 and FACTOR[d][w] is round(4096 sqrt(Var(trial) / Var(box))), which equals 1/sqrt(w c) in Q4.12.
-
-Trial 0 is given 1/3 + n^2 Var(m), which is 0.34 at the test size. Without a clamp the carries of a spectrum sum to less than one step there, so the measured variance of trial 0 is 0 and SEED[0] only bounds it. On the model's x2 trials of unit z the other trials checked (1, 2, 8, 40 and 127) match SEED within 4% and their width-16 boxes match within 11%.
+SEED and FACTOR assume that a requantized sample is q = a - mean(a) + m + e over the n channels of its spectrum, with a, m and e independent. e is the rounding of q, of variance 1/12. m is the rounding of the Q7.4 zero-DM mean, which every channel of the spectrum shares, of variance (G/16)^2/12 for the gain G, that is Var(q)/3072 on unit z. Var(q) is the given noise variance (2.25 by default, the reset gain of 1.5 on unit z). Channels of one spectrum are then correlated with covariance Var(m) - Var(a)/n, and spectra are independent. For each trial the variance of a box of width w follows from the number of channel-samples that meet at each time offset. SEED[d] is the trial variance in Q24.8 and FACTOR[d][w] is round(4096 sqrt(Var(trial) / Var(box))), which equals 1/sqrt(w c) in Q4.12. Trial 0 keeps only the two roundings, n/12 + n^2 Var(m), which is 8.33 at the test size and matches the variance measured on the model's trials within 3%.
 
 The tables leave out the error of the normalizer's running mean. It is independent between channels and changes over about 2^SHIFT spectra, so in a trial sum the zero-DM subtraction almost cancels it. For NORM_CTRL.SHIFT = 8 it adds less than 1% to the variance of a width-32 box.
 

@@ -3,9 +3,6 @@
 // ----------------------------------------------------------------------------
 module ovf_decimator_chk #(
     parameter integer N_RES      = 5,
-    parameter integer N_CHAN     = 1024,
-    parameter integer BEAM_W     = 2,
-    parameter integer CHAN_W     = 10,
     parameter integer JOB_SLOTS  = 8,
     parameter integer JOB_TAGS   = 32,
     parameter integer SLOT_CNT_W = 4,
@@ -19,8 +16,6 @@ module ovf_decimator_chk #(
     nrq_ready,
     nrq_mark,
     nrq_cfg,
-    nrq_beam,
-    nrq_chan,
     nrq_payload,
     rtq_valid,
     rtq_ready,
@@ -48,8 +43,6 @@ module ovf_decimator_chk #(
   input nrq_ready;
   input nrq_mark;
   input nrq_cfg;
-  input [BEAM_W-1:0] nrq_beam;
-  input [CHAN_W-1:0] nrq_chan;
   input [IN_W-1:0] nrq_payload;
   input rtq_valid;
   input rtq_ready;
@@ -70,26 +63,7 @@ module ovf_decimator_chk #(
   input job_push;
   input job_in_ready;
 
-  localparam [CHAN_W-1:0] LAST_CHAN = N_CHAN - 1;
-
   wire nrq_take = nrq_valid & nrq_ready;
-
-  // ==========================================================================
-  // Spectrum position
-  // ==========================================================================
-  reg nrq_mid;
-  reg [BEAM_W-1:0] nrq_last_beam;
-  reg [CHAN_W-1:0] nrq_last_chan;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      nrq_mid <= 1'b0;
-    end else if (nrq_take) begin
-      nrq_mid       <= ~nrq_mark & (nrq_chan != LAST_CHAN);
-      nrq_last_beam <= nrq_beam;
-      nrq_last_chan <= nrq_chan;
-    end
-  end
 
   // ==========================================================================
   // Reset and handshakes
@@ -132,16 +106,6 @@ module ovf_decimator_chk #(
   assert property (@(posedge clk) disable iff (!armed)
       nrq_take && nrq_mark && !nrq_cfg |-> rtq_ready);
 
-  // The carried rounding needs each beam's spectrum whole and in channel
-  // order.
-  a_nrq_spectrum_whole :
-  assert property (@(posedge clk) disable iff (!armed)
-      nrq_take && nrq_mid |-> !nrq_mark && nrq_beam == nrq_last_beam && nrq_chan == nrq_last_chan + 1'b1);
-
-  a_nrq_spectrum_start :
-  assert property (@(posedge clk) disable iff (!armed)
-      nrq_take && !nrq_mid && !nrq_mark |-> nrq_chan == {CHAN_W{1'b0}});
-
   // ==========================================================================
   // Credits
   // ==========================================================================
@@ -177,9 +141,6 @@ endmodule
 
 bind ovf_decimator ovf_decimator_chk #(
     .N_RES     (N_RES),
-    .N_CHAN    (N_CHAN),
-    .BEAM_W    (BEAM_W),
-    .CHAN_W    (CHAN_W),
     .JOB_SLOTS (JOB_SLOTS),
     .JOB_TAGS  (JOB_TAGS),
     .SLOT_CNT_W(SLOT_CNT_W),
@@ -193,8 +154,6 @@ bind ovf_decimator ovf_decimator_chk #(
     .nrq_ready(nrq_ready),
     .nrq_mark(nrq_mark),
     .nrq_cfg(nrq_cfg),
-    .nrq_beam(nrq_beam),
-    .nrq_chan(nrq_chan),
     .nrq_payload({nrq_mark, nrq_cfg, nrq_gap, nrq_blank, nrq_beam, nrq_chan, nrq_epoch, nrq_q}),
     .rtq_valid(rtq_valid),
     .rtq_ready(rtq_ready),

@@ -194,7 +194,6 @@ bind ovf_norm_requant ovf_norm_chk #(
       !(sample_take && bank_full[fill_bank]),
       !(item_push && !item_in_ready),
       !(valid_e6 && !out_in_ready),
-      out_credit_used <= OUT_DEPTH,
-      carry_e6 >= CARRY_MIN && carry_e6 <= CARRY_MAX
+      out_credit_used <= OUT_DEPTH
     })
 );

@@ -110,7 +110,6 @@ module ovf_decimator #(
   localparam integer JOB_CNT_W = $clog2(JOB_DEPTH + 1);
   localparam integer JOB_W = SLOT_W + RES_W + RND_W + TAG_W + EPOCH_W + 3 * N_BEAM + 1;
   localparam integer COUNT5_W = 3;
-  localparam integer PRODS_W = prod_lsb(N_RES);
 
   localparam signed [Q_W-1:0] Q_MAX = {1'b0, {(Q_W - 1) {1'b1}}};
   localparam signed [Q_W-1:0] Q_MIN = {1'b1, {(Q_W - 1) {1'b0}}};
@@ -130,21 +129,6 @@ module ovf_decimator #(
     input integer res;
     begin
       acc_lsb = (res - 1) * Q_W + ((res - 1) * res) / 2;
-    end
-  endfunction
-
-  // width and position of the r-th product A_r x G_r
-  function integer prod_width;
-    input integer res;
-    begin
-      prod_width = acc_width(res) + 9;
-    end
-  endfunction
-
-  function integer prod_lsb;
-    input integer res;
-    begin
-      prod_lsb = (res - 1) * (Q_W + 9) + ((res - 1) * res) / 2;
     end
   endfunction
 
@@ -531,33 +515,43 @@ module ovf_decimator #(
 
   assign wr_data_d2 = sums_d2;
 
-  // products A_r x G_r, rounded in stage d3
-  wire [PRODS_W-1:0] prods_d2;
+  wire [N_RES*Q_W-1:0] qres_d2;
+  assign qres_d2[Q_W-1:0] = q_d2;
 
   generate
-    for (res_gen = 1; res_gen < N_RES; res_gen = res_gen + 1) begin : g_product
+    for (res_gen = 1; res_gen < N_RES; res_gen = res_gen + 1) begin : g_requant
       localparam integer WIDTH = acc_width(res_gen);
       localparam integer LSB = acc_lsb(res_gen);
       localparam integer GAIN = (res_gen % 2 == 1) ? 181 : 128;
-      localparam integer PROD_W = prod_width(res_gen);
+      localparam integer FRAC = 8 + (res_gen - 1) / 2;
+      localparam integer PROD_W = WIDTH + 9;
+      localparam integer ROUND = 1 << (FRAC - 1);
       localparam signed [PROD_W-1:0] GAIN_TERM = GAIN[PROD_W-1:0];
+      localparam signed [PROD_W-1:0] ROUND_TERM = ROUND[PROD_W-1:0];
       wire [WIDTH-1:0] sum_field = sums_d2[LSB+:WIDTH];
       wire signed [PROD_W-1:0] sum_ext = {{(PROD_W - WIDTH) {sum_field[WIDTH-1]}}, sum_field};
-      assign prods_d2[prod_lsb(res_gen)+:PROD_W] = sum_ext * GAIN_TERM;
+      // Halves round away from zero. The gain is positive, so the sum's sign
+      // is the product's.
+      wire signed [PROD_W-1:0] half = ROUND_TERM - {{(PROD_W - 1) {1'b0}}, sum_field[WIDTH-1]};
+      wire signed [PROD_W-1:0] scaled = (sum_ext * GAIN_TERM + half) >>> FRAC;
+      assign qres_d2[res_gen*Q_W+:Q_W] = (scaled > $signed(
+          {{(PROD_W - Q_W) {1'b0}}, Q_MAX}
+      )) ? Q_MAX : (scaled < $signed(
+          {{(PROD_W - Q_W) {1'b1}}, Q_MIN}
+      )) ? Q_MIN : scaled[Q_W-1:0];
     end
   endgenerate
 
   // ==========================================================================
   // Stage d3: staging of job-buffer words per resolution
   // ==========================================================================
-  reg               valid_d3;
-  reg               mark_d3;
-  reg [ BEAM_W-1:0] beam_d3;
-  reg [ CHAN_W-1:0] chan_d3;
-  reg [    Q_W-1:0] q_d3;
-  reg [PRODS_W-1:0] prods_d3;
-  reg [  N_RES-1:0] wmask_d3;
-  reg [SLOTS_W-1:0] slots_d3;
+  reg                 valid_d3;
+  reg                 mark_d3;
+  reg [   BEAM_W-1:0] beam_d3;
+  reg [   CHAN_W-1:0] chan_d3;
+  reg [N_RES*Q_W-1:0] qres_d3;
+  reg [    N_RES-1:0] wmask_d3;
+  reg [  SLOTS_W-1:0] slots_d3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -574,119 +568,10 @@ module ovf_decimator #(
       mark_d3  <= mark_d2;
       beam_d3  <= beam_d2;
       chan_d3  <= chan_d2;
-      q_d3     <= q_d2;
-      prods_d3 <= prods_d2;
+      qres_d3  <= qres_d2;
       slots_d3 <= slots_d2;
     end
   end
-
-  // Carried rounding
-  // Each resolution carries its rounding error along the channels of one
-  // beam's sample. As in the requantizer, only the low FRAC bits and the
-  // carry sit in the loop, and the high part is compared with the
-  // saturation limits for every step k in parallel with the low add.
-  wire [N_RES*Q_W-1:0] qres_d3;
-  wire                 first_chan_d3 = chan_d3 == {CHAN_W{1'b0}};
-  wire                 carry_step_d3 = valid_d3 & ~mark_d3;
-
-  assign qres_d3[Q_W-1:0] = q_d3;
-
-  generate
-    for (res_gen = 1; res_gen < N_RES; res_gen = res_gen + 1) begin : g_requant
-      localparam integer FRAC = 8 + (res_gen - 1) / 2;
-      localparam integer PROD_W = prod_width(res_gen);
-      localparam integer HIGH_W = PROD_W - FRAC;
-      localparam integer CARRY_W = FRAC + 1;
-      localparam integer CSUM_W = FRAC + 2;
-      localparam integer P1_NUM = 1;
-      localparam integer M1_NUM = -1;
-      localparam integer P8_NUM = 8;
-      localparam integer P7_NUM = 7;
-      localparam integer P6_NUM = 6;
-      localparam integer P5_NUM = 5;
-      localparam integer M7_NUM = -7;
-      localparam integer M8_NUM = -8;
-      localparam integer M9_NUM = -9;
-      localparam integer M10_NUM = -10;
-      localparam signed [HIGH_W-1:0] HIGH_P1 = P1_NUM[HIGH_W-1:0];
-      localparam signed [HIGH_W-1:0] HIGH_M1 = M1_NUM[HIGH_W-1:0];
-      localparam signed [HIGH_W-1:0] HIGH_P8 = P8_NUM[HIGH_W-1:0];
-      localparam signed [HIGH_W-1:0] HIGH_P7 = P7_NUM[HIGH_W-1:0];
-      localparam signed [HIGH_W-1:0] HIGH_P6 = P6_NUM[HIGH_W-1:0];
-      localparam signed [HIGH_W-1:0] HIGH_P5 = P5_NUM[HIGH_W-1:0];
-      localparam signed [HIGH_W-1:0] HIGH_M7 = M7_NUM[HIGH_W-1:0];
-      localparam signed [HIGH_W-1:0] HIGH_M8 = M8_NUM[HIGH_W-1:0];
-      localparam signed [HIGH_W-1:0] HIGH_M9 = M9_NUM[HIGH_W-1:0];
-      localparam signed [HIGH_W-1:0] HIGH_M10 = M10_NUM[HIGH_W-1:0];
-      localparam signed [CARRY_W-1:0] CARRY_MAX = {2'b01, {(CARRY_W - 2) {1'b0}}};
-      localparam signed [CARRY_W-1:0] CARRY_MIN = {2'b11, {(CARRY_W - 2) {1'b0}}};
-
-      reg signed [CARRY_W-1:0] carry;
-
-      wire [PROD_W-1:0] prod = prods_d3[prod_lsb(res_gen)+:PROD_W];
-      wire signed [HIGH_W-1:0] high = prod[PROD_W-1:FRAC];
-      wire [FRAC-1:0] low = prod[FRAC-1:0];
-      wire signed [CARRY_W-1:0] carry_in = first_chan_d3 ? {CARRY_W{1'b0}} : carry;
-      wire [CSUM_W-1:0] csum = {2'b00, low} + {carry_in[CARRY_W-1], carry_in};
-      wire [FRAC-1:0] rest = csum[FRAC-1:0];
-
-      // sign of w and saturation of the high part plus k, for every k
-      wire neg_down = high < HIGH_P1;
-      wire neg_flat = high[HIGH_W-1];
-      wire neg_up = high < HIGH_M1;
-      wire over_down = high > HIGH_P8;
-      wire over_flat = high > HIGH_P7;
-      wire over_up = high > HIGH_P6;
-      wire over_two = high > HIGH_P5;
-      wire under_down = high < HIGH_M7;
-      wire under_flat = high < HIGH_M8;
-      wire under_up = high < HIGH_M9;
-      wire under_two = high < HIGH_M10;
-
-      wire c_down = csum[CSUM_W-1];
-      wire c_up = csum[CSUM_W-2] & ~csum[CSUM_W-1];
-      wire w_negative = c_down ? neg_down : c_up ? neg_up : neg_flat;
-      wire round_up = rest[FRAC-1] & ((|rest[FRAC-2:0]) | ~w_negative);
-
-      // k = carry + round_up, from -1 (2'b11) to 2 (2'b10)
-      wire [1:0] step = csum[CSUM_W-1:CSUM_W-2] + {1'b0, round_up};
-      wire step_down = c_down & ~round_up;
-
-      reg over;
-      reg under;
-      always @(*) begin
-        case (step)
-          2'b11: begin
-            over  = over_down;
-            under = under_down;
-          end
-          2'b00: begin
-            over  = over_flat;
-            under = under_flat;
-          end
-          2'b01: begin
-            over  = over_up;
-            under = under_up;
-          end
-          default: begin
-            over  = over_two;
-            under = under_two;
-          end
-        endcase
-      end
-
-      wire [Q_W-1:0] q_step = high[Q_W-1:0] + {{(Q_W - 2) {step_down}}, step};
-      wire signed [CARRY_W-1:0] residual = {round_up, rest};
-      wire signed [CARRY_W-1:0] carry_out = over ? CARRY_MAX : under ? CARRY_MIN : residual;
-
-      assign qres_d3[res_gen*Q_W+:Q_W] = over ? Q_MAX : under ? Q_MIN : q_step;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) carry <= {CARRY_W{1'b0}};
-        else if (carry_step_d3) carry <= carry_out;
-      end
-    end
-  endgenerate
 
   wire [          N_RES-1:0] hold_valid;
   wire [          N_RES-1:0] hold_pick;

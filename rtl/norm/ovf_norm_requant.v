@@ -74,13 +74,9 @@ module ovf_norm_requant #(
   localparam integer RECIP_W = 17;
   localparam integer RECIP_IDX_W = 11;
   localparam integer PROD0_W = SUM_W + RECIP_W + 1;
-  localparam integer MEAN0_W = Z_W + 5;
+  localparam integer MEAN0_W = Z_W + 2;
   localparam integer DIFF_W = MEAN0_W + 1;
   localparam integer QPROD_W = DIFF_W + GAIN_W + 1;
-  localparam integer QFRAC = 16;
-  localparam integer QHIGH_W = QPROD_W - QFRAC;
-  localparam integer CARRY_W = QFRAC + 1;
-  localparam integer CSUM_W = QFRAC + 2;
   localparam integer ENTRY_W = Z_W + 1;
   localparam integer ITEM_DEPTH = 4;
   localparam integer ITEM_CNT_W = $clog2(ITEM_DEPTH + 1);
@@ -96,30 +92,6 @@ module ovf_norm_requant #(
 
   localparam signed [Q_W-1:0] Q_MAX = {1'b0, {(Q_W - 1) {1'b1}}};
   localparam signed [Q_W-1:0] Q_MIN = {1'b1, {(Q_W - 1) {1'b0}}};
-  localparam signed [CARRY_W-1:0] CARRY_MAX = {2'b01, {(CARRY_W - 2) {1'b0}}};
-  localparam signed [CARRY_W-1:0] CARRY_MIN = {2'b11, {(CARRY_W - 2) {1'b0}}};
-
-  // limits of the high part for each step k
-  localparam integer HIGH_P1_NUM = 1;
-  localparam integer HIGH_M1_NUM = -1;
-  localparam integer HIGH_P8_NUM = 8;
-  localparam integer HIGH_P7_NUM = 7;
-  localparam integer HIGH_P6_NUM = 6;
-  localparam integer HIGH_P5_NUM = 5;
-  localparam integer HIGH_M7_NUM = -7;
-  localparam integer HIGH_M8_NUM = -8;
-  localparam integer HIGH_M9_NUM = -9;
-  localparam integer HIGH_M10_NUM = -10;
-  localparam signed [QHIGH_W-1:0] HIGH_P1 = HIGH_P1_NUM[QHIGH_W-1:0];
-  localparam signed [QHIGH_W-1:0] HIGH_M1 = HIGH_M1_NUM[QHIGH_W-1:0];
-  localparam signed [QHIGH_W-1:0] HIGH_P8 = HIGH_P8_NUM[QHIGH_W-1:0];
-  localparam signed [QHIGH_W-1:0] HIGH_P7 = HIGH_P7_NUM[QHIGH_W-1:0];
-  localparam signed [QHIGH_W-1:0] HIGH_P6 = HIGH_P6_NUM[QHIGH_W-1:0];
-  localparam signed [QHIGH_W-1:0] HIGH_P5 = HIGH_P5_NUM[QHIGH_W-1:0];
-  localparam signed [QHIGH_W-1:0] HIGH_M7 = HIGH_M7_NUM[QHIGH_W-1:0];
-  localparam signed [QHIGH_W-1:0] HIGH_M8 = HIGH_M8_NUM[QHIGH_W-1:0];
-  localparam signed [QHIGH_W-1:0] HIGH_M9 = HIGH_M9_NUM[QHIGH_W-1:0];
-  localparam signed [QHIGH_W-1:0] HIGH_M10 = HIGH_M10_NUM[QHIGH_W-1:0];
 
   // ==========================================================================
   // Fill side
@@ -309,12 +281,12 @@ module ovf_norm_requant #(
   };
   // Halves round away from zero. The reciprocal is positive, so the sum's
   // sign is the product's, and the half-up constant loses one when negative.
-  wire signed [PROD0_W-1:0] mz_half_s3 = {{(PROD0_W - 12) {1'b0}}, 1'b1, 11'd0} - {{(PROD0_W - 1) {1'b0}}, mz_negative_s3};
+  wire signed [PROD0_W-1:0] mz_half_s3 = {{(PROD0_W - 16) {1'b0}}, 1'b1, 15'd0} - {{(PROD0_W - 1) {1'b0}}, mz_negative_s3};
   wire signed [PROD0_W-1:0] mz_prod_s3 = (mz_prod_hi_ext_s3 <<< 8) + mz_prod_lo_ext_s3 + mz_half_s3;
-  // The Q7.8 mean stays within a few counts of the z range, so the bits
-  // above MEAN0_W are sign copies.
+  // The mean stays within a few counts of the z range, so the bits above
+  // MEAN0_W are sign copies.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [PROD0_W-1:0] mz_mean_full_s3 = mz_prod_s3 >>> 12;
+  wire signed [PROD0_W-1:0] mz_mean_full_s3 = mz_prod_s3 >>> 16;
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg [MEAN0_W-1:0] bank_mean0[0:1];
@@ -450,15 +422,15 @@ module ovf_norm_requant #(
     end
   end
 
-  wire signed [DIFF_W-1:0] z_e3 = {{(DIFF_W - Z_W - 4) {entry_e3[Z_W-1]}}, entry_e3[Z_W-1:0], 4'd0};
-  wire [MEAN0_W-1:0] mean0_e3 = bank_mean0[bank_e3];
-  wire signed [DIFF_W-1:0] diff_e3 = z_e3 - {mean0_e3[MEAN0_W-1], mean0_e3};
+  wire signed [ DIFF_W-1:0] z_e3 = {{(DIFF_W - Z_W) {entry_e3[Z_W-1]}}, entry_e3[Z_W-1:0]};
+  wire        [MEAN0_W-1:0] mean0_e3 = bank_mean0[bank_e3];
+  wire signed [ DIFF_W-1:0] diff_e3 = z_e3 - {mean0_e3[MEAN0_W-1], mean0_e3};
 
-  reg valid_e4;
-  reg [META_W-1:0] meta_e4;
-  reg use_e4;
-  reg [GAIN_W-1:0] gain_e4;
-  reg [DIFF_W-1:0] diff_e4;
+  reg                       valid_e4;
+  reg         [ META_W-1:0] meta_e4;
+  reg                       use_e4;
+  reg         [ GAIN_W-1:0] gain_e4;
+  reg         [ DIFF_W-1:0] diff_e4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_e4 <= 1'b0;
@@ -523,80 +495,16 @@ module ovf_norm_requant #(
     end
   end
 
-  // Carried rounding
-  // The carry is split so that only the low QFRAC bits and the carry sit in
-  // the loop. Every compare of the high part with the saturation limits is
-  // made for each possible increment k, in parallel with the low add.
-  reg signed [CARRY_W-1:0] carry_e6;
-
-  wire [CHAN_W-1:0] chan_e6 = meta_e6[EPOCH_W+:CHAN_W];
-  wire signed [QHIGH_W-1:0] high_e6 = qprod_e6[QPROD_W-1:QFRAC];
-  wire [QFRAC-1:0] low_e6 = qprod_e6[QFRAC-1:0];
-  wire signed [CARRY_W-1:0] carry_in_e6 = (chan_e6 == {CHAN_W{1'b0}}) ? {CARRY_W{1'b0}} : carry_e6;
-  wire [CSUM_W-1:0] csum_e6 = {2'b00, low_e6} + {carry_in_e6[CARRY_W-1], carry_in_e6};
-  wire [QFRAC-1:0] rest_e6 = csum_e6[QFRAC-1:0];
-
-  // sign of w and saturation of the high part plus k, for every k
-  wire neg_down_e6 = high_e6 < HIGH_P1;
-  wire neg_flat_e6 = high_e6[QHIGH_W-1];
-  wire neg_up_e6 = high_e6 < HIGH_M1;
-  wire over_down_e6 = high_e6 > HIGH_P8;
-  wire over_flat_e6 = high_e6 > HIGH_P7;
-  wire over_up_e6 = high_e6 > HIGH_P6;
-  wire over_two_e6 = high_e6 > HIGH_P5;
-  wire under_down_e6 = high_e6 < HIGH_M7;
-  wire under_flat_e6 = high_e6 < HIGH_M8;
-  wire under_up_e6 = high_e6 < HIGH_M9;
-  wire under_two_e6 = high_e6 < HIGH_M10;
-
-  wire c_down_e6 = csum_e6[CSUM_W-1];
-  wire c_up_e6 = csum_e6[CSUM_W-2] & ~csum_e6[CSUM_W-1];
-  wire w_negative_e6 = c_down_e6 ? neg_down_e6 : c_up_e6 ? neg_up_e6 : neg_flat_e6;
-  wire round_up_e6 = rest_e6[QFRAC-1] & ((|rest_e6[QFRAC-2:0]) | ~w_negative_e6);
-
-  // k = carry + round_up, from -1 (2'b11) to 2 (2'b10)
-  wire [1:0] step_e6 = csum_e6[CSUM_W-1:CSUM_W-2] + {1'b0, round_up_e6};
-
-  reg over_e6;
-  reg under_e6;
-  always @(*) begin
-    case (step_e6)
-      2'b11: begin
-        over_e6  = over_down_e6;
-        under_e6 = under_down_e6;
-      end
-      2'b00: begin
-        over_e6  = over_flat_e6;
-        under_e6 = under_flat_e6;
-      end
-      2'b01: begin
-        over_e6  = over_up_e6;
-        under_e6 = under_up_e6;
-      end
-      default: begin
-        over_e6  = over_two_e6;
-        under_e6 = under_two_e6;
-      end
-    endcase
-  end
-
-  wire step_down_e6 = c_down_e6 & ~round_up_e6;
-  wire [Q_W-1:0] q_step_e6 = high_e6[Q_W-1:0] + {{(Q_W - 2) {step_down_e6}}, step_e6};
-  wire signed [CARRY_W-1:0] residual_e6 = {round_up_e6, rest_e6};
-  wire signed [CARRY_W-1:0] carry_out_e6 = over_e6 ? CARRY_MAX : under_e6 ? CARRY_MIN : residual_e6;
+  // halves away from zero
+  wire signed [QPROD_W-1:0] qhalf_e6 = {{(QPROD_W - 12) {1'b0}}, 1'b1, 11'd0} - {{(QPROD_W - 1) {1'b0}}, qprod_e6[QPROD_W-1]};
+  wire signed [QPROD_W-1:0] qround_e6 = ($signed(qprod_e6) + qhalf_e6) >>> 12;
 
   reg signed [Q_W-1:0] q_e6;
   always @(*) begin
     if (!use_e6) q_e6 = {Q_W{1'b0}};
-    else if (over_e6) q_e6 = Q_MAX;
-    else if (under_e6) q_e6 = Q_MIN;
-    else q_e6 = q_step_e6;
-  end
-
-  // Masked and gap samples pass the carry on unchanged.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) carry_e6 <= {CARRY_W{1'b0}};
-    else if (valid_e6) carry_e6 <= use_e6 ? carry_out_e6 : carry_in_e6;
+    else if (qround_e6 > $signed({{(QPROD_W - Q_W) {1'b0}}, Q_MAX})) q_e6 = Q_MAX;
+    else if (qround_e6 < $signed({{(QPROD_W - Q_W) {1'b1}}, Q_MIN})) q_e6 = Q_MIN;
+    else q_e6 = qround_e6[Q_W-1:0];
   end
 
   // ==========================================================================

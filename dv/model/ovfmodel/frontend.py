@@ -392,44 +392,19 @@ class Rfi:
 RECIP = [0] + [int(math.floor(65536.0 / n + 0.5)) for n in range(1, 4097)]
 
 
-def carry_round(values, shift, keep=None):
-    """sat(rnd(v + e, shift), -8, 7) along the channels, e carried from the last kept one.
-
-    Returns the samples and the carry e' leaving each channel.
-    """
-    half = 1 << (shift - 1)
-    out = [0] * len(values)
-    errors = [0] * len(values)
-    error = 0
-    for channel, value in enumerate(values):
-        if keep is not None and not keep[channel]:
-            errors[channel] = error
-            continue
-        wide = value + error
-        if wide >= 0:
-            q = (wide + half) >> shift
-        else:
-            q = -((half - wide) >> shift)
-        q = min(7, max(-8, q))
-        error = min(half, max(-half, wide - (q << shift)))
-        out[channel] = q
-        errors[channel] = error
-    return np.array(out, dtype=np.int64), np.array(errors, dtype=np.int64)
-
-
 def requantize(z, mask, gap, config):
     """4-bit samples of one spectrum."""
     if gap:
         return np.zeros(len(z), dtype=np.int64)
     gain = config.reg_field("REQ_CTRL", R["REQ_GAIN_LSB"], 16)
     zero_dm = config.reg_field("REQ_CTRL", R["REQ_ZERO_DM"], 1)
-    keep = ~np.asarray(mask, dtype=bool)
+    keep = ~mask
     count = int(keep.sum())
     m0 = 0
     if zero_dm and count > 0:
-        m0 = round_away(int(np.sum(z[keep])) * RECIP[count], 12)
-    scaled = ((np.asarray(z, dtype=np.int64) << 4) - m0) * gain
-    return carry_round(scaled.tolist(), 16, keep.tolist())[0]
+        m0 = round_away(int(np.sum(z[keep])) * RECIP[count], 16)
+    q = sat(round_away((z - m0) * gain, 12), -8, 7)
+    return np.where(keep, q, 0)
 
 
 # ============================================================================
@@ -488,8 +463,7 @@ class Decimator:
                       time=time, tag=self._tag())
             for beam in beams:
                 summed = self.acc[res, beam]
-                job.samples[beam] = carry_round((summed * RES_GAIN[res]).tolist(),
-                                                RES_SHIFT[res])[0]
+                job.samples[beam] = sat(round_away(summed * RES_GAIN[res], RES_SHIFT[res]), -8, 7)
                 job.gap[beam] = bool(self.gap[res, beam])
                 job.blank[beam] = bool(self.blank[res, beam]) or self.res_blank[res]
             self.res_blank[res] = False

@@ -175,7 +175,7 @@ def compile_plan(sizes=TEST_SIZE, f_lo=0.75, f_hi=1.5, max_delay=None,
     for SEED and FACTOR (default 2.25, the default gain of 1.5 on unit z).
     lower_steps is the number of lower-child targets per sample of span.
     zero_dm_var is the variance, in requantized units, of the rounding of
-    the zero-DM mean (default that of a Q7.8 mean on unit z at the gain that
+    the zero-DM mean (default that of a Q7.4 mean on unit z at the gain that
     gives noise_var).
     """
     n_chan, n_dm = sizes.n_chan, sizes.n_dm
@@ -391,46 +391,36 @@ def check_fit(plan):
 # ============================================================================
 # Matched-filter tables
 # ============================================================================
-CARRY_VAR = 1.0 / 6.0
-CARRY_COV = -1.0 / 12.0
-CARRY_STAGES = 2
+QUANT_VAR = 1.0 / 12.0
 
-# The zero-DM mean m0 is rounded to Q7.8, a step of 1/256 of unit z, and the
+# The zero-DM mean m0 is rounded to Q7.4, a step of 1/16 of unit z, and the
 # gain G scales it with the samples, so its rounding has the variance
-# (G / 256)^2 / 12, which is noise_var / 786432 for unit z.
-ZERO_DM_STEPS = 256 * 256 * 12
+# (G / 16)^2 / 12, which is noise_var / 3072 for unit z.
+ZERO_DM_STEPS = 16 * 16 * 12
 
 
-def box_variances(delays_row, noise_var, zero_dm=True, widths=BOX_WIDTHS, common_var=0.0,
-                  stages=CARRY_STAGES):
+def box_variances(delays_row, noise_var, zero_dm=True, widths=BOX_WIDTHS, common_var=0.0):
     """Variance of the box sums of one trial, in squared requantized units.
 
     Each requantized sample is q = a - mean(a) + m + e over the n channels of
-    its spectrum, with a, m and e independent. e is the carried rounding of
-    the requantizer and of the decimator, each stage adding 1/6 to Var(e) and
-    -1/12 to the covariance of neighbouring channels. m is the rounding of
-    the zero-DM mean, common to every channel of the spectrum, with
-    Var(m) = common_var. Var(q) = noise_var. Other channels of one spectrum
-    are then correlated with covariance common_var - Var(a)/n, and samples of
-    different spectra are not.
+    its spectrum, with a, m and e independent. e is the rounding of q, with
+    Var(e) = 1/12. m is the rounding of the zero-DM mean, common to every
+    channel of the spectrum, with Var(m) = common_var. Var(q) = noise_var.
+    Channels of one spectrum are then correlated with covariance
+    common_var - Var(a)/n, and samples of different spectra are not.
     """
     n = len(delays_row)
-    round_var = stages * CARRY_VAR
-    round_cov = stages * CARRY_COV
     if zero_dm:
-        var_a = max(noise_var - round_var - common_var, 0.0) / (1.0 - 1.0 / n)
-        same = var_a * (1.0 - 1.0 / n) + round_var + common_var
+        var_a = max(noise_var - QUANT_VAR - common_var, 0.0) / (1.0 - 1.0 / n)
+        same = var_a * (1.0 - 1.0 / n) + QUANT_VAR + common_var
         cross = common_var - var_a / n
     else:
         same, cross = noise_var, 0.0
-    steps = np.abs(np.diff(delays_row))
     result = []
     for width in widths:
         offsets = (delays_row[None, :] + np.arange(width)[:, None]).ravel()
         counts = np.bincount(offsets - offsets.min()).astype(np.float64)
-        neighbours = float(np.maximum(width - steps, 0).sum())
-        result.append(float(np.sum(counts * same + (counts * counts - counts) * cross)
-                            + 2.0 * neighbours * round_cov))
+        result.append(float(np.sum(counts * same + (counts * counts - counts) * cross)))
     return result
 
 

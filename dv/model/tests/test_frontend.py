@@ -5,9 +5,9 @@ import math
 
 import numpy as np
 
-from ovfmodel.consts import R, TEST_SIZE, Sizes
+from ovfmodel.consts import TEST_SIZE
 from ovfmodel.frontend import (RSQRT_TABLE, Config, Decimator, Ingest, Normalizer, Spectrum,
-                               carry_round, requantize, round_away, rsqrt)
+                               requantize, rsqrt)
 
 
 # ============================================================================
@@ -69,52 +69,6 @@ def test_requantize_zero_dm():
     q = requantize(z, mask, False, config)
     assert q[3] == 3 and q[0] == 0
     assert (requantize(z, mask, True, config) == 0).all()
-
-
-def test_requantize_carry_worked():
-    # S = 196 over n = 5 kept channels, m0 = rnd(196 x 13107, 12) = 627 in Q7.8
-    config = Config()
-    config.regs["REQ_CTRL"] = (384 << R["REQ_GAIN_LSB"]) | (1 << R["REQ_ZERO_DM"])
-    z = np.array([9, 24, 200, 50, -40, 3])
-    mask = np.array([False, False, False, True, False, False])
-    scaled = ((z << 4) - 627) * 384
-    q, carry = carry_round(scaled.tolist(), 16, (~mask).tolist())
-    assert q.tolist() == [-3, -1, 7, 0, -7, -3]
-    # channel 2 clamps at 7 and its carry at 2^15, which the masked channel passes on
-    assert carry.tolist() == [11136, -16640, 32768, 32768, 4992, -20736]
-    assert requantize(z, mask, False, config).tolist() == q.tolist()
-    assert (requantize(z, mask, True, config) == 0).all()
-
-
-def test_requantize_carry_cancels():
-    config = Config()
-    config.regs["REQ_CTRL"] = (384 << R["REQ_GAIN_LSB"]) | (1 << R["REQ_ZERO_DM"])
-    rng = np.random.default_rng(4)
-    z = rng.integers(-40, 41, size=256)
-    mask = np.zeros(256, dtype=bool)
-    q = requantize(z, mask, False, config)
-    m0 = round_away(int(z.sum()) * 256, 12)
-    scaled = ((z << 4) - m0) * 384 / 65536.0
-    # without a clamp every prefix sum stays within half a step of the exact one
-    assert np.abs(np.cumsum(q) - np.cumsum(scaled)).max() <= 0.5 + 1e-9
-
-
-def test_decimator_carry_worked():
-    # x2 with G = 181 and F = 8, carry clamped to 2^7
-    config = Config()
-    config.regs["RES_EN"] = 0x3
-    decim = Decimator(Sizes(n_beam=2, n_chan=8))
-    first = np.array([1, 1, 1, 1, 1, -8, 7, 0])
-    second = np.array([2, 2, 2, 2, 2, -8, 7, 0])
-    flags = {b: (False, False) for b in (0, 1)}
-    decim.push_round(None, {0: first, 1: first}, flags, config, 0)
-    jobs = decim.push_round(None, {0: second, 1: second}, flags, config, 1)
-    coarse = [job for job in jobs if job.res == 1][0]
-    _, carry = carry_round(((first + second) * 181).tolist(), 8)
-    assert carry.tolist() == [31, 62, 93, 124, -101, -128, 128, -128]
-    # the last channel's carry of exactly half a step rounds away from zero
-    for beam in (0, 1):
-        assert coarse.samples[beam].tolist() == [2, 2, 2, 2, 3, -8, 7, 1]
 
 
 def test_decimator_gains_and_jobs():

@@ -137,44 +137,27 @@ def test_fit_check_plan_depth():
 def test_mf_tables(plan):
     assert len(plan.seed) == TEST_SIZE.n_dm
     assert all(len(row) == 10 for row in plan.factor)
-    # trial 0 keeps two carried roundings, n/3 - (n - 1)/3, and the shared zero-DM mean
+    # trial 0 keeps the rounding of every sample and of the shared zero-DM mean
     n = TEST_SIZE.n_chan
-    assert plan.seed[0] == round((1 / 3 + n * n * 2.25 / ZERO_DM_STEPS) * 256)
+    assert plan.seed[0] == round((n / 12 + n * n * 2.25 / ZERO_DM_STEPS) * 256)
     assert plan.factor[0][0] == 4096
     # white noise: factor is 1/sqrt(w)
-    var = box_variances(plan.delays[100], 2.0, zero_dm=False, stages=0)
+    var = box_variances(plan.delays[100], 2.0, zero_dm=False)
     assert var == pytest.approx([2.0 * 64 * w for w in (1, 2, 3, 4, 6, 8, 12, 16, 24, 32)])
-
-
-def test_box_variances_carry(plan):
-    widths = (1, 2, 3, 4, 6, 8, 12, 16, 24, 32)
-    n = TEST_SIZE.n_chan
-    # neighbouring channels meet w times at zero delay, w - 1 times one sample apart
-    var = box_variances(np.zeros(n, dtype=np.int64), 2.0, zero_dm=False, stages=1)
-    assert var == pytest.approx([2.0 * n * w - 2 * (n - 1) * w / 12 for w in widths])
-    stairs = np.arange(n, dtype=np.int64)
-    var = box_variances(stairs, 2.0, zero_dm=False, stages=1)
-    assert var == pytest.approx([2.0 * n * w - 2 * (n - 1) * (w - 1) / 12 for w in widths])
 
 
 def test_seed_matches_simulated_noise(plan):
     from ovfmodel.fdmt import dedisperse_direct
-    from ovfmodel.frontend import RES_GAIN, RES_SHIFT, Config, carry_round, requantize
-    # unit z through the requantizer and the x2 decimator, the two carried roundings of SEED
-    n = TEST_SIZE.n_chan
+    # z in Q7.4, zero-DM mean rounded to Q7.4, gain 1.5, as the requantizer does
     rng = np.random.default_rng(5)
-    n_time = 16000
-    z = np.clip(np.round(rng.normal(0.0, 16.0, size=(n_time, n))), -2048, 2047).astype(np.int64)
-    mask = np.zeros(n, dtype=bool)
-    q = np.array([requantize(row, mask, False, Config()) for row in z])
-    pairs = q[0::2] + q[1::2]
-    coarse = np.array([carry_round((row * RES_GAIN[1]).tolist(), RES_SHIFT[1])[0]
-                       for row in pairs])
-    check = compile_plan(noise_var=float(coarse.var()))
-    out = dedisperse_direct(coarse, check.delays)[check.warmup:]
-    # at trial 0 the carries cancel to below one step, so SEED only bounds the variance
-    assert out[:, 0].var() <= check.seed[0] / 256
-    for trial in (1, 2, 8, 40, 127):
+    n_time = 12000
+    z = np.round(rng.normal(0.0, 1.0, size=(n_time, TEST_SIZE.n_chan)) * 16) / 16
+    zero_dm = np.round(z.mean(axis=1, keepdims=True) * 16) / 16
+    q = np.clip(np.floor((z - zero_dm) * 1.5 + 0.5), -8, 7).astype(np.int64)
+    noise_var = float(q.var())
+    check = compile_plan(noise_var=noise_var)
+    out = dedisperse_direct(q, check.delays)[check.warmup:]
+    for trial in (0, 2, 8, 40, 127):
         measured = out[:, trial].var()
         assert measured == pytest.approx(check.seed[trial] / 256, rel=0.12)
         box = np.convolve(out[:, trial], np.ones(16), mode="valid")

@@ -351,33 +351,6 @@ async def decim_config_and_enable(dut):
 
 
 @cocotb.test()
-async def decim_carry_extremes(dut):
-    """Carried rounding at every resolution through full-scale runs and clamps, bit-exact."""
-    rng = np.random.default_rng(35)
-    pace = random.Random(35)
-    await start(dut)
-    config = res_config(1, 0x1F)
-
-    # Uniform samples make every rounding residue likely, and full-scale runs
-    # of one sign drive the sums past the 4-bit range so the carry clamps.
-    def extremes(number, beam, q):
-        q = rng.integers(-8, 8, N_CHAN)
-        if beam == 1:
-            q[N_CHAN // 4:N_CHAN // 2] = 7
-        if beam == 2:
-            q[N_CHAN // 2:] = -8
-        if beam == 3 and number % 4 == 3:
-            q[:] = 7 if number % 8 == 3 else -8
-        return q
-
-    rounds = rounds_with(rng, 32, lambda number: config, pulse=extremes)
-    beats, times, expected = build(rounds)
-    engine = Engine(pace)
-    jobs, _, time_seen = await run(dut, beats, times, len(expected), pace, engine)
-    compare(jobs, expected, time_seen)
-
-
-@cocotb.test()
 async def decim_reset_mid_traffic(dut):
     """Reset with jobs, slots and tags in flight, then clean traffic from round zero."""
     rng = np.random.default_rng(34)

@@ -452,35 +452,6 @@ async def requant_every_unmasked_count(dut):
 
 
 @cocotb.test()
-async def requant_carry_ties_and_clamps(dut):
-    """Carried rounding through exact halves, clamps, masked runs and a masked channel 0, bit-exact."""
-    rng = np.random.default_rng(26)
-    pace = random.Random(26)
-    configs = [norm_config(epoch=1, gain=0x100, zero_dm=0), norm_config(epoch=2, gain=0x100, zero_dm=1),
-               norm_config(epoch=3, gain=0x0C00, zero_dm=1)]
-    await requant_start(dut, configs[0])
-    rounds = []
-    for number in range(12):
-        config = configs[number // 4]
-        spectra = []
-        for beam in range(N_BEAM):
-            # With unit gain and no zero-DM mean, z = 8 mod 16 is an exact half.
-            z = 8 * rng.integers(-30, 30, N_CHAN)
-            z[rng.random(N_CHAN) < 0.1] = 2047 if beam % 2 else -2048
-            if beam == 3:
-                z[N_CHAN // 4:N_CHAN // 2] = 2047
-            mask = rng.random(N_CHAN) < 0.2
-            mask[0] = beam < 2
-            mask[N_CHAN // 2:N_CHAN // 2 + 8] = True
-            spectra.append((beam, z, mask, False, False))
-        rounds.append((config, number % 4 == 0 and number > 0, spectra))
-    beats, expected = requant_run(rounds)
-    outputs, _, _ = await stream(dut, "rfi", REQ_IN, beats, "nrq", REQ_OUT, pace,
-                                 valid_rate=0.9, ready_rate=0.7)
-    compare(outputs, expected, {"q": Q_W}, "carry ties and clamps")
-
-
-@cocotb.test()
 async def requant_reset_mid_traffic(dut):
     """Reset while both banks hold spectra, then clean traffic, bit-exact."""
     rng = np.random.default_rng(24)
@@ -514,8 +485,7 @@ STATS_TESTS = ["stats_random_traffic", "stats_level_step", "stats_constant_then_
                "stats_epoch_change", "stats_first_epoch_after_reset", "stats_reset_mid_traffic",
                "stats_full_rate"]
 REQUANT_TESTS = ["requant_random_traffic", "requant_epoch_change", "requant_full_rate",
-                 "requant_reset_mid_traffic", "requant_every_unmasked_count",
-                 "requant_carry_ties_and_clamps"]
+                 "requant_reset_mid_traffic", "requant_every_unmasked_count"]
 
 
 @pytest.mark.parametrize("toplevel, tests", [("ovf_norm_stats", STATS_TESTS),
