@@ -455,10 +455,9 @@ The detection targets compare the reported S/N with the float64 optimum of the p
 Step                       Block                                           Float64 model
 =========================  ==============================================  =================================================================
 normalization              running mean and variance per channel           the true mean and sigma of the input
-zero-DM subtraction        Q7.8 mean of the unmasked channels              exact mean of every channel
+zero-DM subtraction        Q7.4 mean of the unmasked channels              exact mean of every channel
 RFI excision               as configured                                   off
-requantization             4 bits at every resolution, rounding carried    none
-                           along the channels
+requantization             4 bits at every resolution                      none
 resolution r               sums of 2^r spectra, requantized                exact averages of 2^r spectra
 dedispersion               path delays of the plan                         exact delay of every channel, rounded to the nearest sample
 boxcars                    widths 1 to 32                                  the same ten widths

@@ -74,7 +74,7 @@ Trigger latency
 
 ``Bench.check_pulses`` measures the latency of each pulse from the round that completes the pulse at the resolution of its trigger to the first trigger that matches the pulse in beam, DM and time. It logs the largest value in spectra, so every scenario that checks pulses reports it. ``Bench.check_trigger_latency`` checks the third invariant on every trigger, including those of noise. The model gives each trigger the round of its cluster's peak point, which is the crossing of the trigger threshold that the trigger answers, and every block trigger, paired in order with the model trigger of equal payload, must come within 64 spectra of that round. Every cluster whose peak reaches the trigger threshold triggers in the model, and ``Bench.check_triggers`` requires the same triggers from the block. The grid and false-alarm scenarios run this check. The bound is taken from the peak and not from the first crossing, because a dispersed pulse already crosses the threshold at partial sweeps while it is still arriving, and a wide one does so for longer than the bound.
 
-The table below gives the figures of the grid runs. The first two rows were measured on the RTL that reported each point's own trial, and the next two on the RTL with the run-centre estimate, all with the matched-filter and normalizer settings at their reset values. The last two come from the reference model with the run-centre estimate, the deployed register values and the matched filter's S/N from the largest product. No row includes the carried rounding of the requantizer and the decimator. Model figures stand for the RTL's because the block's records equal the model's in every grid run, but the latency needs the RTL.
+The table below gives the figures of the grid runs. The first two rows were measured on the RTL that reported each point's own trial, and the next two on the RTL with the run-centre estimate, all with the matched-filter and normalizer settings at their reset values. The last two come from the reference model with the run-centre estimate, the deployed register values and the matched filter's S/N from the largest product. Model figures stand for the RTL's because the block's records equal the model's in every grid run, but the latency needs the RTL.
 
 =========================  ============  =====  ======  ==========  ===  ==========  =======  ==============================
 Configuration              Order         Mean   Lowest  Below 0.75  Off  No trigger  Latency  Source
@@ -162,10 +162,6 @@ ring lengths, fit check, plan fields, APB list             test_plan.py         
 ring length codes above 2^10 and 3 x 2^9 suppressed        test_fdmt.py test_long_ring_codes_suppressed          passing
 SEED and FACTOR against simulated zero-DM noise            test_plan.py test_seed_matches_simulated_noise        passing
 loss chain equals the matched filter, exact chain optimum  test_loss.py                                          passing
-carried rounding of the requantizer and the decimator      test_frontend.py test_requantize_carry_worked,        passing (model)
-                                                           test_requantize_carry_cancels,
-                                                           test_decimator_carry_worked
-SEED and FACTOR with the carried roundings                 test_plan.py test_box_variances_carry                 passing
 centre trial, run floor and reach, test over the           test_estimate.py                                      passing (model)
 previous step, centre in trigger and record
 estimate rule review findings ER-1 to ER-7                 test_estimate_review.py                               expected failure
@@ -277,7 +273,7 @@ SR-6   unit test of the DMA                                        outside this 
 Findings of the model runs
 ==========================
 
-The runs of this section were made before the rounding-error carry and the Q7.8 zero-DM mean entered the RTL and the bit-exact model, and were not repeated since. The grid figures are given under Trigger latency and the state of every target in the Checks table. The plan tests (``test_plan.py``, ``make test``) give a largest path delay error of 0.99 samples and a mean of 0.28 samples at the test size.
+The runs of this section were made before the matched filter's S/N change of this release and were not repeated since. The grid figures are given under Trigger latency and the state of every target in the Checks table. The plan tests (``test_plan.py``, ``make test``) give a largest path delay error of 0.99 samples and a mean of 0.28 samples at the test size.
 
 Sensitivity
 -----------
@@ -315,11 +311,11 @@ only matched filter    1.005        0.758        0.891        0.885  0.69
 
 With every stage exact the chain reaches the optimum, which checks the substitutes. The narrow pulses lose nothing that the table resolves. The wide pulses at low DM lose to three roundings: the Q7.4 zero-DM mean, the 4-bit requantizer and the decimator's requantizer each cost 17 to 21% of the wide boundary pulses' S/N in an otherwise exact chain, the normalizer 8% and the path delays nothing. Zero-DM subtraction cancels most of the Gaussian noise of a wide box at low DM but none of these roundings, so they make up most of that box's noise. For the width-96 pulse at x4, trial 13 and width 24 the rounding variance is 2.2 times the Gaussian residual. Making one stage of the block exact therefore gains little while the other roundings remain.
 
-True matched-filter statistics lower the ratios (mean 0.785 against 0.836). SEED and FACTOR then left out the decimator's rounding, so the block underestimated the noise of low-DM boxes at x2 and coarser and reported their S/N high, by 6% on average over the thirteen pulses and by 14% for the wide boundary pulses. The tables now count the carried roundings of both stages (reference model, section Matched-filter tables).
+True matched-filter statistics lower the ratios (mean 0.785 against 0.836). SEED and FACTOR then left out the decimator's rounding, so the block underestimated the noise of low-DM boxes at x2 and coarser and reported their S/N high, by 6% on average over the thirteen pulses and by 14% for the wide boundary pulses. The tables still leave it out (README, known issues).
 
 A gain of 2.0 instead of 1.5 lowers the rounding noise against the signal. In the same chain it raises the mean over the thirteen pulses from 0.836 to 0.875 and the lowest from 0.55 to 0.67, and from 0.771 to 0.825 with true box spreads, with the narrow pulses unchanged. It is not deployed, because on the RTL and the model it moves the reported DM of two width-12 pulses at x1 in ``test_beam_sleep_and_wake`` by two trials, and it lets the leading edge of the width-48 pulse in ``test_decimation_boundary`` trigger 22 rounds before the pulse ends. Raising NORM_CTRL.SHIFT from 8 to 12 changes no boundary pulse's S/N by more than 0.3 in the model, because a pulse 420 to 570 spectra after the blank still meets the normalizer's warm-up shift of 8 or 9.
 
-The rounding-error carry and the Q7.8 zero-DM mean of the interface specification (section Zero-DM subtraction and requantization) answer the three roundings. The loss chain with ``carry=True`` and an exact zero-DM mean, at a gain of 2.0, gives the thirteen pulses a mean of 0.968 and a lowest of 0.87 with true box spreads (0.825 and 0.56 without them). With the Q7.4 mean kept the boundary pulses reach only 0.866 and 0.69. These runs cover the loss chain only, before the carry entered the RTL, the bit-exact model and the plan compiler's noise model. A gain of 1.5 with the carry, which the block deploys, was not run in the loss chain, so the figures of this paragraph do not stand for the block.
+A rounding-error carry along the channels in both requantizers, with a Q7.8 zero-DM mean, answers the three roundings in the loss chain. With ``carry=True`` and an exact zero-DM mean, at a gain of 2.0, the thirteen pulses reach a mean of 0.968 and a lowest of 0.87 with true box spreads (0.825 and 0.56 without them). The carry was built in the RTL and the bit-exact model, with SEED and FACTOR counting the carried roundings, and then withdrawn. With it the straddling pulses of ``test_decimation_boundary`` reached 0.88 to 1.05 of the optimum on the RTL, but the rounding noise of low-DM trials cancelled almost completely, and in ``test_dma_ring_and_errors``, which passes without the carry, the reported DM of a width-2 pulse at a delay of 20 samples fell to trial 16 of the 31-sample plan, with a second pulse 5 trials off. A carry that leaves low-DM trials a noise floor which SEED and the variance floor describe is open (README, known issues).
 
 Accuracy
 --------
