@@ -335,22 +335,22 @@ Coverage
 Figures
 -------
 
-The table below gives the figures of ``make coverage`` in a ``.ci/run`` on a fresh clone, over every unit test folder and the short top-level tests (54 data files), with the 20 exclusions below applied. They were measured on an earlier release, with the former ``make coverage`` that ran the tests again, before the matched filter's largest-product S/N, the run-centre estimate, the peak finder's test over time, ``ovf_cluster_emit`` and the carried rounding, and were not measured again. The rows are the folders of ``rtl/``. All 15 cover points of the table further down were hit in the same run.
+The table below gives the figures of ``make coverage`` in a ``.ci/run`` on a fresh clone of this release, merged from the data of its ``make test`` run over every unit test folder, the model tests and the short top-level tests (54 data files), with the 20 exclusions below applied.
 
 =========  =======================  =========================
 Unit       Lines                    Branches
 =========  =======================  =========================
-common     100.0% (279 of 279)      84.5% (2,701 of 3,195)
+common     100.0% (279 of 279)      84.4% (2,738 of 3,245)
 decim      100.0% (240 of 240)      100.0% (620 of 620)
-detect     99.7% (691 of 693)       98.9% (2,063 of 2,085)
+detect     99.7% (768 of 770)       99.0% (2,234 of 2,257)
 engine     98.8% (757 of 766)       96.9% (2,001 of 2,066)
 ingest     100.0% (279 of 279)      97.2% (659 of 678)
-norm       96.6% (422 of 437)       93.2% (979 of 1,050)
+norm       96.6% (422 of 437)       93.0% (977 of 1,050)
 output     97.7% (84 of 86)         96.5% (191 of 198)
 regs       100.0% (121 of 121)      98.1% (314 of 320)
 rfi        100.0% (394 of 394)      99.5% (1,019 of 1,024)
 state_mem  100.0% (144 of 144)      100.0% (555 of 555)
-total      99.2% (3,411 of 3,439)   94.2% (11,102 of 11,791)
+total      99.2% (3,488 of 3,516)   94.1% (11,308 of 12,013)
 =========  =======================  =========================
 
 Exclusions
@@ -487,7 +487,7 @@ Mutants
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to its own copy of the tree and runs the row's unit test there. A row gives the file, the line, the old text, the new text and the test. The 30 rows were drawn across the units with shuf, half of them in control logic. A row leaves the table only when it does not build or its line is gone, and later draws only add rows. A row applies to the line nearest its line number that holds its old text, so edits above a drawn line do not lose it. Before any mutant runs, each distinct test command of the selected rows runs on an unmutated copy of the tree. A row whose command fails there or passes no pytest entry is marked "baseline failed" and fails the target, because a renamed test (``COCOTB_TEST_FILTER`` matching nothing) or a test that already fails would otherwise count the mutant as killed. A row whose test fails is killed. A row that does not build, whose text is gone or whose test runs past the time limit is undecided and fails the target. Rows listed in ``dv/mutants/equivalent.tsv`` are checked with eqy against the unmutated module at the test size instead, and at most two rows may be waived with a reason in ``dv/mutants/waivers.tsv``.
 
-The table below gives the outcome of ``make mutants`` in the same ``.ci/run`` as the coverage and formal figures, on the same earlier release and before the check on the unmutated tree.
+The table below gives the outcome of ``make mutants`` in the same ``.ci/run`` as the coverage and formal figures, on this release, after every row's test had passed on the unmutated tree. The outcome of each row is the same as in the previous release.
 
 ========================  ====  ============
 Outcome                   Rows  Mutants

@@ -26,13 +26,13 @@ Ovalle-FRB is a four-beam real-time fast-radio-burst search engine for the digit
 - Five resolutions (x1 to x16), each requantized to the base noise level and searched over 1,024 of its own samples.
 - Plan-driven integer FDMT with four lanes shared by every beam and resolution, a level FIFO, rings of 2^k or 3 x 2^k words, a hazard scoreboard and per-stream warm-up. The plan compiler corrects the rounding of its children at every merge.
 - State memory of 16 single-port banks with an invertible XOR address hash, per-bank write buffers with forwarding and a fixed read delay of 10 cycles. Macro address, data and enables pass through registered copies, one per group of four macros, and read data returns through a registered mux tree.
-- Matched filter with ten boxcar widths from 1 to 32, statistics from the value leaving a 31-deep history, held off for BOX_MAX steps after every candidate crossing so that a repeating burst keeps its S/N, per-trial noise seeds and per-width noise factors from the plan compiler.
-- Local maxima over DM, friends-of-friends clustering across resolutions, a trigger from the cluster peak after a hold, each event reported at its coarsest-resolution member within a quarter of the peak S/N (with the peak S/N), and 32-byte records written into a host ring with a separate issue pointer, in-order publication and a drain after errors.
+- Matched filter with ten boxcar widths from 1 to 32, statistics from the value leaving a 31-deep history, held off for BOX_MAX steps after every candidate crossing so that a repeating burst keeps its S/N, per-trial noise seeds and per-width noise factors from the plan compiler. The best width is picked on the ten numerator-by-factor products, and only its product is multiplied by the reciprocal sigma.
+- Local maxima over DM that are not below their trial's S/N at the stream's previous step, each carrying the centre of its run of adjacent trials within 1/32 of its S/N as its DM estimate, friends-of-friends clustering across resolutions, a trigger from the cluster peak after a hold, each event reported at the centre trial of its coarsest-resolution member within a quarter of the peak S/N (with the peak S/N), and 32-byte records written into a host ring with a separate issue pointer, in-order publication and a drain after errors.
 - APB4 control with shadowed configuration taken at a round boundary through epoch markers, banked plan and mask windows, 20 saturating counters, eight interrupt sources, per-beam and per-resolution clock gating and SRAM sleep.
 
 ## Sizes
 
-All sizes are top-level parameters fixed for the chip (N_CHAN = 1,024, N_DM = 1,024, STREAM_WORDS = 331,776). Every simulation and the formal proofs use the reduced size of the tests (N_CHAN = 64, N_DM = 128, STREAM_WORDS = 6,144) from the same RTL. `make synth` uses the chip size. `make pnr` lays the units out one by one from one configuration and SDC, because the whole block is past the flow's practical size. Units under 40,000 cells are laid out at the test size. Larger units are laid out at a reduced size of their own parameters (`PNR_PARAMS_<unit>` in the Makefile, table below), because detailed routing needs about 0.36 MB per cell. Each reduced size keeps every pipeline stage and every kind of memory, and the plan compiler fits its plan in the STREAM_WORDS given. The decimator's N_CHAN is raised to 128 so that its sum RAMs are macros as in the chip, and the state memory runs the two lanes and four banks of its formal proof.
+All sizes are top-level parameters fixed for the chip (N_CHAN = 1,024, N_DM = 1,024, STREAM_WORDS = 331,776). Every simulation and the formal proofs use the reduced size of the tests (N_CHAN = 64, N_DM = 128, STREAM_WORDS = 6,144) from the same RTL. `make synth` uses the chip size. `make pnr` lays the units out one by one from one configuration and SDC, because the whole block is past the flow's practical size. Units under 40,000 cells are laid out at the test size. Larger units are laid out at a reduced size of their own parameters (`PNR_PARAMS_<unit>` in the Makefile, table below), because detailed routing needs about 0.36 MB per cell. Each reduced size keeps every pipeline stage and every kind of memory, and the plan compiler fits its plan in the STREAM_WORDS given. The decimator's N_CHAN is raised to 128 so that its sum RAMs are macros as in the chip, and the state memory runs two lanes and four banks. ovf_dd_engine and ovf_mf are past the machine's memory even at their smallest legal size, so `make pnr` lays out each module of their hierarchy alone at the unit's layout parameters, with the same configuration and SDC (`SUB_BLOCKS_<unit>` in the Makefile). The glue logic of those two units' own top modules is then not laid out.
 
 The table below gives the layout sizes and the cells after synthesis (`make pnr-synth-<unit>`).
 
@@ -42,9 +42,9 @@ The table below gives the layout sizes and the cells after synthesis (`make pnr-
 | ovf_state_mem | N_BEAM 4, N_CHAN 64, N_DM 64, STREAM_WORDS 1,536, SM_LANES 2, SM_BANKS 4 | 105,381 | 17,405 | 16 |
 | ovf_cluster | N_BEAM 2, N_CHAN 64, N_DM 128, STREAM_WORDS 6,144 | 78,446 | 41,022 | 0 |
 | ovf_dd_engine | N_BEAM 2, N_CHAN 32, N_DM 64, STREAM_WORDS 1,536 | 200,054 | 93,535 | 16 |
-| ovf_mf | N_BEAM 2, N_CHAN 32, N_DM 32, STREAM_WORDS 512 | 368,042 | 162,047 | 24 |
+| ovf_mf | N_BEAM 2, N_CHAN 32, N_DM 32, STREAM_WORDS 512 | 368,042 | 143,539 | 24 |
 
-The ovf_cluster and ovf_dd_engine figures are from the RTL before the registered slot strobes and the issue window. Smaller sets fail a parameter check of the RTL (ovf_cluster needs N_BEAM of at least 2, ovf_mf N_DM above 24, ovf_rfi N_CHAN of at least 64) or grow the unit, because memories then fall under 4,096 bits and become flop arrays (ovf_dd_engine below N_DM 64). ovf_rfi keeps the test size (45,479 cells), because its spectral-kurtosis and statistics logic is about 33,000 cells at every size.
+The ovf_cluster and ovf_dd_engine figures are from the RTL before the registered slot strobes and the issue window, and the test-size figure of ovf_mf from before its S/N change (the layout-size figure is after it, 162,047 before). Smaller sets fail a parameter check of the RTL (ovf_cluster needs N_BEAM of at least 2, ovf_mf N_DM above 24, ovf_rfi N_CHAN of at least 64) or grow the unit, because memories then fall under 4,096 bits and become flop arrays (ovf_dd_engine below N_DM 64). ovf_rfi keeps the test size (45,479 cells), because its spectral-kurtosis and statistics logic is about 33,000 cells at every size.
 
 ## Building and testing
 
@@ -53,16 +53,16 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Y
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang at the chip size and the test size, waivers in `rtl/lint_waivers.vlt` |
-| `make test` | model tests, unit tests and every top-level scenario except the sensitivity grid, false alarms and host-ring seeds 3 to 6, assertions on, random initial state, fixed seeds; the entries run on `TEST_JOBS` pytest-xdist workers (default 4), the top-level entries together on one of them, whose scenarios run as parallel processes from one build (`OVF_TOP_JOBS`) |
-| `make test-long` | test_sensitivity_grid, test_false_alarm_rate and seeds 3 to 6 of test_host_ring_stress |
+| `make test` | model tests, unit tests and every top-level scenario except the two sensitivity grids, false alarms and host-ring seeds 3 to 6, assertions on, random initial state, fixed seeds, every simulator built with Verilator line, branch and cover-point coverage and each run leaving its data in `build/coverage/data`; the entries run on `TEST_JOBS` pytest-xdist workers (default 4), the top-level entries together on one of them, whose scenarios run as parallel processes from one build (`OVF_TOP_JOBS`) |
+| `make test-long` | test_sensitivity_grid (pulses narrow first), test_sensitivity_grid_shuffled (the same pulses in an order shuffled by a fixed seed), test_false_alarm_rate and seeds 3 to 6 of test_host_ring_stress |
 | `make elab` | Yosys elaboration, failing on latches other than clock gates, loops, undriven and multiply driven nets |
-| `make coverage` | unit and short top-level tests with Verilator line, branch and cover-point coverage, failing below 90% of the RTL's lines or branches or on a missed cover point (exclusions in `dv/coverage/exclusions.txt`) |
+| `make coverage` | merges the coverage data of the last `make test` and fails below 90% of the RTL's lines or branches, on a missed cover point (exclusions in `dv/coverage/exclusions.txt`), or when the data is missing or its tests failed or did not finish; it runs `make test` first only when no run has left data |
 | `make formal` | SymbiYosys proofs of the FIFO, the DMA host ring, the level FIFO, the level hazard scoreboard and the state memory, failing on any result other than a pass |
-| `make mutants` | the 30 drawn mutants of `dv/mutants/mutants.tsv` against their unit tests (the targeted faults of `dv/mutants/targeted.tsv` run with `scripts/run_mutants.py --table dv/mutants/targeted.tsv --all`, outside CI) |
+| `make mutants` | the 30 drawn mutants of `dv/mutants/mutants.tsv` against their unit tests, after each distinct test command has passed on the unmutated tree (the targeted faults of `dv/mutants/targeted.tsv` run the same way with `scripts/run_mutants.py --table dv/mutants/targeted.tsv --all`, outside CI) |
 | `make synth` | chip-size synthesis with the stock OpenROAD flow (`TOP` and `FILELIST` select one unit) |
-| `make pnr` | unit-by-unit layout at the test size, or at the unit's reduced size past 40,000 cells, failing when any unit fails |
+| `make pnr` | unit-by-unit layout at the test size, or at the unit's reduced size past 40,000 cells, with ovf_dd_engine and ovf_mf laid out as the modules of their hierarchy (`make pnr-sub-<unit>`), failing when any unit or module fails |
 | `make power` | switching activity of test_pulses_full_rate and report_power of each laid-out unit |
-| `make gls` | test-size synthesis of `ovf_top` and the gate-level test from X in Icarus |
+| `make gls` | test-size synthesis of `ovf_top` and the gate-level test from X in Icarus; with `GLS_ARGS=--verilator` Icarus stops after the X check at reset and the whole test runs in Verilator on the same netlist (`make gls-sim` runs on a netlist already built) |
 
 `make test-long`, `make synth`, `make pnr`, `make power` and `make gls` run outside CI.
 
@@ -85,32 +85,32 @@ Every figure below names the make target or test that measured it. Targets are t
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
 | lint at both sizes | clean | clean | `make lint` |
-| elaboration | no unintended latch, loop, undriven or multiply driven net | 13 latches, all in clock gates, 0 problems | `make elab` |
-| tests | pass | 116 passed and 5 expected failures (known issues 2 to 6), 1,033 s on 8 cores | `make test` |
-| CI run time on 8 cores | about half an hour | 4,134 s: tools 4, lint 33, test 1,033, elab 12, coverage 2,076, formal 94, mutants 882, with two layouts and the power dump sharing the machine; formal failed in that run on the DMA proof and passed (11 tasks) in `make formal` on a fresh clone after its invariants were given the RAM's request stage | `.ci/run` on a fresh clone |
-| top-level simulation speed | 50,000 cycles per second (aim) | 19,400 cycles per CPU second at full rate (4,650 with the runner's defaults) | test_top.test_sim_speed |
+| elaboration | no unintended latch, loop, undriven or multiply driven net | 45 latches, all in clock gates, 0 problems | `make elab` |
+| tests | pass | 139 passed and 14 strict expected failures (five top-level scenarios, known issues 3 to 7, and nine review-finding model tests, known issues 8 and 9), 922 s on 8 cores shared with a layout and two long simulations, coverage build | `make test` |
+| CI run time on 8 cores | about half an hour | 1,886 s, passed: tools 3, lint 39, test 922, elab 14, coverage 15 (merge only), formal 212, mutants 681, each test run once, on a machine shared with a layout, the whole-chip synthesis and two long simulations at low priority | `.ci/run` on a fresh clone |
+| top-level simulation speed | 50,000 cycles per second (aim) | 19,400 cycles per CPU second at full rate in the previous release's plain build (4,650 with the runner's defaults), not measured again; `make test` now runs a coverage build, 3% to 35% slower | test_top.test_sim_speed |
 | spectra dropped, four beams at full rate, random AW, W and B backpressure | none | none (input stall, late, bad-packet and gap counters zero) | test_top.test_pulses_full_rate |
-| host ring under random AW, W and B stalls with software service over APB | every record once in ring order, ring full honoured, at most four outstanding | seeds 1 to 6 pass, 228 to 249 records per seed, 25 to 192 published, the rest dropped on a full ring or a disabled DMA | test_top_host.test_host_ring_stress |
-| trigger latency after the spectrum completing the pulse at its widest box | 64 spectra | largest 18.9 rounds over 15 pulses; in the sensitivity grid one pulse of 38 has no matching trigger in time | test_top.test_pulses_full_rate; test_top_detect.test_sensitivity_grid |
-| sensitivity, 38 pulses over DM, width and phase | mean at least 0.90 of the float64 optimum, none below 0.75 | mean 0.914, lowest 0.714 (one of 38 below 0.75) | test_top_detect.test_sensitivity_grid (`make test-long`) |
-| ratio to the exact-template matched filter (information, not a target) | | mean 0.875 | test_top_detect.test_sensitivity_grid |
-| false events on pure noise | within a factor of two of about 100 expected | 129 against 100, every DM range within a factor of two; passed again on the final RTL | test_top_detect.test_false_alarm_rate (`make test-long`) |
-| DM within one trial and time within one sample at the reported resolution | every pulse | 37 of 38 pulses of the grid; misses in four scenarios (known issues 2 to 6) | every top-level scenario with pulses |
+| host ring under random AW, W and B stalls with software service over APB | every record once in ring order, ring full honoured, at most four outstanding | seeds 1 and 2 pass in `make test`; seeds 3 to 6 passed in the previous release and were not run again | test_top_host.test_host_ring_stress |
+| trigger latency after the spectrum completing the pulse at its widest box | 64 spectra | largest 20.9 rounds in test_pulses_full_rate, 20.8 in test_dm0_burst_on_pulse, 18.9 in test_gaps_and_restart, 17.6 in test_decimation_boundary; in the grid runs on earlier RTL 35.5 spectra after the cluster peak and several pulses without a matching trigger (known issues 1 and 2) | every top-level scenario with pulses; `make test-long` |
+| sensitivity, 38 pulses over DM, width and phase | mean at least 0.90 of the float64 optimum, none below 0.75 | not measured on this release's final RTL (known issue 1); on the model of this release before the peak finder's test over time, narrow first: mean 0.920, lowest 0.777, none below 0.75, 3 pulses off; shuffled: mean 0.864, 3 below 0.75, 7 off or without a matching trigger; last RTL run (previous estimate, reset register values): mean 0.901, lowest 0.347 | test_top_detect.test_sensitivity_grid and test_sensitivity_grid_shuffled (`make test-long`) |
+| ratio to the exact-template matched filter (information, not a target) | | 0.875 in the previous release, not measured again | test_top_detect.test_sensitivity_grid |
+| false events on pure noise | within a factor of two of about 100 expected | 133 against 100 at a threshold of 3.696 (28, 34 and 71 against 20, 27 and 53 by DM range, each within a factor of two); every one of 165 triggers within 20.3 spectra of its cluster's peak | test_top_detect.test_false_alarm_rate (`make test-long`) |
+| DM within one trial and time within one sample at the reported resolution | every pulse | missed in five short scenarios: 3 of 16 pulses in test_pulses_full_rate, 2 of 8 in test_dm0_burst_on_pulse, 1 of 8 in test_decimation_boundary, 1 of 19 in test_gaps_and_restart, 3 of 8 in test_repeat_pulse; test_dma_ring_and_errors now reports all 20 within the bound (known issues 3 to 9) | every top-level scenario with pulses |
 | trials equal to the model | every warm trial | equal in every scenario run | test_engine; top-level observation point |
 | plan path-delay error, largest and mean | reduce from 1.35 samples | 0.99 and 0.28 samples at the test size, 1.49 and 0.35 at the chip size | dv/model/tests/test_plan.py |
 | engine load from the compiled plan | within a round | 26,046 of 36,621 cycles (71%) at the chip size, 1,757 of 2,289 (77%) at the test size | plan compiler (doc/model.rst) |
-| coverage of the RTL | 90% of lines and of branches, every cover point hit | 99.2% of lines (3,411 of 3,439), 94.2% of branches (11,102 of 11,791), 15 of 15 cover points, 20 exclusions with reasons | `make coverage` |
-| formal proofs | pass, depth stated | 11 tasks pass in 81 s: FIFO (4 depths), DMA ring and drop count, level FIFO count, state-memory flow and bank unbounded; level FIFO order and hazard scoreboard bounded at 8 cycles, state-memory end to end at 13 cycles | `make formal` |
-| mutants | every mutant killed or proved equivalent | 27 killed, 1 proved equivalent by eqy, 2 waived with reasons (dv/mutants/waivers.tsv) | `make mutants` |
-| targeted faults in logic added after the mutant draw (information, outside the drawn 30) | | 8 of 8 killed, one after a new engine test | `scripts/run_mutants.py --table dv/mutants/targeted.tsv --all` |
+| coverage of the RTL | 90% of lines and of branches, every cover point hit | 99.2% of lines (3,488 of 3,516), 94.1% of branches (11,308 of 12,013), 15 of 15 cover points, 20 exclusions with reasons, from the data of the `make test` run | `make coverage` after `make test` |
+| formal proofs | pass, depth stated | 11 tasks pass: FIFO (4 depths), DMA ring and drop count, level FIFO count, and the state memory's flow (2 lanes), bank and return slots (4 lanes), each unbounded at read delay 10; level FIFO order and hazard scoreboard bounded at 8 cycles (212 s in CI; the state memory's flow, bank and slots tasks 194, 122 and 143 s) | `make formal` |
+| mutants | every mutant killed or proved equivalent | 27 killed, 1 proved equivalent by eqy, 2 waived with reasons (dv/mutants/waivers.tsv), every row's test first passing on the unmutated tree, 681 s | `make mutants` |
+| targeted faults in logic added after the mutant draw (information, outside the drawn 30) | | 8 of 8 killed in the previous release, not run again in this one | `scripts/run_mutants.py --table dv/mutants/targeted.tsv --all` |
 | unit timing at 1,667 ps, slow corner, chip size | no negative slack | every unit meets, tightest ovf_state_mem with 46 ps (table below) | `make synth TOP=<unit> FILELIST=<its file list>` |
-| whole-chip synthesis | no negative slack | two runs, both before the DMA address fix (known issue 10): on the RTL before the decimator, matched-filter, state-memory and RFI fixes 1,122,069 cells, 11.84 mm^2 with 3,809 macros, worst slack -374.57 ps from u_regs.reg_dma_ctrl[10] to u_dma.m_axi_awaddr[63], total -1,676,074 ps; with those fixes 999,707 cells, 11.83 mm^2 with 3,815 macros, worst slack -536.72 ps on the same DMA path, total -2,625,235 ps | `make synth` |
-| layout at the test size, or at a reduced size past 40,000 cells | every unit routed, clean | 6 of 13 units routed with 0 DRC, setup and hold met at WC and BC; ovf_decimator routed with 0 DRC and missed BC hold by 4.77 ps; six units missed (table below, known issue 11) | `make pnr-<unit>` |
-| power, WC, activity of test_pulses_full_rate from 0 to 2,700.5 us | reported | ovf_ingest 6.204 mW, ovf_decimator 8.145 mW (layout size), ovf_norm_stats 7.468 mW, ovf_norm_requant 2.973 mW, ovf_regs 1.743 mW, ovf_peak 0.191 mW, ovf_trigger 0.086 mW, sum 26.809 mW (table below); other units not laid out | `make power POWER_UNITS="<units>"` |
-| gate-level test from X | control outputs known after reset | the 1,070,426-cell hierarchical test-size netlist builds in Icarus in 85 s and 4.4 GB, and started from X all eight control outputs are known from the first cycle of reset; the rest of the test (about 20,000 cycles at about 4 cycles per second) did not finish (known issue 13) | `make gls` |
+| whole-chip synthesis | no negative slack | not measured on this release: the run on the RTL before this release's detection changes had not finished technology mapping of the flat top after more than three hours on the shared machine (known issue 14); the previous release's runs missed with -374.57 and -536.72 ps on a DMA path since removed | `make synth` |
+| layout at the test size, or at a reduced size past 40,000 cells | every unit routed, clean | 5 of 13 units clean at WC and BC with 0 DRC (ovf_trigger in this release, four in the previous one with their RTL unchanged); eight units missed or not run (table below, known issue 15) | `make pnr-<unit>` |
+| power, WC, activity of test_pulses_full_rate from 0 to 2,700.5 us | reported | previous release's figures for the units laid out (table below); ovf_trigger measured again on this release's layout and dump: 0.086 mW; other units not laid out | `make power POWER_UNITS="<units>"` |
+| gate-level test from X | control outputs known after reset, one top-level test on the netlist | not run on this release (known issue 17); the previous release's netlist passed the X check at reset in Icarus | `make gls` |
 | macro memory at the chip size | reported | 278.4 Mbit in 3,809 fakeram macros, of which 3,321 fakeram7_2048x39 | `make synth` |
 
-Unit synthesis at the chip size gave the following (`make synth TOP=<unit> FILELIST=<its file list>`, before placement, slow corner, data pins only, macros included in the area), every unit on the RTL of this release. In ovf_dd_engine the issue queue's worst register path now has 368 ps of slack over 24 gates (157 ps over 30 gates before its head window), and the unit's worst path (52 ps) runs from the level FIFO's read index through the plan-error drop to the error event. In ovf_cluster no select or strobe decoded from the state drives the slots any more; the widest nets left are the beam view and the emission select read from the slots (235 to 313 loads).
+Unit synthesis at the chip size gave the following (`make synth TOP=<unit> FILELIST=<its file list>`, before placement, slow corner, data pins only, macros included in the area), every unit on the RTL of this release. In ovf_dd_engine the issue queue's worst register path now has 368 ps of slack over 24 gates (157 ps over 30 gates before its head window), and the unit's worst path (52 ps) runs from the level FIFO's read index through the plan-error drop to the error event. In ovf_cluster no select or strobe decoded from the state drives the slots any more; the widest nets left are the beam view and the emission select read from the slots (235 to 313 loads). ovf_mf picks its best width on ten numerator-by-factor products and multiplies once by the reciprocal sigma, which took it from 347,021 cells (123 ps) to 328,579 (136 ps) and from 94 to 78 multiplier slices at the test size. ovf_peak now holds the previous step's S/N of every stream and trial in two RAMs (10 macros at the chip size) and a window of 17 trials.
 
 | Unit | Cells | Area (um^2) | Macros | Worst slack (ps) |
 |---|---|---|---|---|
@@ -121,32 +121,34 @@ Unit synthesis at the chip size gave the following (`make synth TOP=<unit> FILEL
 | ovf_decimator | 20,007 | 9,508 | 2 | 68 |
 | ovf_dd_engine | 84,069 | 139,914 | 96 | 52 |
 | ovf_state_mem | 331,805 | 10,990,266 | 3,264 | 46 |
-| ovf_mf | 347,021 | 572,384 | 408 | 123 |
-| ovf_peak | 1,138 | 158 | 0 | 566 |
-| ovf_cluster | 54,389 | 9,014 | 0 | 287 |
+| ovf_mf | 328,579 | 570,147 | 408 | 136 |
+| ovf_peak | 4,728 | 34,228 | 10 | 427 |
+| ovf_cluster | 55,283 | 9,126 | 0 | 286 |
 | ovf_trigger | 432 | 64 | 0 | 887 |
 | ovf_dma | 8,123 | 1,875 | 10 | 374 |
 | ovf_regs | 8,725 | 1,250 | 0 | 424 |
 
-Layout gave the following (`make pnr-<unit>`, 1,667 ps, slack in ps, cell counts after layout, or after synthesis where the layout did not finish), at the test size or at the unit's layout size of the table in the section on sizes. Detailed routing took about 0.36 MB per cell (ovf_norm_stats 8.8 GB for 22,646 cells, ovf_ingest over 11 GB for 25,404), and far more for the state memory, whose macros spread 17,405 cells over a 141,000 um^2 core, so a unit laid out alone on this 24 GiB machine is limited to about 40,000 cells. Each row gives the best attempt, and the last column its state.
+Layout gave the following (`make pnr-<unit>`, 1,667 ps, slack in ps, cell counts after layout, or after synthesis where the layout did not finish), at the test size or at the unit's layout size of the table in the section on sizes. Each row gives the best attempt and the release whose run it is, and the last column its state. The rows of the previous release stand for this release where the unit's RTL and flow settings have not changed since (ovf_regs, ovf_norm_requant, ovf_norm_stats, ovf_ingest). In this release the machine was shared by the whole-chip synthesis, up to ten simulation jobs and three layouts, at a load of 20 to 50 on eight cores, and the layouts of ovf_decimator, ovf_state_mem and ovf_peak were stopped in detailed routing or clock tree synthesis to give the CI run the machine.
 
 | Unit | Size | Cells | Cell area (um^2) | WC setup / hold | BC setup / hold | DRC | State |
 |---|---|---|---|---|---|---|---|
-| ovf_trigger | test | 715 | 80 | 724.3 / 15.1 | 924.8 / 38.2 | 0 | clean |
-| ovf_peak | test | 1,129 | 152 | 472.4 / 9.7 | 549.2 / 36.9 | 0 | clean |
-| ovf_regs | test | 11,371 | 1,410 | 315.7 / 21.4 | 716.4 / 28.4 | 0 | clean |
-| ovf_norm_requant | test | 15,788 | 2,313 | 225.9 / 35.0 | 537.3 / 29.8 | 0 | clean |
-| ovf_norm_stats | test | 22,646 | 3,881 | 65.4 / 34.6 | 402.0 / 3.0 | 0 | clean |
-| ovf_ingest | test | 27,195 | 4,146 | 210.4 / 71.4 | 470.0 / 26.8 | 0 | clean (third attempt, 11.7 GB) |
-| ovf_decimator | layout | 20,390 | 3,663 | 34.8 / 57.7 | 327.5 / -4.8 | 0 | routed, BC hold missed by 4.77 ps (TNS -102 ps); a second run with a 20 ps hold margin had not finished routing at this release |
-| ovf_dma | test | 8,123 |  |  |  |  | stopped in clock tree synthesis twice: hold repair reached the flow's buffer limit on the record RAM's data pins (fakeram hold time 50 ps at both corners), -24.7 ps left with the RAM written from the port and -20.3 ps with a registered request |
-| ovf_state_mem | layout | 17,405 |  | -26.8 / -1.7 after global routing |  |  | detailed routing out of memory at its 9 GB limit, 10% into the first pass |
-| ovf_rfi | test | 45,479 |  |  |  |  | not run, no size under 40,000 cells, about 16 GB alone |
-| ovf_cluster | layout | 41,022 |  |  |  |  | not run, about 15 GB alone |
-| ovf_dd_engine | layout | 93,535 |  |  |  |  | not run, about 34 GB |
-| ovf_mf | layout | 162,047 |  |  |  |  | not run, about 58 GB |
+| ovf_trigger | test | 813 | 87 | 730.6 / 37.4 | 924.8 / 38.2 | 0 | clean (this release) |
+| ovf_regs | test | 11,371 | 1,410 | 315.7 / 21.4 | 716.4 / 28.4 | 0 | clean (previous release) |
+| ovf_norm_requant | test | 15,788 | 2,313 | 225.9 / 35.0 | 537.3 / 29.8 | 0 | clean (previous release) |
+| ovf_norm_stats | test | 22,646 | 3,881 | 65.4 / 34.6 | 402.0 / 3.0 | 0 | clean (previous release) |
+| ovf_ingest | test | 27,195 | 4,146 | 210.4 / 71.4 | 470.0 / 26.8 | 0 | clean (previous release, third attempt, 11.7 GB) |
+| ovf_peak | test | 2,402 after synthesis |  |  |  |  | RTL changed in this release (window and previous-S/N RAMs); its layout was stopped in clock tree synthesis; the previous RTL (1,129 cells) was clean |
+| ovf_decimator | layout | 20,390 | 3,663 | 34.8 / 57.7 | 327.5 / -4.8 | 0 | routed in the previous release with BC hold missed by 4.77 ps (TNS -102 ps); the second attempt, with a 20 ps hold margin and test_en held by case analysis, reached detailed routing (4,070 violations after its first pass, 7.5 GB at four threads) and was stopped |
+| ovf_dma | test | 11,884 after global routing | 2,281 with macros | 299.7 / 22.7 after global routing |  |  | second attempt: with hold buffers allowed up to the instance count, hold after clock tree synthesis was repaired to the 20 ps margin with 2,638 buffers and global routing found no hold violation; detailed routing was 70% into its second pass (965 violations) when this release was cut |
+| ovf_state_mem | layout | 17,405 |  | -26.8 / -1.7 after global routing (previous release) |  |  | a core twice as wide as high at 55% utilization (102,754 um^2 against 141,000) places its 16 macros in one row; that run was stopped in clock tree synthesis; the previous run's detailed routing ran out of memory at 9 GB |
+| ovf_rfi | test | 45,479 |  |  |  |  | not run: about 18 GB estimated at two or three router threads |
+| ovf_cluster | layout | 41,022 (previous RTL) |  |  |  |  | not run: about 22 GB estimated at its test-size count of about 55,000 |
+| ovf_dd_engine | sub-blocks | 93,535 whole |  |  |  |  | laid out as the modules of its hierarchy (`make pnr-sub-ovf_dd_engine`); synthesized so far: ovf_dd_jobbuf 12,238, ovf_dd_bank_fifo 17,931, ovf_dd_plan 1,908 cells with 16 macros; none laid out |
+| ovf_mf | sub-blocks | 143,539 whole |  |  |  |  | laid out as the modules of its hierarchy (`make pnr-sub-ovf_mf`); none synthesized or laid out |
 
-Power at the slow corner with the switching activity of test_pulses_full_rate from 0 to 2,700.5 us on the RTL of this release (`make power POWER_UNITS="<units>"`) is given below for the units laid out. The last column gives the share of cell outputs and input ports that take their activity from the dump, the rest being propagated by report_power, clocks and tie cells.
+The router's memory was measured against its thread count on one unit only in part: ovf_regs at two threads reached 2.45 GB 20% into its first pass, and ovf_dma at three threads 3.62 GB 60% into its first pass (`make pnr-<unit> NUM_CORES=<n>`). The runs at one, four and eight threads did not run, so the estimates of the table for ovf_rfi and ovf_cluster (about 0.4 MB per cell) stand unmeasured.
+
+Power at the slow corner is given below for the units laid out (`make power POWER_UNITS="<units>"`). The rows of the previous release come from that release's layouts and its dump of test_pulses_full_rate from 0 to 2,700.5 us, for units whose RTL has not changed since; ovf_peak's row is of its previous RTL. This release's dump of the same scenario and span, on its final RTL, gave ovf_trigger's row on its new layout; the dump took 1,465 s. The last column gives the share of cell outputs and input ports that take their activity from the dump, the rest being propagated by report_power, clocks and tie cells.
 
 | Unit | Internal (mW) | Switching (mW) | Leakage (mW) | Total (mW) | Drivers from the dump |
 |---|---|---|---|---|---|
@@ -155,39 +157,42 @@ Power at the slow corner with the switching activity of test_pulses_full_rate fr
 | ovf_norm_stats | 6.239 | 0.918 | 0.311 | 7.468 | 14% (96% of flops, every macro) |
 | ovf_norm_requant | 2.310 | 0.624 | 0.039 | 2.973 | 17% (every flop) |
 | ovf_regs | 1.408 | 0.315 | 0.020 | 1.743 | 20% (every flop) |
-| ovf_peak | 0.147 | 0.042 | 0.003 | 0.191 | 28% (every flop) |
-| ovf_trigger | 0.067 | 0.017 | 0.001 | 0.086 | 37% (every flop) |
-| sum of the seven | 21.972 | 4.083 | 0.754 | 26.809 | |
+| ovf_peak (previous RTL) | 0.147 | 0.042 | 0.003 | 0.191 | 28% (every flop) |
+| ovf_trigger (this release) | 0.067 | 0.017 | 0.001 | 0.086 | 33% (every flop) |
+| sum of the seven rows | 21.972 | 4.083 | 0.754 | 26.809 | |
 
 The state memory uses 36% of its macro bits, because 14-bit words sit in fakeram7_2048x39 macros, and the flow's macro set forces this. Of the nine ASAP7 fakeram7 macros only the 2048x39 is deep. The 64-word and 256-word macros that waste fewer bits would need 103,680 or 25,920 instances instead of 3,264, each with its halo. Packing two words into one row would make every write a read-modify-write, because the macros have no write mask. A 2048x14 macro at the platform's 0.042 um^2 per bit would take 1,204 um^2 instead of 3,354 um^2, saving 7.0 of the 11.0 mm^2 of state-memory macros (64%). The fakeram Liberty files give every macro the same 128.9 uW of leakage whatever its size, so the model puts the state memory at 420.7 mW in either case. A real array, whose leakage follows its bit count, would save the same 64%.
 
 ## Known issues
 
-Each line gives an issue and its reason. Top-level scenarios that fail on a detection target are marked expected failures in `dv/tests/top/test_top.py`, so that they stay in the suite without failing CI. A crash, an assertion or the cycle watchdog still fails them.
+Each line gives an issue and its reason. Top-level scenarios that fail on a detection target are marked strict expected failures in `dv/tests/top/test_top.py`, so that they stay in the suite without failing CI, and a scenario that starts to pass fails CI until its mark and its line here are removed. A crash, an assertion or the cycle watchdog still fails them. The scenario figures below come from a run of every short top-level scenario on this release's RTL (`python3 -m pytest dv/tests/top -m "not long"`), whose records, triggers and trials equal the model's.
 
-1. The sensitivity floor is missed by one pulse of 38 (0.714 against 0.75, beam 0, delay 6, width 16) in test_sensitivity_grid, while the mean (0.914) meets its target. The same run reports one pulse off in DM or time and one without a matching trigger within 64 spectra. Low-DM wide pulses lose about 20% to 4-bit requantization noise that zero-DM subtraction does not cancel, on the model as well as the RTL.
-2. test_pulses_full_rate: one of 16 pulses (beam 3, delay 11.4, width 12) is reported at x4 1.15 trials off in DM. Its only trigger falls outside the one-trial window, so the scenario also counts the pulse as missed and the trigger as matching no pulse.
-3. test_dm0_burst_on_pulse: two of eight pulses (beams 2 and 3, width 2) are reported 1.06 trials off in DM, and their triggers match no pulse. The scenario enables x1 only, so the estimate has no coarser resolution to move to. No record falls at DM 0.
-4. test_decimation_boundary: one width-96 pulse has no matching trigger, and six of the eight pulses reach only 0.46 to 0.74 of the optimum (the other two reach 0.82 and 0.84).
-5. test_dma_ring_and_errors: two of 20 pulses (beam 2) are reported 1.2 samples of delay off in DM. The ring-full, four-outstanding, error and error-clear checks pass.
-6. test_repeat_pulse: the first width-8 pulse is reported 2 trials off in DM, and both width-16 pulses 3 trials off in DM and 3 samples early, at x1, the only resolution the scenario enables. Every second pulse reaches at least 0.94 of the optimum. The RTL equals the model. The pulses of a pair end 96 spectra apart, because at 64 their threshold crossings came within LINK_T rounds and the specified clustering merged them into one event (next issue).
-7. The clustering cannot separate two bursts at one DM whose threshold crossings come within LINK_T rounds of each other. With a low candidate threshold that means bursts about N_DM + LINK_T rounds apart at x1. Two cases against the estimate rule are also open (design review LC-3 and LC-4): a passed-over coarser member is forgotten when the peak rises, and a cluster linking two events reports one event's position with the other's S/N.
-8. Where a plan's trials are closer than one sample of delay (the 31-sample plan of the shorter scenarios), the accuracy check takes one sample of delay as the trial, because no plan resolves DM more finely than its sample.
-9. The top level simulates at 19,400 cycles per CPU second, short of the 50,000 aim. The state memory and the RAM models take 26% of the model's time and Verilator's evaluation loop 24%.
-10. The whole chip misses 1,667 ps before placement (`make synth`, two runs of the previous release, figures above). In both runs the worst path was a 64-bit carry chain from DMA_CTRL.LOG2 to m_axi_awaddr (-374.57 and -536.72 ps), since removed by ORing the slot offset into the aligned base. The next paths ran from a state register of ovf_cluster into the clusters' slots (-273 ps, about 3,000 endpoints) and through the engine's issue queue (-251 ps, about 40 gates). This release registers every select and strobe into the slots from the next state (unit slack 287 ps, no decoded state net into the slots) and issues from a registered head window (the issue path now 24 gates with 368 ps of unit slack). The whole chip has not been synthesized again with these changes, because its run takes about 1 hour 40 minutes and 7 GB, which did not fit beside the layouts, so the chip-level figure stays a miss.
-11. `make pnr` does not pass. Six of 13 units are laid out clean at WC and BC (table above), ovf_ingest among them at its third attempt with an 11.7 GB router peak. The other seven are misses after two attempts, each listed with its best figure. ovf_decimator routed with 0 DRC at its layout size but missed BC hold by 4.77 ps, because after detailed routing the fast corner came out worse than the repair's estimate, and its check_setup listed the five clock gates' SE pins as unconstrained under the former false path on test_en; its second run with a 20 ps hold margin and test_en held by case analysis had not finished routing at this release. ovf_dma stopped twice in clock tree synthesis: the fakeram Liberty gives every macro input a 50 ps hold time at both corners, and repairing its 280 data pins took the flow's whole buffer allowance (1,850 buffers) and left -20.3 ps even with a registered RAM request. The state memory's detailed routing ran out of memory at 9 GB 10% into its first pass, because its 16 macros spread 17,405 cells over a 141,000 um^2 core, and global routing had shown -26.8 ps of setup. ovf_rfi (45,479 cells at every size), ovf_cluster (41,022 at its smallest size, before this release's change), ovf_dd_engine (93,535) and ovf_mf (162,047) need 15 to 58 GB of router memory and were not run. Next steps: a hold-friendly macro input stage or a realistic macro hold time, a higher core utilization for the state memory, and a machine with more memory or the flow's hierarchical block flow for the four large units.
-12. Power with top-level activity is reported for the laid-out units only (table above), including ovf_decimator's layout with its BC hold miss. Flops are annotated from the dump by instance name, and report_power propagates activity to the remaining drivers. ovf_decimator is laid out at N_CHAN = 128 while the dump is of the test size, so its flops of the second half of the channels get no activity from the dump.
-13. The gate-level test simulates about 4 cycles per second, so `make gls` takes about 3.5 hours (1.6 hours of synthesis and about 1.5 hours for the 20,000 cycles of the test). Its X check at reset passed on the netlist, but no full run has finished: the runs started were stopped with their session before the end of the plan load. The netlist was synthesized from the RTL of the reset-flag commit, before the later timing fixes and before this release's DMA record FIFO, clusterer strobes and engine issue window.
-14. Before placement the state memory meets 1,667 ps with 46 ps to spare, on the input path from eng_sm_wr_addr to sm_rd_stall, and ovf_rfi's buffer RAM address net drives 17 macros with a 1.18 ns slew, which will likely need a request stage after placement. Hold at the fast corner before clock-tree synthesis shows -12.28 ps from the macro enable copies to the macros' ce pins (the macros' 50 ps hold time), which hold repair after the clock tree must fix.
-15. The decimator's worst path (68 ps of slack) is an input-to-output path from nrq_epoch through nrq_ready to rtq_ready. A registered ready or a skid buffer would remove it.
-16. The end-to-end state-memory proof is bounded at 13 cycles, which covers three of the eight tick values. Its justified depth of 24 was not reached in an hour. The flow proof runs at a read delay of 8 instead of 10. The level FIFO order and hazard scoreboard proofs are bounded at 8 cycles, and their properties are checked without a bound in simulation.
-17. The state memory uses 36% of its macro bits (see above).
-18. The XOR hash spreads 2^k strides without conflict, but 3 x 2^k strides on all four lanes stall 11% to 15% of cycles in the state-memory test.
-19. The DMA's record FIFO (`ovf_ram_fifo`) moves at most one record every two cycles while records wait in its RAM, because a record costs a RAM write and a read. The AXI side takes one record every four cycles, so only the head drop (one record per cycle, ring full or DMA disabled) can fall behind arrivals; every record is still written or counted as dropped exactly once.
-20. The X check of test_reset_release cannot fire in Verilator, which is two-state; the gate-level test in Icarus checks the control outputs from X. The new assertion a_return_slot_once of the state-memory checker has not been shown to fire on a planted fault.
-21. `.ci/run` took 4,134 s on eight cores shared with two layouts and a power dump, over the half-hour aim. `make test` now runs on four pytest-xdist workers (1,033 s, against 1,315 s serially in the previous release on a machine under similar load), and its time is that of the top-level build and longest scenarios. `make coverage` runs the unit and top-level tests a second time with coverage on and took half of the run (2,076 s); taking the coverage data from the `make test` run would save most of it. In that run the DMA proof failed, because its invariants still assumed no request stage in the record RAM; they were corrected and `make formal` passed on a fresh clone, but `.ci/run` was not repeated in full.
-22. The targeted faults of `dv/mutants/targeted.tsv` select their test with COCOTB_TEST_FILTER. If such a test is renamed, cocotb runs no test, the runner's check that a test ran fails, and the fault is counted as killed. A check that the unmutated tree passes each row's command would close this.
-23. In its default mode, with a B rate below one, the AXI slave model can drop BVALID without a handshake, which AXI forbids. It is kept because the existing scenarios depend on its random sequence; the host-ring test uses the mode that holds BVALID until BREADY.
-24. Most bound checkers disable their assertions on `!rst_n` only, so random initial state before the first reset could fire them. The engine checker did so at time 0 with random-initialization seeds 10 and 12 of the host-ring test and is now armed at the first reset, as the cluster, peak, SRAM and record-FIFO checkers are. The others were not changed and have not fired.
-25. ovf_cluster.v holds about 650 lines of logic, past the split the house style asks for at about 600. The trigger and record packing could move to a file of its own.
-26. Each beam's cluster slots now sit behind eight per-slot clock gates inside the beam's gate. Clock tree synthesis and the gate-level test have not run on this yet, because ovf_cluster is not laid out and the gate-level netlist predates the change.
+1. The sensitivity grids have not been run to their end on this release's final RTL (`make test-long` was still running them when this release was cut; test_false_alarm_rate of the same run passed). On the model with the run-centre estimate, the deployed register values and the matched filter's product S/N, but before the peak finder's test over time, the narrow-first grid gave a mean of 0.920 and a lowest of 0.777 with 3 of 38 pulses off in DM or time, and the shuffled grid a mean of 0.864 with 3 pulses below 0.75 and 7 off or without a matching trigger (doc/verification.rst, Trigger latency).
+2. The block needs ordered pulses. A pulse that follows a bright or wide pulse of the same beam within about 32 samples of the coarse resolution that found it is merged into that pulse's cluster and gets no record or trigger of its own, because the widest box keeps crossing THRESH.CAND over a widening DM span after the pulse has passed. The peak finder's test against the previous step clears the narrow-first case in the model but not the shuffled ones, because some trial of the wide DM span still meets its previous step. A fix must act over the whole DM span.
+3. test_pulses_full_rate: three of 16 pulses are reported 1.15 to 1.33 trials off in DM at x4 and their triggers match no pulse (one before this release). No spectrum is dropped and the largest trigger latency is 20.9 rounds.
+4. test_dm0_burst_on_pulse: two of eight pulses (beams 2 and 3, width 2) are reported 1.06 trials off in DM at x1, and their triggers match no pulse. No record falls at DM 0.
+5. test_decimation_boundary: the second width-96 pulse is reported 7.7 trials off at x4 and has no matching trigger, and three of the eight pulses reach only 0.52 to 0.68 of the float64 optimum (the others 0.78 to 1.03). Wide low-DM pulses lose most of this to three roundings that zero-DM subtraction does not cancel (doc/verification.rst, Loss attribution). Carrying the rounding error along the channels raised these pulses to 0.88 to 1.05 on the RTL and was withdrawn, because the rounding noise of low-DM trials then cancelled almost completely and test_dma_ring_and_errors reported a width-2 pulse at trial 16 of the 31-sample plan for a delay of 20 samples. The boundary test's search window of the pulse width plus 64 spectra also reaches the next pulse 120 rounds later.
+6. test_gaps_and_restart, which passed in the previous release, now fails: one of 19 pulses (beam 2, delay 10.3, width 12) is reported 5.85 trials off in DM at x2. It came with this release's changes to the DM estimate, the peak finder's test over time and the matched filter's S/N, and which of them moved it was not isolated.
+7. test_repeat_pulse: the first width-8 pulse is reported 2 trials off in DM, and both width-16 pulses 3 trials off and 3 samples early, at x1, the only resolution the scenario enables. The run of adjacent trials is taken within one step, so it cannot follow a ridge that is diagonal in trial and round (review finding ER-2). The pulses of a pair end 96 spectra apart, because at 64 their threshold crossings came within LINK_T rounds and the specified clustering merged them into one event.
+8. The clustering cannot separate two bursts at one DM whose threshold crossings come within LINK_T rounds of each other. A second burst that joins a cluster after it has triggered raises no trigger (review finding ER-5, test_estimate_review.test_second_burst_at_one_dm), which breaks the requirement that a trigger follows each threshold crossing.
+9. The review of the DM estimate rule found faults that are open, each with a strict expected-failure test in dv/model/tests/test_estimate_review.py: a noisy flat ridge gives its highest point the shortest run (ER-1, trial 40 for a ridge centred on 44), a diagonal ridge moves the centre by up to 2 trials (ER-2), the ends of the trial range pull the centre inward (ER-3, 125 for trial 127, and trial 4 at x16 for a DM-0 burst), equal values give a one-sided run (ER-4, 98 for 100), a cluster that links two events reports one event's position with the other's S/N (ER-6, LC-4) and a passed-over coarser member is forgotten when the peak rises (ER-7, LC-3).
+10. Where a plan's trials are closer than one sample of delay (the 31-sample plan of the shorter scenarios), the accuracy check takes one sample of delay as the trial, because no plan resolves DM more finely than its sample.
+11. SEED and FACTOR leave out the decimator's rounding, so the block reports the S/N of low-DM boxes at x2 and coarser about 6% high (14% for the wide boundary pulses), and during its warm-up of 2^NORM_CTRL.SHIFT spectra after a blank the normalizer does not clip, so RFI in that time enters its statistics in full. A wide low-DM pulse has two S/N peaks after zero-DM subtraction, at its leading and trailing edges, and TRIG_HOLD = 16 is shorter than the gap between them, so the trigger can report the leading edge.
+12. The trigger latency check runs from the cluster's peak, not from the first threshold crossing. A wide dispersed pulse crosses the threshold up to about 100 spectra before its trigger while it is still arriving (an analysis of the model, not a test).
+13. The top level simulates at 19,400 cycles per CPU second (previous release, plain build), short of the 50,000 aim. `make test` now builds with coverage, which simulates 3% to 35% slower and needs about 2.8 times the memory per build, so test_sim_speed in `make test` reports less than the plain build.
+14. The whole chip has no timing figure on this release's RTL. Its synthesis (`make synth`) was started on the RTL before this release's detection changes and had not finished its technology mapping of the flattened top after more than three hours on the shared machine when this release was cut. The previous release's two runs missed 1,667 ps before placement (figures above); their worst path, a 64-bit carry chain from DMA_CTRL.LOG2 to m_axi_awaddr, has since been removed by ORing the slot offset into the aligned base, the clusterer's decoded-state nets into its slots (-273 ps there) now start at flops, and the engine's issue path (-251 ps there) issues from a registered head window, each met in unit synthesis (table above). The chip-level figure therefore stays a miss.
+15. `make pnr` does not pass. Of the 13 units, ovf_trigger (this release), ovf_regs, ovf_norm_requant, ovf_norm_stats and ovf_ingest (previous release, RTL unchanged) are laid out clean at WC and BC. ovf_peak's RTL changed and its new layout was stopped. ovf_decimator routed with 0 DRC in the previous release but missed BC hold by 4.77 ps, and its second attempt with a 20 ps hold margin was stopped in detailed routing. ovf_dma now meets hold after clock tree synthesis with the buffers it needs (2,638 hold buffers up to the 20 ps margin, 11,884 instances after global routing, WC setup +299.67 ps and hold +22.71 ps there) and was still in detailed routing when this release was cut. ovf_state_mem has a denser core (102,754 um^2) whose run was stopped in clock tree synthesis. ovf_rfi (45,479 cells) and ovf_cluster (about 55,000) were not run, because their router memory is estimated at 18 to 22 GB, and the measurement of router memory against threads is incomplete. ovf_dd_engine and ovf_mf are now laid out as the modules of their hierarchy, of which three of ovf_dd_engine's were synthesized and none laid out, and the glue of their own top modules would stay outside layout. These are first attempts for the sub-blocks, ovf_rfi and ovf_cluster, and second attempts for ovf_decimator and ovf_dma.
+16. Power with top-level activity is reported in the table above from the previous release's layouts and dump for units whose RTL has not changed since, and from this release's dump for ovf_trigger (0.086 mW, as before). ovf_decimator's figure is of its layout with the BC hold miss, at N_CHAN = 128 while the dump is of the test size, so its flops of the second half of the channels get no activity from the dump. Units without a layout have no power figure.
+17. The gate-level test has not run to its end on any netlist. Its test-size synthesis of `ovf_top` with the hierarchy kept ran for 2 hours 50 minutes on the shared machine without finishing its mapping and was stopped to give the CI run the machine, so no netlist of this release exists. `make gls-sim GLS_ARGS=--verilator` now runs the whole test in Verilator after the Icarus X check at reset; it was tried on the ovf_regs netlist only (its unit tests, 8 of 9 passing; test_counters reads a register that synthesis removed), and Verilator's memory for the 1.07 million-cell top is estimated at about 20 GB from that run. The previous release's netlist passed the X check at reset in Icarus.
+18. Before placement the state memory meets 1,667 ps with 46 ps to spare, on the input path from eng_sm_wr_addr to sm_rd_stall, and ovf_rfi's buffer RAM address net drives 17 macros with a 1.18 ns slew, which will likely need a request stage after placement.
+19. The decimator's worst path (68 ps of slack) is an input-to-output path from nrq_epoch through nrq_ready to rtq_ready. A registered ready or a skid buffer would remove it.
+20. The state-memory stall bound is proved at two lanes; at four lanes abc pdr gave no result in 8 minutes, so there the bound is checked only in simulation (`a_stall_bounded`). That the bank proof justifies the slots proof's bank contract is argued in the verification plan, not machine-checked. The level FIFO order and hazard scoreboard proofs are bounded at 8 cycles, and their properties are checked without a bound in simulation.
+21. The state memory uses 36% of its macro bits (see above).
+22. The XOR hash spreads 2^k strides without conflict, but 3 x 2^k strides on all four lanes stall 11% to 15% of cycles in the state-memory test.
+23. The DMA's record FIFO (`ovf_ram_fifo`) moves at most one record every two cycles while records wait in its RAM, because a record costs a RAM write and a read. The AXI side takes one record every four cycles, so only the head drop (one record per cycle, ring full or DMA disabled) can fall behind arrivals; every record is still written or counted as dropped exactly once.
+24. The X check of test_reset_release cannot fire in Verilator, which is two-state; the gate-level test in Icarus checks the control outputs from X.
+25. `.ci/run` took 1,886 s on eight cores shared with lower-priority jobs, just over the half-hour aim. Each test now runs once: `make coverage` merges the data that `make test` leaves instead of running the tests again. The mutants take 681 s, including a first run of each row's test on the unmutated tree.
+26. The checker of the RAM wrapper (`ovf_sram_sp_chk`) is armed from its second clock edge rather than the first reset, because `ovf_sram_sp` has no reset. Every bench asserts reset before the first edge.
+27. Each beam's cluster slots sit behind eight per-slot clock gates inside the beam's gate. Clock tree synthesis and the gate-level test have not run on this yet, because ovf_cluster is not laid out and no gate-level netlist of this RTL exists.
+28. ovf_peak grew from about 615 to 2,402 cells at the test size (4,728 cells and 10 macros at the chip size) for its 17-trial window and the previous step's S/N, and its window shifts 272 bits every trial, whose power is not measured. The previous-S/N RAMs are not reset; the specification relies on every stream running a blanked step before its first live one.
+29. The targeted faults of `dv/mutants/targeted.tsv` were not run again in this release. Their COCOTB_TEST_FILTER matches every test whose name contains it, so a filter can select more than its named test. `xfail_strict = true` in pytest.ini makes every expected-failure mark strict.
