@@ -74,7 +74,7 @@ Trigger latency
 
 ``Bench.check_pulses`` measures the latency of each pulse from the round that completes the pulse at the resolution of its trigger to the first trigger that matches the pulse in beam, DM and time. It logs the largest value in spectra, so every scenario that checks pulses reports it. ``Bench.check_trigger_latency`` checks the third invariant on every trigger, including those of noise. The model gives each trigger the round of its cluster's peak point, which is the crossing of the trigger threshold that the trigger answers, and every block trigger, paired in order with the model trigger of equal payload, must come within 64 spectra of that round. Every cluster whose peak reaches the trigger threshold triggers in the model, and ``Bench.check_triggers`` requires the same triggers from the block. The grid and false-alarm scenarios run this check. The bound is taken from the peak and not from the first crossing, because a dispersed pulse already crosses the threshold at partial sweeps while it is still arriving, and a wide one does so for longer than the bound.
 
-The table below gives the figures of the grid runs. The first two rows were measured on the RTL that reported each point's own trial, and the next two on the RTL with the run-centre estimate, all with the matched-filter and normalizer settings at their reset values. The last two come from the reference model with the run-centre estimate, the deployed register values and the matched filter's S/N from the largest product. Model figures stand for the RTL's because the block's records equal the model's in every grid run, but the latency needs the RTL.
+The table below gives the figures of the grid runs. The first two rows were measured on the RTL that reported each point's own trial, and the next two on the RTL with the run-centre estimate, all with the matched-filter and normalizer settings at their reset values. The next two come from the reference model with the run-centre estimate, the deployed register values and the matched filter's S/N from the largest product. The last two were measured on this release's RTL (``make test-long``), which adds the peak finder's test over time and gives the same figures. Model figures stand for the RTL's because the block's records equal the model's in every grid run, but the latency needs the RTL.
 
 =========================  ============  =====  ======  ==========  ===  ==========  =======  ==============================
 Configuration              Order         Mean   Lowest  Below 0.75  Off  No trigger  Latency  Source
@@ -85,6 +85,8 @@ run centre, reset values   narrow first  0.901  0.347   1 of 38     3    3      
 run centre, reset values   shuffled      0.850  0.000   3 of 38     6    6           35.5     test_sensitivity_grid_shuffled
 run centre, deployed       narrow first  0.920  0.777   0 of 38     3    3           \-       model
 run centre, deployed       shuffled      0.864  0.000   3 of 38     7    7           \-       model
+this release's RTL         narrow first  0.920  0.777   0 of 38     3    3           35.5     test_sensitivity_grid
+this release's RTL         shuffled      0.864  0.000   3 of 38     7    7           35.5     test_sensitivity_grid_shuffled
 =========================  ============  =====  ======  ==========  ===  ==========  =======  ==============================
 
 Two block limitations set these figures. Pulses of a beam that follow a bright or wide pulse within about 32 samples of the coarse resolution that found it are merged into its cluster and get no record or trigger of their own. The widest box of that resolution holds the earlier pulse for 32 of its samples (256 rounds at x8), so points keep crossing THRESH.CAND over a widening DM span and link within LINK_T. The shuffled order puts a delay-30 and a delay-6 pulse of beam 2 behind the delay-90 bright pulse, whose record spans delays 2 to 252 and 240 rounds after its estimate, and the low-DM pulse of delay 16 on beam 1 behind the delay-40 bright pulse. With the reset values the same happens in the narrow-first order to the low-DM pulse of delay 12 and width 16 on beam 2, which scores 0.347 from a stray record. The peak finder's test over time (a point at least its trial's S/N at the stream's previous step), first tried in the model, clears that case but not the shuffled ones, because on the falling plateau of a wide box some trial of the wide DM span still meets its previous step at nearly every step. Apart from merged pulses the lowest ratio is 0.76 to 0.80. The other limitation is the estimate point, which is up to 3 trials or 2 samples off for the other pulses counted under Off.

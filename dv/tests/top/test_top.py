@@ -955,10 +955,11 @@ KNOWN_FAILING = {
     "test_repeat_pulse": "the first width-8 pulse reported 2 trials off in DM, both width-16 "
                          "pulses 3 trials off and 3 samples early, at x1, the only resolution "
                          "enabled",
-    "test_sensitivity_grid": "pulses merged into the cluster of the pulse before them, "
-                             "estimate points up to 3 trials or 2 samples off",
-    "test_sensitivity_grid_shuffled": "pulses merged into the clusters of earlier bright or "
-                                      "wide pulses (with no record of their own)",
+    "test_sensitivity_grid": "three of 38 pulses reported outside one trial and one sample, "
+                             "mean 0.920, lowest 0.777",
+    "test_sensitivity_grid_shuffled": "mean 0.864, three pulses merged into the clusters of "
+                                      "earlier bright or wide pulses, seven off or without a "
+                                      "matching trigger",
 }
 
 HERE = Path(__file__).resolve().parent

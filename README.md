@@ -91,9 +91,9 @@ Every figure below names the make target or test that measured it. Targets are t
 | top-level simulation speed | 50,000 cycles per second (aim) | 19,400 cycles per CPU second at full rate in the previous release's plain build (4,650 with the runner's defaults), not measured again; `make test` now runs a coverage build, 3% to 35% slower | test_top.test_sim_speed |
 | spectra dropped, four beams at full rate, random AW, W and B backpressure | none | none (input stall, late, bad-packet and gap counters zero) | test_top.test_pulses_full_rate |
 | host ring under random AW, W and B stalls with software service over APB | every record once in ring order, ring full honoured, at most four outstanding | seeds 1 and 2 pass in `make test`; seeds 3 to 6 passed in the previous release and were not run again | test_top_host.test_host_ring_stress |
-| trigger latency after the spectrum completing the pulse at its widest box | 64 spectra | largest 20.9 rounds in test_pulses_full_rate, 20.8 in test_dm0_burst_on_pulse, 18.9 in test_gaps_and_restart, 17.6 in test_decimation_boundary; in the grid runs on earlier RTL 35.5 spectra after the cluster peak and several pulses without a matching trigger (known issues 1 and 2) | every top-level scenario with pulses; `make test-long` |
-| sensitivity, 38 pulses over DM, width and phase | mean at least 0.90 of the float64 optimum, none below 0.75 | not measured on this release's final RTL (known issue 1); on the model of this release before the peak finder's test over time, narrow first: mean 0.920, lowest 0.777, none below 0.75, 3 pulses off; shuffled: mean 0.864, 3 below 0.75, 7 off or without a matching trigger; last RTL run (previous estimate, reset register values): mean 0.901, lowest 0.347 | test_top_detect.test_sensitivity_grid and test_sensitivity_grid_shuffled (`make test-long`) |
-| ratio to the exact-template matched filter (information, not a target) | | 0.875 in the previous release, not measured again | test_top_detect.test_sensitivity_grid |
+| trigger latency after the spectrum completing the pulse at its widest box | 64 spectra | largest 20.9 rounds in test_pulses_full_rate, 20.8 in test_dm0_burst_on_pulse, 18.9 in test_gaps_and_restart, 17.6 in test_decimation_boundary; 35.5 spectra in both grids, where every trigger came within 35.5 spectra of its cluster's peak and 3 (narrow first) and 7 (shuffled) pulses had no matching trigger (known issues 1 and 2) | every top-level scenario with pulses; `make test-long` |
+| sensitivity, 38 pulses over DM, width and phase | mean at least 0.90 of the float64 optimum, none below 0.75 | narrow first: mean 0.920, lowest 0.777, none below 0.75, 3 pulses outside one trial or one sample and without a matching trigger; shuffled: mean 0.864, lowest 0.000, 3 below 0.75 (pulses merged into the cluster of an earlier bright or wide pulse), 7 off or without a matching trigger (known issues 1 and 2) | test_top_detect.test_sensitivity_grid and test_sensitivity_grid_shuffled (`make test-long`) |
+| ratio to the exact-template matched filter (information, not a target) | | mean 0.881 narrow first, 0.824 shuffled | test_top_detect.test_sensitivity_grid |
 | false events on pure noise | within a factor of two of about 100 expected | 133 against 100 at a threshold of 3.696 (28, 34 and 71 against 20, 27 and 53 by DM range, each within a factor of two); every one of 165 triggers within 20.3 spectra of its cluster's peak | test_top_detect.test_false_alarm_rate (`make test-long`) |
 | DM within one trial and time within one sample at the reported resolution | every pulse | missed in five short scenarios: 3 of 16 pulses in test_pulses_full_rate, 2 of 8 in test_dm0_burst_on_pulse, 1 of 8 in test_decimation_boundary, 1 of 19 in test_gaps_and_restart, 3 of 8 in test_repeat_pulse; test_dma_ring_and_errors now reports all 20 within the bound (known issues 3 to 9) | every top-level scenario with pulses |
 | trials equal to the model | every warm trial | equal in every scenario run | test_engine; top-level observation point |
@@ -167,7 +167,7 @@ The state memory uses 36% of its macro bits, because 14-bit words sit in fakeram
 
 Each line gives an issue and its reason. Top-level scenarios that fail on a detection target are marked strict expected failures in `dv/tests/top/test_top.py`, so that they stay in the suite without failing CI, and a scenario that starts to pass fails CI until its mark and its line here are removed. A crash, an assertion or the cycle watchdog still fails them. The scenario figures below come from a run of every short top-level scenario on this release's RTL (`python3 -m pytest dv/tests/top -m "not long"`), whose records, triggers and trials equal the model's.
 
-1. The sensitivity grids have not been run to their end on this release's final RTL (`make test-long` was still running them when this release was cut; test_false_alarm_rate of the same run passed). On the model with the run-centre estimate, the deployed register values and the matched filter's product S/N, but before the peak finder's test over time, the narrow-first grid gave a mean of 0.920 and a lowest of 0.777 with 3 of 38 pulses off in DM or time, and the shuffled grid a mean of 0.864 with 3 pulses below 0.75 and 7 off or without a matching trigger (doc/verification.rst, Trigger latency).
+1. The sensitivity grids miss on this release's RTL (`make test-long`). Narrow first, the mean is 0.920 and the lowest 0.777, with no pulse below 0.75, but 3 of 38 pulses are reported outside one trial or one sample and so have no matching trigger (the estimate, known issues 7 and 9). Shuffled, the mean is 0.864 with 3 pulses below 0.75 and 7 off or without a matching trigger, because pulses merge into the cluster of an earlier bright or wide pulse (next issue). Every trigger of both runs came within 35.5 spectra of its cluster's peak.
 2. The block needs ordered pulses. A pulse that follows a bright or wide pulse of the same beam within about 32 samples of the coarse resolution that found it is merged into that pulse's cluster and gets no record or trigger of its own, because the widest box keeps crossing THRESH.CAND over a widening DM span after the pulse has passed. The peak finder's test against the previous step clears the narrow-first case in the model but not the shuffled ones, because some trial of the wide DM span still meets its previous step. A fix must act over the whole DM span.
 3. test_pulses_full_rate: three of 16 pulses are reported 1.15 to 1.33 trials off in DM at x4 and their triggers match no pulse (one before this release). No spectrum is dropped and the largest trigger latency is 20.9 rounds.
 4. test_dm0_burst_on_pulse: two of eight pulses (beams 2 and 3, width 2) are reported 1.06 trials off in DM at x1, and their triggers match no pulse. No record falls at DM 0.
