@@ -160,26 +160,35 @@ def passed_entries(log_path):
     return int(found.group(1)) if found else 0
 
 
+def run_test(tree, command, log, timeout):
+    """Run a test command in a tree copy; return (exit status or None on timeout, seconds)."""
+    # Each copy builds in its own folder, whatever OVF_BUILD_ROOT the caller
+    # set, because copies that shared one build would run each other's model.
+    env = dict(os.environ, PYTHONDONTWRITEBYTECODE="1", OVF_BUILD_ROOT=str(tree / "build"))
+    start = time.monotonic()
+    try:
+        result = subprocess.run(command, shell=True, cwd=tree, env=env, stdout=log,
+                                stderr=subprocess.STDOUT, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return None, time.monotonic() - start
+    return result.returncode, time.monotonic() - start
+
+
 def run_baseline(number, command, timeout):
     """Run one test command on an unmutated copy; return (ok, reason, seconds)."""
     name = f"baseline_{number}"
     tree = BUILD / name
     copy_tree(tree)
     log_path = BUILD / f"{name}.log"
-    env = dict(os.environ, PYTHONDONTWRITEBYTECODE="1", OVF_BUILD_ROOT=str(tree / "build"))
-    start = time.monotonic()
     with open(log_path, "w") as log:
         log.write(f"$ {command}\n")
         log.flush()
-        try:
-            result = subprocess.run(command, shell=True, cwd=tree, env=env, stdout=log,
-                                    stderr=subprocess.STDOUT, timeout=timeout)
-        except subprocess.TimeoutExpired:
-            return False, "timeout", time.monotonic() - start
-    elapsed = time.monotonic() - start
+        status, elapsed = run_test(tree, command, log, timeout)
+    if status is None:
+        return False, "timeout", elapsed
     passed = passed_entries(log_path)
-    if result.returncode != 0:
-        return False, f"exit status {result.returncode}", elapsed
+    if status != 0:
+        return False, f"exit status {status}", elapsed
     if not passed:
         return False, "no test passed", elapsed
     return True, f"{passed} passed", elapsed
@@ -215,17 +224,10 @@ def run_row(row, timeout):
             log.flush()
             return prove_equivalent(tree, row, top, filelist_name, log, timeout), time.monotonic() - start
         log.flush()
-        # Each copy builds in its own folder, whatever OVF_BUILD_ROOT the caller
-        # set, because copies that shared one build would run each other's model.
-        env = dict(os.environ, PYTHONDONTWRITEBYTECODE="1", OVF_BUILD_ROOT=str(tree / "build"))
-        start = time.monotonic()
-        try:
-            result = subprocess.run(row["test"], shell=True, cwd=tree, env=env,
-                                    stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
-        except subprocess.TimeoutExpired:
-            return "timeout", time.monotonic() - start
-        elapsed = time.monotonic() - start
-        return ("killed" if result.returncode != 0 else "survived"), elapsed
+        status, elapsed = run_test(tree, row["test"], log, timeout)
+        if status is None:
+            return "timeout", elapsed
+        return ("killed" if status != 0 else "survived"), elapsed
 
 
 def main():
