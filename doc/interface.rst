@@ -367,7 +367,17 @@ Points leave in the order of their trials within each beam of a job, and the job
 Clustering
 ----------
 
-The clusterer works in base units: a point's time is its job's round index R and its delay is d x 2^r. Per beam it keeps up to CLUSTER_SLOTS open clusters. A point joins every open cluster of its beam whose round span, widened by LINK_T on each side, contains the point's round, and whose delay span, widened by LINK_DELAY on each side, contains its delay. When it joins more than one, those clusters merge into one. A point that joins none opens a new cluster. When the table is full the cluster opened earliest closes early with the EARLY flag (CNT_EARLY_CLOSE, IRQ_EARLY_CLOSE). A cluster's peak is its member with the highest S/N, the earlier one on a tie. Round indices are compared as signed differences modulo 2^24, so a cluster must close within 2^23 rounds (about 8.5 minutes at the chip's rate), which the early close on a full table ensures in practice.
+The clusterer works in base units: a point's time is its job's round index R and its delay is D = d x 2^r. Its box of w samples covers the w x 2^r base rounds that end at R, so the box starts at round B = R - w x 2^r + 1. Per beam the clusterer keeps up to CLUSTER_SLOTS open clusters. A point links to an open cluster of its beam when the cluster's round span, widened by LINK_T on each side, contains R, and its delay span, widened by LINK_DELAY on each side, contains D.
+
+A cluster that has triggered takes one more test. With P the round and D_P the delay of its peak point, the point links to it only when B <= P + max(0, D - D_P). A pulse that ends at round P at delay D_P reaches a trial of larger delay D at most D - D_P rounds later, so a box that starts after that round holds a later event. A point that passes the round and delay tests of a triggered cluster but fails this one is late, and every cluster that a late point opens or joins becomes a follower. The point then joins clusters by these rules:
+
+1. If it links to a follower that has not triggered, it joins every cluster it links to that has not triggered, and no triggered one.
+2. Otherwise it joins every cluster it links to that has not triggered, and of the triggered ones only the one opened earliest.
+3. A point that joins no cluster opens a new one.
+
+When a point joins more than one cluster, they merge into one, which is a follower if any of them was. The test against the peak lets a second burst at the same DM open its own cluster and raise its own trigger, while the wider boxes that still hold the triggered event join that event. The first rule keeps a box that holds both events from merging the later event's cluster into the earlier one, which would suppress its trigger and its record, and the second rule does the same for two events that have both triggered. A cluster has triggered once it has raised its trigger at an earlier end marker, or once it has merged with one that had.
+
+When a new cluster finds the table full, the cluster opened earliest closes early with the EARLY flag (CNT_EARLY_CLOSE, IRQ_EARLY_CLOSE). A cluster's peak is its member with the highest S/N, the earlier one on a tie. Round indices are compared as signed differences modulo 2^24, so a cluster must close within 2^23 rounds (about 8.5 minutes at the chip's rate), which the early close on a full table ensures in practice.
 
 Each cluster also keeps an estimate point, whose resolution, centre trial, width, round, time and epoch are the position that the trigger and the record report. A new cluster's estimate is its first point. When a point joins, the estimate is chosen after the merge and the peak update, from these candidates in this order: the merged peak, the estimates of the joined clusters in the order in which the clusters were opened, and the point. The floor is S - (S >> EST_SHIFT), where S is the merged peak's S/N. The choice starts at the peak, and each later candidate at or above the floor replaces the current choice when it has a higher resolution index than that choice, or the same index and a strictly higher S/N. The result is the new estimate, so an estimate that falls below the floor when the peak rises is dropped. The rule is needed because a box wider than the pulse gives nearly equal S/N along a ridge of trials and rounds at a fine resolution, where noise would pick the reported position, while at a coarser resolution the same ridge lies within one trial and one sample.
 
