@@ -164,6 +164,8 @@ module ovf_cluster #(
   reg  [EPOCH_W-1:0] it_epoch;
   reg                it_gap;
   reg  [   DM_W-1:0] it_centre;
+  reg  [CLU_REACH_W-1:0] it_reach;
+  reg  [CLU_EXTENT_W-1:0] it_extent;
   reg                clu_pop_slot;
   wire               f_mark;
   wire [ BEAM_W-1:0] f_beam;
@@ -181,6 +183,42 @@ module ovf_cluster #(
       clu_fifo_item;
   assign clu_pop = clu_pop_slot & clu_fifo_valid;
 
+  // box width less one, in samples
+  function [4:0] width_less_one;
+    input [BOX_W-1:0] box;
+    begin
+      case (box)
+        4'd0:    width_less_one = 5'd0;
+        4'd1:    width_less_one = 5'd1;
+        4'd2:    width_less_one = 5'd2;
+        4'd3:    width_less_one = 5'd3;
+        4'd4:    width_less_one = 5'd5;
+        4'd5:    width_less_one = 5'd7;
+        4'd6:    width_less_one = 5'd11;
+        4'd7:    width_less_one = 5'd15;
+        4'd8:    width_less_one = 5'd23;
+        default: width_less_one = 5'd31;
+      endcase
+    end
+  endfunction
+
+  // Box reach and extent in base rounds. The box starts reach rounds before
+  // the point's round, and extent adds the point's delay. Both are
+  // (x << res) | (2^res - 1), so only the extent needs an adder.
+  wire [       4:0] f_width_less_one;
+  wire [       3:0] f_low_ones;
+  wire [    DM_W:0] f_extent_samples;
+  wire [CLU_REACH_W-1:0] f_reach;
+  wire [CLU_EXTENT_W-1:0] f_extent;
+
+  assign f_width_less_one = width_less_one(f_box);
+  assign f_low_ones = ~(4'hF << f_res);
+  assign f_extent_samples = {1'b0, f_trial} + {{(DM_W - 4) {1'b0}}, f_width_less_one};
+  assign f_reach = ({{(CLU_REACH_W - 5) {1'b0}}, f_width_less_one} << f_res) |
+      {{(CLU_REACH_W - 4) {1'b0}}, f_low_ones};
+  assign f_extent = ({{(CLU_EXTENT_W - DM_W - 1) {1'b0}}, f_extent_samples} << f_res) |
+      {{(CLU_EXTENT_W - 4) {1'b0}}, f_low_ones};
+
   always @(posedge clk) begin
     if (clu_pop) begin
       it_beam   <= f_beam;
@@ -193,6 +231,8 @@ module ovf_cluster #(
       it_epoch  <= f_epoch;
       it_gap    <= f_gap;
       it_centre <= f_centre;
+      it_reach  <= f_reach;
+      it_extent <= f_extent;
     end
   end
 
@@ -382,6 +422,8 @@ module ovf_cluster #(
       .it_epoch          (it_epoch),
       .it_gap            (it_gap),
       .it_centre         (it_centre),
+      .it_reach          (it_reach),
+      .it_extent         (it_extent),
       .dec_time          (dec_time),
       .clu_link_t_act    (clu_link_t_act),
       .clu_link_d_act    (clu_link_d_act),

@@ -19,6 +19,8 @@ module ovf_cluster_merge #(
     it_epoch,
     it_gap,
     it_centre,
+    it_reach,
+    it_extent,
     dec_time,
     clu_link_t_act,
     clu_link_d_act,
@@ -66,6 +68,8 @@ module ovf_cluster_merge #(
   input [EPOCH_W-1:0] it_epoch;
   input it_gap;
   input [DM_W-1:0] it_centre;
+  input [CLU_REACH_W-1:0] it_reach;
+  input [CLU_EXTENT_W-1:0] it_extent;
   input [TIME_W-1:0] dec_time;
   input [7:0] clu_link_t_act;
   input [7:0] clu_link_d_act;
@@ -109,6 +113,8 @@ module ovf_cluster_merge #(
   wire [     SN_W-1:0] v_snr    [0:SLOTS-1];
   wire [    RES_W-1:0] v_res    [0:SLOTS-1];
   wire [    RND_W-1:0] v_prnd   [0:SLOTS-1];
+  wire [    RND_W-1:0] v_pkey   [0:SLOTS-1];
+  wire [    SLOTS-1:0] v_follow;
   wire [MEMBERS_W-1:0] v_members[0:SLOTS-1];
   wire [    SLOTS-1:0] v_gap;
   wire [     SN_W-1:0] v_est_snr[0:SLOTS-1];
@@ -129,6 +135,8 @@ module ovf_cluster_merge #(
       assign v_snr[slot]     = v_slots[slot*CE_W+CE_SNR+:SN_W];
       assign v_res[slot]     = v_slots[slot*CE_W+CE_RES+:RES_W];
       assign v_prnd[slot]    = v_slots[slot*CE_W+CE_PRND+:RND_W];
+      assign v_pkey[slot]    = v_slots[slot*CE_W+CE_PKEY+:RND_W];
+      assign v_follow[slot]  = v_slots[slot*CE_W+CE_FOLLOW];
       assign v_members[slot] = v_slots[slot*CE_W+CE_MEMBERS+:MEMBERS_W];
       assign v_gap[slot]     = v_slots[slot*CE_W+CE_GAP];
       assign v_est_snr[slot] = v_slots[slot*CE_W+CE_EST_SNR+:SN_W];
@@ -145,6 +153,20 @@ module ovf_cluster_merge #(
   // of every open cluster, and only the far side of the time window needs a
   // test.
   reg  [      SLOTS-1:0] cm_hit;
+  reg                    cm_late;
+  reg  [      RND_W-1:0] cm_key;
+  wire [      SLOTS-1:0] cm_link_now;
+  wire [      SLOTS-1:0] cm_late_now;
+  wire [      SLOTS-1:0] cm_fresh_now;
+  wire [      SLOTS-1:0] cm_spent_now;
+  // only the one-hot winner is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ SLOT_IDX_W-1:0] cm_spent_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [      SLOTS-1:0] cm_spent_oldest;
+  wire                   cm_follow_now;
+  wire [      RND_W-1:0] cm_reach;
+  wire [      RND_W-1:0] cm_extent;
   reg  [SLOTS*SLOTS-1:0] cm_beats;
   reg  [SLOTS*SLOTS-1:0] cm_est_rank;
   reg  [      SLOTS-1:0] cm_est_over_point;
@@ -156,19 +178,45 @@ module ovf_cluster_merge #(
   wire [      DELAY_W:0] cm_delay_hi;
 
   assign cm_delay_hi = {1'b0, it_delay} + {{(DELAY_W - 7) {1'b0}}, clu_link_d_act};
+  assign cm_reach = {{(RND_W - CLU_REACH_W) {1'b0}}, it_reach};
+  assign cm_extent = {{(RND_W - CLU_EXTENT_W) {1'b0}}, it_extent};
 
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_link
       wire [RND_W-1:0] cm_since_last;
       wire [DELAY_W:0] cm_max_hi;
+      wire [RND_W-1:0] cm_peak_margin;
+      wire [RND_W-1:0] cm_key_margin;
 
       assign cm_since_last = it_rnd - v_last[slot];
       assign cm_max_hi = {1'b0, v_dmax[slot]} + {{(DELAY_W - 7) {1'b0}}, clu_link_d_act};
-      assign cm_hit_now[slot] = v_valid[slot] &
+      assign cm_link_now[slot] = v_valid[slot] &
           (cm_since_last <= {{(RND_W - 8) {1'b0}}, clu_link_t_act}) &
           (cm_delay_hi >= {1'b0, v_dmin[slot]}) & ({1'b0, it_delay} <= cm_max_hi);
+
+      // The box starts after the peak round P when P + reach - R is negative,
+      // and after P + D - D_P when (P - D_P) + extent - R is negative.
+      assign cm_peak_margin = v_prnd[slot] + cm_reach - it_rnd;
+      assign cm_key_margin = v_pkey[slot] + cm_extent - it_rnd;
+      assign cm_late_now[slot] = v_trig[slot] & cm_peak_margin[RND_W-1] & cm_key_margin[RND_W-1];
     end
   endgenerate
+
+  // joining rules over the linked clusters
+  assign cm_fresh_now = cm_link_now & ~cm_late_now & ~v_trig;
+  assign cm_spent_now = cm_link_now & ~cm_late_now & v_trig;
+  assign cm_follow_now = |(cm_fresh_now & v_follow);
+
+  ovf_oldest #(
+      .N(SLOTS)
+  ) u_spent (
+      .ol_mask  (cm_spent_now),
+      .ol_older (v_older),
+      .ol_oldest(cm_spent_oldest),
+      .ol_index (cm_spent_index)
+  );
+
+  assign cm_hit_now = cm_follow_now ? cm_fresh_now : (cm_fresh_now | cm_spent_oldest);
 
   // Slot i beats slot j on higher S/N, then on the earlier (round,
   // resolution), then on creation order. Estimate i ranks before estimate j
@@ -217,6 +265,8 @@ module ovf_cluster_merge #(
   always @(posedge clk) begin
     if (mg_compare) begin
       cm_hit            <= cm_hit_now;
+      cm_late           <= |(cm_link_now & cm_late_now);
+      cm_key            <= it_rnd - {{(RND_W - DELAY_W) {1'b0}}, it_delay};
       cm_beats          <= cm_beats_now;
       cm_est_rank       <= cm_est_rank_now;
       cm_est_over_point <= cm_est_over_point_now;
@@ -388,6 +438,7 @@ module ovf_cluster_merge #(
   reg  [   DELAY_W-1:0] mg_dmax;
   reg                   mg_gap;
   reg                   mg_trig;
+  reg                   mg_follow;
   reg  [    QUAD_W-1:0] mg_quad       [0:1];
   reg  [ CE_PEAK_W-1:0] mg_win_peak;
   reg  [     RND_W-1:0] mg_keep_first;
@@ -398,7 +449,7 @@ module ovf_cluster_merge #(
   wire [SLOT_IDX_W-1:0] mg_win_index;
   wire [SLOT_IDX_W-1:0] mg_pick_index;
 
-  assign mg_point_peak = {it_rnd, it_res, it_snr};
+  assign mg_point_peak = {cm_key, it_rnd, it_res, it_snr};
   assign mg_point_est  = {cm_time, it_epoch, it_rnd, it_box, it_res, it_centre, it_snr};
   assign mg_win_index  = se_win_slot;
   assign mg_pick_index = se_pick_slot;
@@ -425,6 +476,7 @@ module ovf_cluster_merge #(
       mg_dmax    <= mg_hi;
       mg_gap     <= it_gap | (|(cm_hit & v_gap));
       mg_trig    <= |(cm_hit & v_trig);
+      mg_follow  <= cm_late | (|(cm_hit & v_follow));
       mg_quad[0] <= {1'b0, se_pair[0]} + {1'b0, se_pair[1]};
       mg_quad[1] <= {1'b0, se_pair[2]} + {1'b0, se_pair[3]};
     end
@@ -446,7 +498,7 @@ module ovf_cluster_merge #(
   assign mg_target_slot = (se_any_hit | se_full) ? se_pick_slot : index_of(se_free);
   assign mg_early = ~se_any_hit & se_full;
   assign mg_target = (se_any_hit | se_full) ? se_pick : se_free;
-  assign mg_entry = {mg_gap, wb_members, mg_est, mg_peak, mg_dmax, mg_dmin, it_rnd, mg_first};
+  assign mg_entry = {mg_follow, mg_gap, wb_members, mg_est, mg_peak, mg_dmax, mg_dmin, it_rnd, mg_first};
   assign mg_entry_trig = se_any_hit & mg_trig;
   assign mg_early_trig_now = se_early_now & (|se_pick_now) & se_victim_ready[se_pick_index];
 
