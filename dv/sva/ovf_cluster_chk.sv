@@ -42,6 +42,7 @@ module ovf_cluster_chk #(
     v_slots,
     v_trig,
     se_pick,
+    cm_hit,
     mg_victim_slot,
     mg_target_slot,
     mg_early,
@@ -112,6 +113,7 @@ module ovf_cluster_chk #(
   input logic [SLOTS*CE_W-1:0] v_slots;
   input logic [SLOTS-1:0] v_trig;
   input logic [SLOTS-1:0] se_pick;
+  input logic [SLOTS-1:0] cm_hit;
   input logic [SLOT_IDX_W-1:0] mg_victim_slot;
   input logic [SLOT_IDX_W-1:0] mg_target_slot;
   input logic mg_early;
@@ -274,6 +276,22 @@ module ovf_cluster_chk #(
       wb_write |-> est_snr <= peak_snr && est_snr >= peak_snr - (peak_snr >> EST_SHIFT));
 
   // ==========================================================================
+  // Joining rules
+  // ==========================================================================
+  // A point joins at most one triggered cluster, and none beside a follower
+  // that has not triggered.
+  logic [SLOTS-1:0] follower;
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_follower
+    assign follower[slot] = v_slots[slot*CE_W+CE_FOLLOW];
+  end
+
+  assert property (@(posedge clk) disable iff (!armed)
+      clu_state == ST_SELECT |-> $onehot0(cm_hit & v_trig));
+  assert property (@(posedge clk) disable iff (!armed)
+      clu_state == ST_SELECT && (|(cm_hit & ~v_trig & follower)) |-> !(|(cm_hit & v_trig)));
+
+  // ==========================================================================
   // Outputs
   // ==========================================================================
   assert property (@(posedge clk) disable iff (!armed)
@@ -325,6 +343,7 @@ bind ovf_cluster ovf_cluster_chk #(
     .v_slots        (v_slots),
     .v_trig         (v_trig),
     .se_pick        (u_merge.se_pick),
+    .cm_hit         (u_merge.cm_hit),
     .mg_victim_slot (mg_victim_slot),
     .mg_target_slot (mg_target_slot),
     .mg_early       (mg_early),
