@@ -609,6 +609,66 @@ async def cluster_estimate_open_cases(dut):
     assert trgs[1][1:3] == (1, 22) and trgs[1][4] == 0x1400
 
 
+@cocotb.test()
+async def cluster_second_burst(dut):
+    """A second burst at the DM of a cluster that has triggered opens its own
+    cluster and raises its own trigger, while the wide boxes that still hold
+    the first burst stay with it."""
+    bench = Bench(dut, 42)
+    await bench.start()
+    config = make_config(link_t=32, link_d=8, hold=16, trig=0x0800)
+    # an end marker in every round from 100, bursts at trial 50 in rounds 100
+    # (S/N 9.0) and 125 (S/N 20.0) on beam 0, and on beam 1 a pulse at round
+    # 200 and a box of 128 rounds that holds it
+    points = {100: (0, [(0, 50, 0, 0x0900, 0)]), 125: (0, [(0, 50, 0, 0x1400, 0)]),
+              200: (0, [(1, 40, 0, 0x1000, 0)]), 224: (2, [(1, 10, 9, 0x0700, 0)])}
+    jobs = []
+    for rnd in range(100, 290):
+        res, found = points.get(rnd, (0, []))
+        jobs.append(Job(1, config, res, rnd, (rnd - 100) % 32, found))
+    expected, _, _ = await bench.run(jobs)
+    compare(dut, bench.events, expected)
+    trgs = triggers(bench.events)
+    assert [(t[0], t[4], t[5]) for t in trgs] == [(0, 0x0900, time_of(0)), (0, 0x1400, time_of(25)),
+                                                   (1, 0x1000, time_of(4))]
+    recs = records(bench.events)
+    assert [(r.beam, r.snr, r.time, r.members) for r in recs] == \
+        [(0, 0x0900, time_of(0), 1), (0, 0x1400, time_of(25), 1), (1, 0x1000, time_of(4), 2)]
+    assert all(r.flags & FLAG_TRIGGERED for r in recs)
+
+
+@cocotb.test()
+async def cluster_box_holds_two_events(dut):
+    """A wide box that holds a triggered event and a later one joins neither
+    into the other: the later event's cluster keeps its trigger and record,
+    and once both have triggered the box joins only the one opened first."""
+    bench = Bench(dut, 43)
+    await bench.start()
+    config = make_config(link_t=64, link_d=8, hold=16, trig=0x0800)
+    tail = (2, 10, 9, 0x0700, 0)       # x4, delay 40, box of 128 rounds
+    jobs = [
+        Job(1, config, 0, 100, 0, [(2, 40, 0, 0x1000, 0)]),
+        Job(1, config, 2, 120, 1, [tail]),
+        Job(1, config, 2, 140, 2, [tail]),
+        Job(1, config, 2, 160, 3, [tail]),
+        Job(1, config, 2, 180, 4, [tail]),
+        # the later event at delay 41, late for the first cluster
+        Job(1, config, 0, 190, 5, [(2, 41, 1, 0x0C00, 0)]),
+        # boxes that hold both events, before and after the second trigger
+        Job(1, config, 2, 200, 6, [tail]),
+        Job(1, config, 0, 210, 7, []),
+        Job(1, config, 2, 220, 8, [tail]),
+    ]
+    jobs += flush_jobs(1, config, 221, 100, len(jobs))
+    expected, _, _ = await bench.run(jobs)
+    compare(dut, bench.events, expected)
+    trgs = triggers(bench.events)
+    assert [(t[2], t[4]) for t in trgs] == [(40, 0x1000), (41, 0x0C00)]
+    recs = sorted(records(bench.events), key=lambda r: r.time)
+    assert [(r.trial, r.snr, r.members) for r in recs] == [(40, 0x1000, 6), (41, 0x0C00, 2)]
+    assert all(r.flags & FLAG_TRIGGERED for r in recs)
+
+
 # ============================================================================
 # pytest entry point
 # ============================================================================
