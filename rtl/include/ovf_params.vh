@@ -125,9 +125,9 @@ localparam integer CLU_DELAY_W      = DM_W + 4;
 localparam integer CLU_MEMBERS_W    = 32;
 // estimate margin, a quarter of the peak S/N
 localparam integer EST_SHIFT        = 2;
-// run of a point, a thirty-second of its S/N and eight trials each side
-localparam integer RUN_SHIFT        = 5;
-localparam integer RUN_REACH        = 8;
+// run of a point, a sixteenth of its S/N and twelve trials each side
+localparam integer RUN_SHIFT        = 4;
+localparam integer RUN_REACH        = 12;
 
 // box of a point less one base round, and the same plus its delay
 localparam integer CLU_REACH_W      = $clog2(BOX_MAX) + N_RES - 1;
