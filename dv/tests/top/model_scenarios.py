@@ -1,0 +1,344 @@
+#!/usr/bin/env python3
+# ----------------------------------------------------------------------------
+# model_scenarios.py: pulse scenarios through the reference model alone
+# ----------------------------------------------------------------------------
+"""Print the reported point and accuracy verdict of every scenario pulse.
+
+Each pulse scenario of test_top.py and test_top_detect.py is fed to the
+reference model with the same packets, drops, sequence numbers, commits and
+model seed as its bench, without the RTL. Because the records and triggers
+of the block equal the model's in every scenario, the verdicts are those of
+the top-level test. For each judged pulse the script prints the reported
+point (resolution, trial, time and S/N), its DM error in trials and time
+error in samples, the ratio of its S/N to the float64 optimum over the
+scenario's resolutions, and the first model trigger that matches the pulse
+with the input round at which the model raised it. Give scenario names to
+run only some (test_ prefix optional), -j for parallel runs.
+
+The stimulus recipes are copies of the scenario bodies, so a change to a
+scenario's stimulus must be repeated here.
+"""
+import argparse
+import sys
+import time
+from concurrent.futures import ProcessPoolExecutor
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+for path in (HERE, HERE.parents[1] / "model", HERE.parents[1] / "bfm"):
+    if str(path) not in sys.path:
+        sys.path.insert(0, str(path))
+
+import numpy as np                                                       # noqa: E402
+
+import ovf_detect_scenarios as scenarios                                 # noqa: E402
+from ovf_top_bench import (LINK_DELAY, Bench, boundary_scenario,       # noqa: E402
+                           burst_scenario, completing_round, config_for, event_near,
+                           live_round, noise_rounds, pulse_matches, pulse_scenario)
+from ovfmodel import search                                              # noqa: E402
+from ovfmodel.consts import R, TEST_SIZE                                 # noqa: E402
+from ovfmodel.frontend import Config                                     # noqa: E402
+from ovfmodel.plan import compile_plan                                   # noqa: E402
+from ovfmodel.stimulus import Pulse                                      # noqa: E402
+from ovfmodel.top import TopModel                                        # noqa: E402
+
+N_BEAM = TEST_SIZE.n_beam
+N_DM = TEST_SIZE.n_dm
+FULL_SCALE = 1.0
+SHORT_SCALE = 31 / (N_DM - 1)
+TRIGGER_BOUND_ROUNDS = 64
+
+
+# ============================================================================
+# Model feed
+# ============================================================================
+class ModelFeed:
+    """The model side of Bench: packets and commits in input order."""
+
+    def __init__(self, seed):
+        self.model = TopModel(TEST_SIZE, Config(), seed)
+        self.raised = []           # input round at which each model trigger appeared
+
+    def commit(self, config):
+        self.model.commit(config)
+
+    def send(self, data, first_seq=0, drop=(), rounds=None, seq_of=None):
+        rounds = range(data.shape[0]) if rounds is None else rounds
+        for index in rounds:
+            seq = seq_of(index) if seq_of else first_seq + index
+            for beam in range(N_BEAM):
+                if (index, beam) not in drop:
+                    self.model.packet(beam, seq, data[index, beam])
+            self.raised += [index] * (len(self.model.triggers) - len(self.raised))
+
+    def check_accuracy(self, pulses, trial_scale, slack=48):
+        return Bench.check_accuracy(self, pulses, trial_scale, slack)
+
+
+# ============================================================================
+# Scenarios
+# ============================================================================
+class Scenario:
+    """A finished model run with what its test judges."""
+
+    def __init__(self, feed, plan, data, pulses, trial_scale, resolutions, slack=48,
+                 grid=False):
+        self.feed = feed
+        self.plan = plan
+        self.data = data
+        self.pulses = pulses
+        self.trial_scale = trial_scale
+        self.resolutions = resolutions
+        self.slack = slack
+        self.grid = grid
+
+
+def pulses_full_rate():
+    feed = ModelFeed(11)
+    plan, pulses, data = pulse_scenario(seed=1)
+    feed.commit(config_for(plan, resolutions=0x1F))
+    feed.send(data)
+    return Scenario(feed, plan, data, pulses, FULL_SCALE, 0x1F)
+
+
+def dm0_burst_on_pulse():
+    feed = ModelFeed(51)
+    plan, pulses, _, data = burst_scenario()
+    rfi = (0x060 << R["RFI_CHAN_THR_LSB"]) | 0x3 | (3 << R["RFI_SK_M_LSB"])
+    feed.commit(config_for(plan, resolutions=0x1, rfi_ctrl=rfi))
+    feed.send(data)
+    return Scenario(feed, plan, data, pulses, FULL_SCALE, 0x1)
+
+
+def decimation_boundary():
+    feed = ModelFeed(41)
+    plan, pulses, _, data = boundary_scenario()
+    feed.commit(config_for(plan, resolutions=0x7))
+    feed.send(data)
+    return Scenario(feed, plan, data, pulses, SHORT_SCALE, 0x7)
+
+
+def dma_ring_and_errors():
+    feed = ModelFeed(71)
+    plan = compile_plan(max_delay=31)
+    pulses = [Pulse(beam, 20.0, 2.0, t_end + 0.5, 15.0) for t_end in range(120, 340, 45)
+              for beam in range(N_BEAM)]
+    data = noise_rounds(360, plan.freqs, pulses, seed=71)
+    feed.commit(config_for(plan, resolutions=0x1, cand=7.0, trig=7.0))
+    feed.send(data)
+    return Scenario(feed, plan, data, pulses, SHORT_SCALE, 0x1, slack=20)
+
+
+def gaps_and_restart():
+    feed = ModelFeed(5)
+    plan, pulses, data = pulse_scenario(seed=2, n_rounds=1100, max_delay=31, start=400)
+    feed.commit(config_for(plan, resolutions=0x3))
+    silent = {(r, 3) for r in range(300, 380)}
+    lost = {(820, 1)}
+    feed.send(data, rounds=range(0, 900), drop=silent | lost)
+    feed.send(data, rounds=range(900, 1100), seq_of=lambda index: index - 900)
+    back = 380 + live_round(plan, 0) + 31
+    judged = [p for p in pulses if p.last_round < 880
+              and not (p.beam == 3 and 300 <= p.last_round < back)]
+    return Scenario(feed, plan, data, judged, SHORT_SCALE, 0x3)
+
+
+def plan_change_in_flight():
+    feed = ModelFeed(7)
+    plan, pulses, data = pulse_scenario(seed=3, n_rounds=700, max_delay=31, start=420,
+                                        spacing=200)
+    feed.commit(config_for(plan, resolutions=0x3))
+    feed.send(data, rounds=range(0, 350))
+    other = compile_plan(max_delay=23)
+    feed.commit(config_for(other, resolutions=0x3))
+    feed.send(data, rounds=range(350, 700))
+    live = 350 + live_round(other, 1) + 23
+    judged = [p for p in pulses if p.last_round >= live and p.dm_delay <= 22.0]
+    return Scenario(feed, other, data, judged, 23 / (N_DM - 1), 0x3)
+
+
+def beam_sleep_and_wake():
+    feed = ModelFeed(9)
+    plan, pulses, data = pulse_scenario(seed=4, n_rounds=900, start=700, spacing=100)
+    config = config_for(plan, resolutions=0x1)
+    feed.commit(config)
+    feed.send(data, rounds=range(0, 200))
+    asleep = config.copy(plan_swap=False)
+    asleep.regs["BEAM_EN"] = 0xB
+    feed.commit(asleep)
+    feed.send(data, rounds=range(200, 400))
+    feed.commit(config.copy(plan_swap=False))
+    feed.send(data, rounds=range(400, 900))
+    return Scenario(feed, plan, data, pulses, FULL_SCALE, 0x1)
+
+
+REPEAT_GAP = 96
+REPEAT_SHAPES = ((30.0, 2.0), (60.0, 8.0), (90.0, 4.0), (110.0, 16.0))
+
+
+def repeat_pulse():
+    feed = ModelFeed(91)
+    plan = compile_plan()
+    pulses = []
+    for beam, (delay, width) in enumerate(REPEAT_SHAPES):
+        first_end = 430.3 + 9 * beam
+        pulses.append(Pulse(beam, delay, width, first_end, 20.0))
+        pulses.append(Pulse(beam, delay, width, first_end + REPEAT_GAP + width, 20.0))
+    data = noise_rounds(640, plan.freqs, pulses, seed=91)
+    feed.commit(config_for(plan, resolutions=0x1))
+    feed.send(data)
+    return Scenario(feed, plan, data, pulses, FULL_SCALE, 0x1)
+
+
+def _grid(order_seed=None):
+    feed = ModelFeed(31)
+    plan, pulses, _, data = scenarios.grid_scenario(order_seed=order_seed)
+    feed.commit(config_for(plan, resolutions=scenarios.GRID_RESOLUTIONS))
+    feed.send(data)
+    trial_scale = plan.trial_delay[-1] / (N_DM - 1)
+    return Scenario(feed, plan, data, pulses, trial_scale, scenarios.GRID_RESOLUTIONS,
+                    grid=True)
+
+
+def sensitivity_grid():
+    return _grid()
+
+
+def sensitivity_grid_shuffled():
+    return _grid(scenarios.GRID_ORDER_SEED)
+
+
+SCENARIOS = {
+    "test_pulses_full_rate": pulses_full_rate,
+    "test_dm0_burst_on_pulse": dm0_burst_on_pulse,
+    "test_decimation_boundary": decimation_boundary,
+    "test_dma_ring_and_errors": dma_ring_and_errors,
+    "test_gaps_and_restart": gaps_and_restart,
+    "test_plan_change_in_flight": plan_change_in_flight,
+    "test_beam_sleep_and_wake": beam_sleep_and_wake,
+    "test_repeat_pulse": repeat_pulse,
+    "test_sensitivity_grid": sensitivity_grid,
+    "test_sensitivity_grid_shuffled": sensitivity_grid_shuffled,
+}
+LONG = {"test_sensitivity_grid", "test_sensitivity_grid_shuffled"}
+
+
+# ============================================================================
+# Scoring
+# ============================================================================
+def reported_point(model, pulse, slack):
+    """The record or trigger that check_accuracy judges for the pulse."""
+    found = [r for r in model.records if event_near(r, pulse, slack)]
+    spanning = [r for r in found
+                if r.delay_min - LINK_DELAY <= pulse.dm_delay <= r.delay_max + LINK_DELAY]
+    found = spanning or found
+    if not found:
+        found = [t for t in model.triggers if event_near(t, pulse, slack)]
+    return max(found, key=lambda r: r.snr, default=None)
+
+
+def first_trigger(scenario, pulse):
+    """(trigger, latency in input rounds) of the first matching model trigger."""
+    feed = scenario.feed
+    for trigger, rnd in zip(feed.model.triggers, feed.raised):
+        if pulse_matches(trigger, pulse, scenario.trial_scale):
+            return trigger, rnd - completing_round(pulse, trigger.res)
+    return None, None
+
+
+def score(scenario):
+    """One row per judged pulse, and the pulses the test counts as off."""
+    model = scenario.feed.model
+    resolutions = scenarios.resolution_list(scenario.resolutions)
+    if scenario.grid:
+        graded = scenarios.score_pulses(model.records, scenario.data, scenario.plan,
+                                        scenario.pulses, scenario.resolutions)
+        points = [row["record"] for row in graded]
+        off = {id(row["pulse"]) for row in graded if not row["position"]}
+        optima = [row["optimum"] for row in graded]
+    else:
+        wrong = scenario.feed.check_accuracy(scenario.pulses, scenario.trial_scale,
+                                             scenario.slack)
+        off = {id(pulse) for pulse, _ in wrong}
+        points = [reported_point(model, pulse, scenario.slack) for pulse in scenario.pulses]
+        optima = [search.pulse_optimum(scenario.data, scenario.plan, pulse, resolutions)[0]
+                  for pulse in scenario.pulses]
+    rows = []
+    for pulse, point, optimum in zip(scenario.pulses, points, optima):
+        row = {"pulse": pulse, "point": point, "optimum": optimum, "off": id(pulse) in off}
+        if point is not None:
+            step = 1 << point.res
+            row["trial_error"] = point.trial - pulse.dm_delay / step / scenario.trial_scale
+            row["time_error"] = (point.time - completing_round(pulse, point.res)) / step
+            row["ratio"] = point.snr / 256.0 / optimum if optimum > 0 else 0.0
+        row["trigger"], row["latency"] = first_trigger(scenario, pulse)
+        rows.append(row)
+    return rows
+
+
+def run(name):
+    start = time.time()
+    scenario = SCENARIOS[name]()
+    rows = score(scenario)
+    return name, scenario.trial_scale, rows, time.time() - start
+
+
+# ============================================================================
+# Report
+# ============================================================================
+def pulse_text(row, trial_scale):
+    pulse, point = row["pulse"], row["point"]
+    text = (f"b{pulse.beam} delay {pulse.dm_delay:6.1f} width {pulse.width:4.1f} "
+            f"end {pulse.t_end:7.2f}")
+    if point is None:
+        return text + "  no record or trigger"
+    kind = "record" if hasattr(point, "members") else "trigger"
+    text += (f"  {kind} x{1 << point.res:<2d} trial {point.trial:3d} ({row['trial_error']:+5.2f})"
+             f" time {point.time:5d} ({row['time_error']:+5.2f}) S/N {point.snr / 256:5.2f}"
+             f" ratio {row['ratio']:.2f}")
+    if row["trigger"] is None:
+        text += "  no matching trigger"
+    else:
+        text += f"  trigger +{row['latency']}"
+    return text + ("  OFF" if row["off"] else "")
+
+
+def report(name, trial_scale, rows, wall):
+    tolerance = max(1.0, 1.0 / trial_scale)
+    print(f"{name} ({wall:.0f} s, one trial = {trial_scale:.3f} base samples of delay, "
+          f"DM tolerance {tolerance:.2f} trials)")
+    for row in rows:
+        print("  " + pulse_text(row, trial_scale))
+    if not rows:
+        print("  no pulse judged")
+        return
+    ratios = np.array([row.get("ratio", 0.0) for row in rows])
+    off = sum(row["off"] for row in rows)
+    untriggered = sum(row["trigger"] is None for row in rows)
+    late = sum(row["latency"] is not None and row["latency"] > TRIGGER_BOUND_ROUNDS
+               for row in rows)
+    print(f"  {off} of {len(rows)} off by more than one trial or one sample, "
+          f"{untriggered} without a matching trigger, {late} later than "
+          f"{TRIGGER_BOUND_ROUNDS} input rounds, ratio mean {ratios.mean():.3f} "
+          f"lowest {ratios.min():.3f}")
+
+
+def main(argv):
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("names", nargs="*", help="scenarios, every short one when none")
+    parser.add_argument("-j", "--jobs", type=int, default=1)
+    parser.add_argument("--long", action="store_true", help="add the sensitivity grids")
+    args = parser.parse_args(argv)
+    names = [n if n.startswith("test_") else "test_" + n for n in args.names]
+    if not names:
+        names = [n for n in SCENARIOS if args.long or n not in LONG]
+    unknown = [n for n in names if n not in SCENARIOS]
+    if unknown:
+        parser.error(f"unknown scenarios {unknown}, known {sorted(SCENARIOS)}")
+    with ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for result in pool.map(run, names):
+            report(*result)
+
+
+if __name__ == "__main__":
+    main(sys.argv[1:])
