@@ -174,11 +174,18 @@ def find_peaks(block, mf, config, time=0):
 def centre_trial(snr, trial):
     """Middle of the run of trials within 2^-RUN_SHIFT of the point's S/N."""
     floor = snr[trial] - (snr[trial] >> RUN_SHIFT)
+    last = len(snr) - 1
     low = high = trial
     while low > 0 and trial - low < RUN_REACH and snr[low - 1] >= floor:
         low -= 1
-    while high < len(snr) - 1 and high - trial < RUN_REACH and snr[high + 1] >= floor:
+    while high < last and high - trial < RUN_REACH and snr[high + 1] >= floor:
         high += 1
+
+    # a run cut by the trial range reports that end
+    if low == 0:
+        return 0
+    if high == last:
+        return last
     return (low + high) >> 1
 
 

@@ -50,7 +50,7 @@ FLOOR = PEAK - (PEAK >> RUN_SHIFT)
 
 
 def test_constants_as_specified():
-    assert (RUN_SHIFT, RUN_REACH, P["EST_SHIFT"]) == (5, 8, 2)
+    assert (RUN_SHIFT, RUN_REACH, P["EST_SHIFT"]) == (4, 12, 2)
 
 
 @pytest.mark.parametrize("first, length, centre", [(10, 1, 10), (10, 2, 10), (10, 6, 12),
@@ -97,7 +97,34 @@ def test_run_ends_at_the_trial_range():
     snr[:4] = [PEAK, PEAK, PEAK, 1000]
     snr[N_DM - 3:] = [PEAK, PEAK, PEAK]
     points = points_of(snr)
-    assert [(p.trial, p.centre) for p in points] == [(0, 1), (N_DM - 3, N_DM - 2)]
+    assert [(p.trial, p.centre) for p in points] == [(0, 0), (N_DM - 3, N_DM - 1)]
+
+
+def test_run_to_trial_zero_reports_zero():
+    # only trial 3 is a point, and its run reaches trial 0
+    (point,) = points_of(plateau(0, [FLOOR, FLOOR + 1, FLOOR + 2, PEAK, 1000]))
+    assert (point.trial, point.centre) == (3, 0)
+
+
+@pytest.mark.parametrize("trial, centre", [(RUN_REACH, 0), (RUN_REACH + 1, (RUN_REACH + 2) >> 1)])
+def test_run_reach_at_trial_zero(trial, centre):
+    # trials below the point rise towards it, so only the point is a local maximum
+    snr = np.zeros(N_DM, dtype=np.int64)
+    snr[:trial] = FLOOR + np.arange(trial)
+    snr[trial] = PEAK
+    (point,) = points_of(snr)
+    assert (point.trial, point.centre) == (trial, centre)
+
+
+def test_run_to_the_last_trial_reports_it():
+    (point,) = points_of(plateau(N_DM - 6, [1000, PEAK, FLOOR + 2, FLOOR + 1, FLOOR, FLOOR]))
+    assert (point.trial, point.centre) == (N_DM - 5, N_DM - 1)
+
+
+def test_run_short_of_the_last_trial():
+    # the run stops one trial before the end, so its middle is reported
+    (point,) = points_of(plateau(N_DM - 6, [1000, PEAK, FLOOR + 2, FLOOR + 1, FLOOR, 1000]))
+    assert (point.trial, point.centre) == (N_DM - 5, (2 * N_DM - 7) >> 1)
 
 
 # ============================================================================

@@ -75,8 +75,6 @@ def test_reset_values_of_the_cases():
 # ============================================================================
 # Reported trial on a ridge
 # ============================================================================
-@pytest.mark.xfail(strict=True, reason="ER-1: reports trial 40 for a noisy plateau on 40..48 "
-                   "centred on 44, because the highest point gets the shortest run")
 def test_noisy_flat_ridge():
     noise = [10.4, 10.0, 9.9, 10.0, 9.9, 10.0, 10.2, 9.9, 10.0]
     values = {39: 7.0, 49: 7.0}
@@ -120,8 +118,6 @@ def test_diagonal_ridge(peak_step):
 # ============================================================================
 # Edges and ties
 # ============================================================================
-@pytest.mark.xfail(strict=True, reason="ER-3: reports trial 125 for a pulse at trial 127 whose "
-                   "plateau of 4 trials each side is cut at the top of the range")
 def test_pulse_at_top_of_dm_range():
     values = flat(N_DM - 5, N_DM - 2, 10.0)
     values[N_DM - 1] = 10.1
@@ -131,8 +127,6 @@ def test_pulse_at_top_of_dm_range():
     assert abs(record.trial - (N_DM - 1)) <= 1
 
 
-@pytest.mark.xfail(strict=True, reason="ER-3: reports trial 4 at x16 for a burst at DM 0 that "
-                   "is flat over trials 0..8, so the DM-0 event leaves at a delay of 64 samples")
 def test_zero_dm_burst_at_x16():
     values = flat(0, 8, 30.0)
     values[9] = 20.0
@@ -144,8 +138,6 @@ def test_zero_dm_burst_at_x16():
     assert record.trial <= 1
 
 
-@pytest.mark.xfail(strict=True, reason="ER-4: reports trial 98 for 13 equal trials on 94..106 "
-                   "centred on 100, because the point is the left end and the run reaches right")
 def test_equal_plateau():
     values = flat(94, 106, 12.0)
     values.update({93: 6.5, 107: 6.5})
