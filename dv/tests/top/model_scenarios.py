@@ -13,7 +13,8 @@ point (resolution, trial, time and S/N), its DM error in trials and time
 error in samples, the ratio of its S/N to the float64 optimum over the
 scenario's resolutions, and the first model trigger that matches the pulse
 with the input round at which the model raised it. Give scenario names to
-run only some (test_ prefix optional), -j for parallel runs.
+run only some (test_ prefix optional), -j for parallel runs, and --points
+to list the points near every pulse that is off.
 
 The stimulus recipes are copies of the scenario bodies, so a change to a
 scenario's stimulus must be repeated here.
@@ -276,10 +277,21 @@ def score(scenario):
     return rows
 
 
-def run(name):
+def nearby_points(scenario, row):
+    """Points of the pulse's beam and time within the delay span it could link."""
+    pulse = row["pulse"]
+    return [point for point in scenario.feed.model.trace.points
+            if event_near(point, pulse, scenario.slack)
+            and abs((point.trial << point.res) * scenario.trial_scale - pulse.dm_delay)
+            <= 2 * LINK_DELAY]
+
+
+def run(name, points=False):
     start = time.time()
     scenario = SCENARIOS[name]()
     rows = score(scenario)
+    for row in rows:
+        row["points"] = nearby_points(scenario, row) if points and row["off"] else []
     return name, scenario.trial_scale, rows, time.time() - start
 
 
@@ -309,6 +321,9 @@ def report(name, trial_scale, rows, wall):
           f"DM tolerance {tolerance:.2f} trials)")
     for row in rows:
         print("  " + pulse_text(row, trial_scale))
+        for point in row["points"]:
+            print(f"      point x{1 << point.res:<2d} round {point.rnd:5d} trial {point.trial:3d} "
+                  f"centre {point.centre:3d} width {point.width:2d} S/N {point.snr / 256:5.2f}")
     if not rows:
         print("  no pulse judged")
         return
@@ -328,6 +343,7 @@ def main(argv):
     parser.add_argument("names", nargs="*", help="scenarios, every short one when none")
     parser.add_argument("-j", "--jobs", type=int, default=1)
     parser.add_argument("--long", action="store_true", help="add the sensitivity grids")
+    parser.add_argument("--points", action="store_true", help="list points near pulses off")
     args = parser.parse_args(argv)
     names = [n if n.startswith("test_") else "test_" + n for n in args.names]
     if not names:
@@ -336,7 +352,7 @@ def main(argv):
     if unknown:
         parser.error(f"unknown scenarios {unknown}, known {sorted(SCENARIOS)}")
     with ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for result in pool.map(run, names):
+        for result in pool.map(run, names, [args.points] * len(names)):
             report(*result)
 
 
