@@ -205,6 +205,7 @@ class Cluster:
     gap: bool = False
     triggered: bool = False
     early: bool = False
+    follower: bool = False
 
 
 @dataclass
@@ -275,9 +276,22 @@ class Clusterer:
         self.counts["POINTS"] += 1
         table = self.slots[point.beam]
         rnd, delay = point.rnd, point.delay
-        joined = [c for c in table
-                  if c.first - link_t <= rnd <= c.last + link_t
-                  and c.delay_min - link_d <= delay <= c.delay_max + link_d]
+        near = [c for c in table
+                if c.first - link_t <= rnd <= c.last + link_t
+                and c.delay_min - link_d <= delay <= c.delay_max + link_d]
+
+        # a box that starts after a triggered peak could have reached holds a later event
+        start = rnd - (point.width << point.res) + 1
+        late = any(c.triggered and start > c.peak.rnd + max(0, delay - c.peak.delay)
+                   for c in near)
+        waiting = [c for c in near if not c.triggered]
+        fired = [c for c in near if c.triggered
+                 and start <= c.peak.rnd + max(0, delay - c.peak.delay)]
+        joined = list(waiting)
+        if fired and not any(c.follower for c in waiting):
+            joined.append(min(fired, key=lambda c: c.order))
+        joined.sort(key=lambda c: c.order)
+
         if not joined:
             if len(table) >= P["CLUSTER_SLOTS"]:
                 oldest = min(table, key=lambda c: (c.first, c.order))
@@ -285,7 +299,8 @@ class Clusterer:
                 self.counts["EARLY_CLOSE"] += 1
                 self._close(oldest, config)
             table.append(Cluster(order=self.order, first=rnd, last=rnd, delay_min=delay,
-                                 delay_max=delay, peak=point, est=point, gap=point.gap))
+                                 delay_max=delay, peak=point, est=point, gap=point.gap,
+                                 follower=late))
             self.order += 1
             return
         keep = min(joined, key=lambda c: c.order)
@@ -299,6 +314,7 @@ class Clusterer:
             keep.members += other.members
             keep.gap |= other.gap
             keep.triggered |= other.triggered
+            keep.follower |= other.follower
             if other.peak.snr > keep.peak.snr or (
                     other.peak.snr == keep.peak.snr and _earlier(other.peak, keep.peak)):
                 keep.peak = other.peak
@@ -309,6 +325,7 @@ class Clusterer:
         keep.delay_max = max(keep.delay_max, delay)
         keep.members += 1
         keep.gap |= point.gap
+        keep.follower |= late
         if point.snr > keep.peak.snr:
             keep.peak = point
         keep.est = _estimate(keep.peak, [c.est for c in joined] + [point])

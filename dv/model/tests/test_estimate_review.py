@@ -149,9 +149,6 @@ def test_equal_plateau():
 # ============================================================================
 # Triggers and record contents
 # ============================================================================
-@pytest.mark.xfail(strict=True, reason="ER-5: the second burst (S/N 20.0 at round 125) joins the "
-                   "cluster that triggered on the first and raises no trigger, and the record "
-                   "flagged TRIGGERED gives S/N 20.0 at round 125")
 def test_second_burst_at_one_dm():
     steps = {
         100: [(0, snr_row({49: 4.0, 50: 9.0, 51: 4.0}))],

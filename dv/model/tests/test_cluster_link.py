@@ -1,0 +1,151 @@
+# ----------------------------------------------------------------------------
+# test_cluster_link.py: clusterer links after a trigger
+# ----------------------------------------------------------------------------
+import pytest
+
+from ovfmodel.consts import BOX_WIDTHS, R, TEST_SIZE
+from ovfmodel.detect import Clusterer, Point
+from ovfmodel.frontend import Config
+
+TRIG = 10 * 256
+HOLD = 16
+LINK_T = 32
+BEAM = 2
+
+
+def config(link_delay=8):
+    regs = Config()
+    regs.regs["THRESH"] = (TRIG << R["THR_TRIG_LSB"]) | (7 * 256)
+    regs.regs["CLUSTER_CTRL"] = ((HOLD << R["CLU_HOLD_LSB"]) | (link_delay << R["CLU_LINK_DM_LSB"])
+                                 | (LINK_T << R["CLU_LINK_T_LSB"]))
+    return regs
+
+
+def point(trial, rnd, snr, width=1, res=0):
+    return Point(beam=BEAM, res=res, trial=trial, box=BOX_WIDTHS.index(width), snr=snr,
+                 gap=False, rnd=rnd, epoch=0, time=rnd)
+
+
+def triggered(peaks, regs):
+    """A clusterer whose clusters, one per (trial, round) of peaks, have triggered."""
+    clusterer = Clusterer(TEST_SIZE)
+    for trial, rnd in peaks:
+        clusterer.point(point(trial, rnd, 12 * 256), regs)
+    clusterer.end_of_job(max(rnd for _, rnd in peaks) + HOLD, regs)
+    assert len(clusterer.triggers) == len(peaks)
+    assert all(cluster.triggered for cluster in clusterer.slots[BEAM])
+    return clusterer
+
+
+def members(clusterer):
+    return [(c.peak.trial, c.members, c.follower) for c in clusterer.slots[BEAM]]
+
+
+# ============================================================================
+# Test against the triggered peak
+# ============================================================================
+# The peak is at round 100, trial 50 of x1. A box of 24 samples ending at round R
+# starts at R - 23, and links while the start is at most 100 + max(0, D - 50).
+@pytest.mark.parametrize("trial, rnd, links", [
+    (50, 123, True), (50, 124, False),
+    (54, 127, True), (54, 128, False),
+    (46, 123, True), (46, 124, False),
+])
+def test_box_start_against_the_peak(trial, rnd, links):
+    regs = config()
+    clusterer = triggered([(50, 100)], regs)
+    clusterer.point(point(trial, rnd, 8 * 256, width=24), regs)
+    if links:
+        assert members(clusterer) == [(50, 2, False)]
+    else:
+        assert members(clusterer) == [(50, 1, False), (trial, 1, True)]
+
+
+def test_box_start_in_base_rounds():
+    # an x4 box of 6 samples ending at round 125 starts at round 102, which trial 13
+    # (delay 52) reaches from the peak at delay 50, and one round later it does not
+    regs = config()
+    for rnd, links in ((125, True), (126, False)):
+        clusterer = triggered([(50, 100)], regs)
+        clusterer.point(point(13, rnd, 8 * 256, width=6, res=2), regs)
+        assert len(clusterer.slots[BEAM]) == (1 if links else 2)
+
+
+def test_untriggered_cluster_links_without_the_test():
+    regs = config()
+    clusterer = Clusterer(TEST_SIZE)
+    clusterer.point(point(50, 100, 8 * 256), regs)
+    clusterer.end_of_job(100 + HOLD, regs)
+    assert not clusterer.triggers
+    clusterer.point(point(50, 125, 9 * 256), regs)
+    assert members(clusterer) == [(50, 2, False)]
+
+
+def test_second_burst_triggers_again():
+    regs = config()
+    clusterer = triggered([(50, 100)], regs)
+    clusterer.point(point(50, 125, 11 * 256), regs)
+    clusterer.end_of_job(125 + HOLD, regs)
+    assert [(t.rnd, t.snr) for t in clusterer.triggers] == [(100, 12 * 256), (125, 11 * 256)]
+
+
+# ============================================================================
+# Followers
+# ============================================================================
+def test_follower_keeps_apart_from_the_triggered_cluster():
+    # the late point at round 125 opens a follower; a wide box at round 126 links both
+    # the triggered cluster (start 95) and the follower, and joins the follower only
+    regs = config()
+    clusterer = triggered([(50, 100)], regs)
+    clusterer.point(point(50, 125, 9 * 256), regs)
+    clusterer.point(point(51, 126, 9 * 256, width=32), regs)
+    assert members(clusterer) == [(50, 1, False), (50, 2, True)]
+
+
+def test_late_point_makes_the_cluster_it_joins_a_follower():
+    # an untriggered cluster at trial 60 is joined by a point that is late for the
+    # triggered one at trial 50
+    regs = config(link_delay=6)
+    clusterer = triggered([(50, 100)], regs)
+    clusterer.point(point(60, 120, 8 * 256), regs)
+    assert members(clusterer) == [(50, 1, False), (60, 1, False)]
+    clusterer.point(point(55, 121, 9 * 256), regs)
+    assert members(clusterer) == [(50, 1, False), (55, 2, True)]
+
+
+def test_follower_survives_a_merge():
+    # a follower at trial 44 and a cluster at trial 58 merge through a point at trial 51,
+    # and the merged cluster keeps away from the triggered one although that point
+    # itself was not late
+    regs = config(link_delay=7)
+    clusterer = triggered([(50, 100)], regs)
+    clusterer.point(point(58, 118, 8 * 256), regs)
+    clusterer.point(point(44, 130, 8 * 256), regs)
+    assert members(clusterer) == [(50, 1, False), (58, 1, False), (44, 1, True)]
+    clusterer.point(point(51, 131, 9 * 256, width=32), regs)
+    assert members(clusterer) == [(50, 1, False), (51, 3, True)]
+    clusterer.point(point(52, 132, 9 * 256, width=32), regs)
+    assert members(clusterer) == [(50, 1, False), (51, 4, True)]
+
+
+# ============================================================================
+# Triggered clusters
+# ============================================================================
+def test_only_the_earliest_triggered_cluster_is_joined():
+    # the cluster at trial 64 opens first, and a wide box at trial 50 links both
+    regs = config(link_delay=14)
+    clusterer = triggered([(64, 100), (36, 100)], regs)
+    clusterer.point(point(50, 120, 8 * 256, width=24), regs)
+    assert members(clusterer) == [(64, 2, False), (36, 1, False)]
+
+
+def test_untriggered_cluster_merges_into_the_triggered_one():
+    # a point that links the triggered cluster and a cluster below TRIG joins both, and
+    # the merged cluster does not trigger again
+    regs = config(link_delay=7)
+    clusterer = triggered([(50, 100)], regs)
+    clusterer.point(point(58, 117, 8 * 256), regs)
+    clusterer.point(point(54, 118, 9 * 256, width=24), regs)
+    assert members(clusterer) == [(50, 3, False)]
+    clusterer.end_of_job(140, regs)
+    assert len(clusterer.triggers) == 1
