@@ -80,6 +80,13 @@ Front end and detection
 
 Every stage follows the Processing section of the specification in integer arithmetic. The RFI stage holds each spectral-kurtosis block and releases it with its masks when the block ends or a configuration marker arrives. The matched filter computes S/N with the statistics from before the step's update. The clusterer evaluates trigger hold and closing at every job end marker except that of a configuration marker, over the clusters of every beam in the order they were opened. A merged cluster keeps the opening order of its oldest part.
 
+The peak finder takes each point's run and centre trial from the S/N of the same stream step, and a run cut by trial 0 or N_DM - 1 reports that end. The clusterer marks a cluster triggered at the end marker that raises its trigger, so a point of a later job sees it. Each cluster carries a follower flag, set when a point that is late for a triggered cluster opens or joins it and kept through merges. The model tests check each case of these rules against values worked out from the specification (``test_estimate.py``, ``test_cluster_link.py``), and ``test_estimate_review.py`` keeps the cases of the estimate review, with an expected-failure mark on each that the rules do not yet meet.
+
+Scenario runs on the model
+--------------------------
+
+Because the block's triggers and records equal the model's, the detection figures of a top-level scenario can be measured on the model alone. ``dv/tests/top/model_scenarios.py`` feeds every pulse scenario's packets, drops, sequence numbers and commits to the model with the bench's model seed, and prints for each judged pulse the reported point, its DM and time errors, its ratio to the float64 optimum, the first matching trigger and the scenario's verdict. It takes about a minute for the short scenarios with two processes and two minutes for the two sensitivity grids. The stimulus of each scenario is copied from its test, so a change to a scenario's stimulus must be made in both.
+
 Sensitivity model
 =================
 
