@@ -156,7 +156,6 @@ module ovf_cluster #(
   reg  [        3:0] clu_state;
   reg  [ BEAM_W-1:0] it_beam;
   reg  [  RES_W-1:0] it_res;
-  reg  [   DM_W-1:0] it_trial;
   reg  [  BOX_W-1:0] it_box;
   reg  [   SN_W-1:0] it_snr;
   reg  [  RND_W-1:0] it_rnd;
@@ -166,6 +165,10 @@ module ovf_cluster #(
   reg  [   DM_W-1:0] it_centre;
   reg  [CLU_REACH_W-1:0] it_reach;
   reg  [CLU_EXTENT_W-1:0] it_extent;
+  reg  [CLU_DELAY_W-1:0] it_delay;
+  reg  [  CLU_DELAY_W:0] it_delay_hi;
+  reg  [  CLU_DELAY_W:0] it_delay_lo;
+  reg  [      RND_W-1:0] it_rnd_floor;
   reg                clu_pop_slot;
   wire               f_mark;
   wire [ BEAM_W-1:0] f_beam;
@@ -210,6 +213,7 @@ module ovf_cluster #(
   wire [    DM_W:0] f_extent_samples;
   wire [CLU_REACH_W-1:0] f_reach;
   wire [CLU_EXTENT_W-1:0] f_extent;
+  wire [CLU_DELAY_W-1:0] f_delay;
 
   assign f_width_less_one = width_less_one(f_box);
   assign f_low_ones = ~(4'hF << f_res);
@@ -218,12 +222,12 @@ module ovf_cluster #(
       {{(CLU_REACH_W - 4) {1'b0}}, f_low_ones};
   assign f_extent = ({{(CLU_EXTENT_W - DM_W - 1) {1'b0}}, f_extent_samples} << f_res) |
       {{(CLU_EXTENT_W - 4) {1'b0}}, f_low_ones};
+  assign f_delay = {{(CLU_DELAY_W - DM_W) {1'b0}}, f_trial} << f_res;
 
   always @(posedge clk) begin
     if (clu_pop) begin
       it_beam   <= f_beam;
       it_res    <= f_res;
-      it_trial  <= f_trial;
       it_box    <= f_box;
       it_snr    <= f_snr;
       it_rnd    <= f_rnd;
@@ -233,6 +237,7 @@ module ovf_cluster #(
       it_centre <= f_centre;
       it_reach  <= f_reach;
       it_extent <= f_extent;
+      it_delay  <= f_delay;
     end
   end
 
@@ -275,6 +280,17 @@ module ovf_cluster #(
       if (f_mark && !clu_new_epoch) begin
         clu_newest <= f_rnd;
       end
+    end
+  end
+
+  // Linking windows of the point, formed with the item register so that the
+  // compare against every slot is one subtraction or comparison deep. No
+  // point is taken in the cycle that switches the configuration.
+  always @(posedge clk) begin
+    if (clu_pop) begin
+      it_delay_hi  <= {1'b0, f_delay} + {{(CLU_DELAY_W - 7) {1'b0}}, clu_link_d_act};
+      it_delay_lo  <= {1'b0, f_delay} - {{(CLU_DELAY_W - 7) {1'b0}}, clu_link_d_act};
+      it_rnd_floor <= f_rnd - {{(RND_W - 8) {1'b0}}, clu_link_t_act};
     end
   end
 
@@ -415,7 +431,6 @@ module ovf_cluster #(
       .mg_select         (clu_state == ST_SELECT),
       .mg_merge          (clu_state == ST_MERGE),
       .it_res            (it_res),
-      .it_trial          (it_trial),
       .it_box            (it_box),
       .it_snr            (it_snr),
       .it_rnd            (it_rnd),
@@ -424,9 +439,11 @@ module ovf_cluster #(
       .it_centre         (it_centre),
       .it_reach          (it_reach),
       .it_extent         (it_extent),
+      .it_delay          (it_delay),
+      .it_delay_hi       (it_delay_hi),
+      .it_delay_lo       (it_delay_lo),
+      .it_rnd_floor      (it_rnd_floor),
       .dec_time          (dec_time),
-      .clu_link_t_act    (clu_link_t_act),
-      .clu_link_d_act    (clu_link_d_act),
       .clu_trig_act      (clu_trig_act),
       .v_slots           (v_slots),
       .v_valid           (v_valid),

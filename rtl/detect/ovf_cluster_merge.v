@@ -12,7 +12,6 @@ module ovf_cluster_merge #(
     mg_select,
     mg_merge,
     it_res,
-    it_trial,
     it_box,
     it_snr,
     it_rnd,
@@ -21,9 +20,11 @@ module ovf_cluster_merge #(
     it_centre,
     it_reach,
     it_extent,
+    it_delay,
+    it_delay_hi,
+    it_delay_lo,
+    it_rnd_floor,
     dec_time,
-    clu_link_t_act,
-    clu_link_d_act,
     clu_trig_act,
     v_slots,
     v_valid,
@@ -61,7 +62,6 @@ module ovf_cluster_merge #(
   input mg_select;
   input mg_merge;
   input [RES_W-1:0] it_res;
-  input [DM_W-1:0] it_trial;
   input [BOX_W-1:0] it_box;
   input [SN_W-1:0] it_snr;
   input [RND_W-1:0] it_rnd;
@@ -70,9 +70,11 @@ module ovf_cluster_merge #(
   input [DM_W-1:0] it_centre;
   input [CLU_REACH_W-1:0] it_reach;
   input [CLU_EXTENT_W-1:0] it_extent;
+  input [CLU_DELAY_W-1:0] it_delay;
+  input [CLU_DELAY_W:0] it_delay_hi;
+  input [CLU_DELAY_W:0] it_delay_lo;
+  input [RND_W-1:0] it_rnd_floor;
   input [TIME_W-1:0] dec_time;
-  input [7:0] clu_link_t_act;
-  input [7:0] clu_link_d_act;
   input [SN_W-1:0] clu_trig_act;
   input [SLOTS*CE_W-1:0] v_slots;
   input [SLOTS-1:0] v_valid;
@@ -121,9 +123,6 @@ module ovf_cluster_merge #(
   wire [    RES_W-1:0] v_est_res[0:SLOTS-1];
   wire [CE_PEAK_W-1:0] v_peak   [0:SLOTS-1];
   wire [ CE_EST_W-1:0] v_est    [0:SLOTS-1];
-  wire [  DELAY_W-1:0] it_delay;
-
-  assign it_delay = {{(DELAY_W - DM_W) {1'b0}}, it_trial} << it_res;
 
   genvar slot;
   generate
@@ -175,24 +174,23 @@ module ovf_cluster_merge #(
   wire [SLOTS*SLOTS-1:0] cm_beats_now;
   wire [SLOTS*SLOTS-1:0] cm_est_rank_now;
   wire [      SLOTS-1:0] cm_est_over_point_now;
-  wire [      DELAY_W:0] cm_delay_hi;
 
-  assign cm_delay_hi = {1'b0, it_delay} + {{(DELAY_W - 7) {1'b0}}, clu_link_d_act};
   assign cm_reach = {{(RND_W - CLU_REACH_W) {1'b0}}, it_reach};
   assign cm_extent = {{(RND_W - CLU_EXTENT_W) {1'b0}}, it_extent};
 
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_link
-      wire [RND_W-1:0] cm_since_last;
-      wire [DELAY_W:0] cm_max_hi;
+      wire [RND_W-1:0] cm_last_margin;
       wire [RND_W-1:0] cm_peak_margin;
       wire [RND_W-1:0] cm_key_margin;
 
-      assign cm_since_last = it_rnd - v_last[slot];
-      assign cm_max_hi = {1'b0, v_dmax[slot]} + {{(DELAY_W - 7) {1'b0}}, clu_link_d_act};
-      assign cm_link_now[slot] = v_valid[slot] &
-          (cm_since_last <= {{(RND_W - 8) {1'b0}}, clu_link_t_act}) &
-          (cm_delay_hi >= {1'b0, v_dmin[slot]}) & ({1'b0, it_delay} <= cm_max_hi);
+      // The round window holds when the last round is at least R - LINK_T,
+      // and the delay window when D - LINK_DELAY <= DELAY_MAX and
+      // D + LINK_DELAY >= DELAY_MIN.
+      assign cm_last_margin = v_last[slot] - it_rnd_floor;
+      assign cm_link_now[slot] = v_valid[slot] & ~cm_last_margin[RND_W-1] &
+          (it_delay_hi >= {1'b0, v_dmin[slot]}) &
+          (it_delay_lo[DELAY_W] | (it_delay_lo[DELAY_W-1:0] <= v_dmax[slot]));
 
       // The box starts after the peak round P when P + reach - R is negative,
       // and after P + D - D_P when (P - D_P) + extent - R is negative.
