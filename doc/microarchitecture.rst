@@ -337,7 +337,7 @@ The slots of each beam sit in their own ``ovf_cluster_slots`` behind a clock gat
 
 Every select and strobe that reaches the slots of all beams starts at a flop. The beam view, the emission select (one bit per slot of every beam), the trigger and record strobes, the point FIFO's pop slot and the per-slot write, trigger-set and creation-order strobes are decoded a cycle early from the next state and the inputs that decide it, and registered. Each register holds exactly the value that the decode of the current state would give, so the cycle behaviour at the ports is that of the decoded state. MERGE always follows SELECT and WRITE always follows MERGE, so the trigger of an early-close victim is decided in SELECT and the slot write in MERGE. The beam view has its own registered select for every slot of every beam, which also carries the slot's valid bit, so an invalid slot reads as zero in the view. No stage uses the fields of an invalid slot.
 
-The test of a point against a triggered cluster's peak needs no adder chain in COMPARE. When the item register is loaded, the point's reach w x 2^r - 1 and its extent reach + D are formed, both as (x << r) OR (2^r - 1), so only the extent needs a small adder. Each slot holds its peak's round P and key P - D_P, written with the peak. The box starts after P when P + reach - R is negative, and after P + max(0, D - D_P) when that holds and P - D_P + extent - R is negative as well, so each slot takes two three-input sums in parallel with the linking test. The linked slots then split into those that have not triggered and those that have, an ``ovf_oldest`` under the creation order picks the earliest triggered one, and a follower among the untriggered ones drops the triggered ones. The follower bit of a slot is written with the entry, set when the point was late for any triggered slot or a joined slot was a follower.
+COMPARE holds no adder chain. When the item register is loaded, it also takes the point's delay D, the window R - LINK_T on the last round, the window D - LINK_DELAY to D + LINK_DELAY on the delay span, the point's reach w x 2^r - 1 and its extent reach + D. The reach and the extent are both (x << r) OR (2^r - 1), so only the extent needs a small adder. The round window holds when the last round less R - LINK_T is not negative. Each slot holds its peak's round P and key P - D_P, written with the peak. The box starts after P when P + reach - R is negative, and after P + max(0, D - D_P) when that holds and P - D_P + extent - R is negative as well, so each slot takes two three-input sums in parallel with the linking test. The linked slots then split into those that have not triggered and those that have, an ``ovf_oldest`` under the creation order picks the earliest triggered one, and a follower among the untriggered ones drops the triggered ones. The follower bit of a slot is written with the entry, set when the point was late for any triggered slot or a joined slot was a follower.
 
 Each slot holds an estimate point (S/N, resolution, centre trial, width, round, time and epoch) beside its peak. A point's centre trial travels with it through the point FIFO and is written only into the estimate fields, because the linking test and the delay span use the point's own trial. COMPARE ranks the estimates of the beam's slots pairwise, the coarser resolution first, then the higher S/N, then the earlier opening, and ranks each against the point, which loses a tie. SELECT registers the floor S - (S >> EST_SHIFT) of the merged peak's S/N and the peak's resolution. MERGE takes the best-ranked of the joined estimates and the point among those at or above the floor, and keeps it only when its resolution is coarser than the peak's. Otherwise the estimate is the peak. Neither an estimate nor the point can have a higher S/N than the merged peak, so the result equals that of the ordered rule in the interface specification. The trigger and the record take their position from the estimate and their S/N from the peak. ``ovf_cluster_emit`` selects the emitted slot with the registered one-hot select and packs the trigger and the record.
 
