@@ -91,10 +91,13 @@ module ovf_peak_chk #(
   assert property (@(posedge clk) disable iff (!armed)
       mf_valid && mf_ready && mf_mark |-> !pk_win_busy);
 
-  // the centre lies within half the reach of its point
+  // the centre lies within half the reach of its point, or at a range end
+  // within the reach
   assert property (@(posedge clk) disable iff (!armed)
       pk_valid && !pk_mark |-> pk_centre <= pk_trial + RUN_REACH / 2 &&
-      pk_trial <= pk_centre + RUN_REACH / 2 && pk_centre < N_DM);
+      pk_trial <= pk_centre + RUN_REACH / 2 ||
+      pk_centre == 0 && pk_trial <= RUN_REACH ||
+      pk_centre == N_DM - 1 && pk_trial + RUN_REACH >= N_DM - 1);
 
 endmodule
 

@@ -449,11 +449,21 @@ module ovf_peak #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [  SUM_W-1:0] s1_sum;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire               s1_at_first;
+  wire               s1_at_last;
+  wire [   DM_W-1:0] s1_centre;
 
   assign s1_left = run_length(s1_left_ok);
   assign s1_right = run_length(s1_right_ok);
   assign s1_sum = {s1_trial, 1'b0} + {{(SUM_W - REACH_W) {1'b0}}, s1_right} -
       {{(SUM_W - REACH_W) {1'b0}}, s1_left};
+
+  // A run cut by an end of the trial range reports that end. The tests
+  // compare d with the run lengths, because lo = 0 is d = left and
+  // hi = N_DM - 1 is ~d = right in DM_W bits.
+  assign s1_at_first = (s1_trial == {{(DM_W - REACH_W) {1'b0}}, s1_left});
+  assign s1_at_last = (~s1_trial == {{(DM_W - REACH_W) {1'b0}}, s1_right});
+  assign s1_centre = s1_at_first ? {DM_W{1'b0}} : s1_at_last ? {DM_W{1'b1}} : s1_sum[DM_W:1];
 
   // ==========================================================================
   // Output register
@@ -491,7 +501,7 @@ module ovf_peak #(
       pk_out_tag    <= s1_tag;
       pk_out_epoch  <= s1_epoch;
       pk_out_gap    <= s1_gap;
-      pk_out_centre <= s1_sum[DM_W:1];
+      pk_out_centre <= s1_centre;
     end
   end
 

@@ -271,10 +271,10 @@ async def peak_reset_mid_traffic(dut):
 
 @cocotb.test()
 async def peak_runs(dut):
-    """Centre trials of hand-built runs: floor equality, a run cut at
-    RUN_REACH, runs at trials 0 and N_DM - 1, an even run, beams that meet
-    in the stream without joining, and a second job that the first job's runs
-    do not see."""
+    """Centre trials of hand-built runs: floor equality, runs cut at
+    RUN_REACH, runs that hold trial 0 or N_DM - 1 and runs that stop one
+    trial short of them, an even run, beams that meet in the stream, and a
+    second job that the first job's runs do not see."""
     bench = Bench(dut, 24)
     await bench.start()
     boxes = np.zeros(N_DM, dtype=np.int64)
@@ -282,11 +282,11 @@ async def peak_runs(dut):
     plain[5] = 0x0800
 
     first = np.zeros(N_DM, dtype=np.int64)
-    first[6] = 0x0F7F                  # below the floor 0x0F80
-    first[7:10] = 0x0F80               # at the floor
+    first[6] = 0x0EFF                  # below the floor 0x0F00
+    first[7:10] = 0x0F00               # at the floor
     first[10] = 0x1000
     first[11:13] = 0x0FC0
-    first[30:40] = 0x1F00              # a plateau longer than the reach
+    first[25:40] = 0x1F00              # a plateau longer than the reach
     first[40] = 0x2000
     first[41:44] = 0x1F00
 
@@ -303,23 +303,34 @@ async def peak_runs(dut):
     after[0] = 0x1000
     after[1] = 0x0FF0
 
+    near = np.zeros(N_DM, dtype=np.int64)
+    near[0] = 0x0500
+    near[1:7] = 0x0F00
+    near[3] = 0x1000
+    near[N_DM - 6:N_DM - 1] = 0x0F00
+    near[N_DM - 4] = 0x1000
+    near[N_DM - 1] = 0x0500
+
     jobs = priming_jobs(1, thresh(0x0600), 0) + [Job(1, thresh(0x0600), 0, 10, 1,
                 [(0, first, boxes, True, GAP_MAX), (1, edges, boxes, True, GAP_MAX),
                  (2, last, boxes, True, GAP_MAX), (3, after, boxes, True, GAP_MAX)]),
             Job(1, thresh(0x0600), 0, 11, 2, [(2, after, boxes, True, GAP_MAX)]),
-            Job(1, thresh(0x0600), 1, 12, 3, [(0, plain, boxes, True, GAP_MAX)])]
+            Job(1, thresh(0x0600), 1, 12, 3, [(0, plain, boxes, True, GAP_MAX),
+                                              (1, near, boxes, True, GAP_MAX)])]
     expected = await bench.run(jobs, ready_prob=0.6, bubble=0.2)
     compare(dut, bench.outputs, expected)
     centres = {(e["rnd"], e["beam"], e["trial"]): e["centre"] for e in expected if not e["mark"]}
     assert centres[(10, 0, 10)] == 9
-    assert centres[(10, 0, 40)] == (32 + 43) >> 1
-    assert centres[(10, 0, 30)] == (30 + 30 + RUN_REACH) >> 1
-    assert centres[(10, 1, 0)] == 1
-    assert centres[(10, 1, N_DM - 1)] == N_DM - 2
-    assert centres[(10, 2, N_DM - 1)] == N_DM - 2
+    assert centres[(10, 0, 25)] == (25 + 25 + RUN_REACH) >> 1
+    assert centres[(10, 0, 40)] == (40 - RUN_REACH + 43) >> 1
+    assert centres[(10, 1, 0)] == 0
+    assert centres[(10, 1, N_DM - 1)] == N_DM - 1
+    assert centres[(10, 2, N_DM - 1)] == N_DM - 1
     assert centres[(10, 3, 0)] == 0
     assert centres[(11, 2, 0)] == 0
     assert centres[(12, 0, 5)] == 5
+    assert centres[(12, 1, 3)] == 3
+    assert centres[(12, 1, N_DM - 4)] == N_DM - 4
 
 
 @cocotb.test()
