@@ -91,6 +91,9 @@ module ovf_peak_chk #(
   assert property (@(posedge clk) disable iff (!armed)
       mf_valid && mf_ready && mf_mark |-> !pk_win_busy);
 
+  // the range-end tests of the centre need a power-of-two N_DM
+  initial assert (N_DM == (1 << DM_W));
+
   // the centre lies within half the reach of its point, or at a range end
   // within the reach
   assert property (@(posedge clk) disable iff (!armed)

@@ -459,8 +459,8 @@ module ovf_peak #(
       {{(SUM_W - REACH_W) {1'b0}}, s1_left};
 
   // A run cut by an end of the trial range reports that end. The tests
-  // compare d with the run lengths, because lo = 0 is d = left and
-  // hi = N_DM - 1 is ~d = right in DM_W bits.
+  // compare d with the run lengths and need no adder, because lo = 0 is
+  // d = left, and hi = N_DM - 1 is ~d = right for N_DM a power of two.
   assign s1_at_first = (s1_trial == {{(DM_W - REACH_W) {1'b0}}, s1_left});
   assign s1_at_last = (~s1_trial == {{(DM_W - REACH_W) {1'b0}}, s1_right});
   assign s1_centre = s1_at_first ? {DM_W{1'b0}} : s1_at_last ? {DM_W{1'b1}} : s1_sum[DM_W:1];
