@@ -370,7 +370,7 @@ With a trials taken on the left and b on the right, the run covers lo = d - a to
 
 A run that reaches an end of the trial range is cut there, so its middle would move the estimate inward, away from a ridge that continues beyond the range. A broadband burst at DM 0 that is flat over the lowest trials is therefore reported at trial 0. The centre differs from d by at most RUN_REACH / 2 trials, or by at most RUN_REACH at the ends of the range. For example, equal S/N on trials 94 to 106 between lower neighbours makes trial 94 the point, with the run 94 to 106 and the centre 100.
 
-The run is taken within one stream step. A ridge that moves across trials from one step to the next is followed by the clusterer, not here.
+The run is taken within one stream step. A ridge that moves across trials from one step to the next is followed by the clusterer, not here, and each point therefore also carries its run ends lo and hi.
 
 Points leave in the order of their trials within each beam of a job, and the job's end marker follows the last of them.
 

@@ -219,7 +219,7 @@ eng_tr_warm          1           the stream's history is valid at this step
 eng_tr_since_gap     GAP_W       steps since the stream's last gap sample, saturating
 ===================  ==========  =============================================================
 
-The engine-to-matched-filter interface is an observation point: every warm trial must equal the model's. The matched filter adds ``mf_snr`` (SN_W), ``mf_box`` (BOX_W, width index) and ``mf_live`` and drops the value and warm bit. The peak finder forwards points only, with ``pk_snr``, ``pk_box``, ``pk_trial``, ``pk_centre`` and ``pk_gap``, and every job end marker.
+The engine-to-matched-filter interface is an observation point: every warm trial must equal the model's. The matched filter adds ``mf_snr`` (SN_W), ``mf_box`` (BOX_W, width index) and ``mf_live`` and drops the value and warm bit. The peak finder forwards points only, with ``pk_snr``, ``pk_box``, ``pk_trial``, ``pk_centre``, the run ends ``pk_run_lo`` and ``pk_run_hi`` and ``pk_gap``, and every job end marker.
 
 Detection outputs
 -----------------

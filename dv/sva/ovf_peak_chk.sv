@@ -27,7 +27,9 @@ module ovf_peak_chk #(
     pk_cand_act,
     pk_epoch_act,
     pk_win_busy,
-    pk_centre
+    pk_centre,
+    pk_run_lo,
+    pk_run_hi
 );
 
   `include "ovf_params.vh"
@@ -53,6 +55,8 @@ module ovf_peak_chk #(
   input logic [EPOCH_W-1:0] pk_epoch_act;
   input logic pk_win_busy;
   input logic [DM_W-1:0] pk_centre;
+  input logic [DM_W-1:0] pk_run_lo;
+  input logic [DM_W-1:0] pk_run_hi;
 
   // Armed from the first reset
   logic armed;
@@ -102,6 +106,15 @@ module ovf_peak_chk #(
       pk_centre == 0 && pk_trial <= RUN_REACH ||
       pk_centre == N_DM - 1 && pk_trial + RUN_REACH >= N_DM - 1);
 
+  // the run holds its point within the reach, and the centre is its middle
+  // or the range end that it holds
+  assert property (@(posedge clk) disable iff (!armed)
+      pk_valid && !pk_mark |-> pk_run_lo <= pk_trial && pk_trial <= pk_run_hi &&
+      pk_trial - pk_run_lo <= RUN_REACH && pk_run_hi - pk_trial <= RUN_REACH);
+  assert property (@(posedge clk) disable iff (!armed)
+      pk_valid && !pk_mark |-> pk_centre == (pk_run_lo == 0 ? 0 : pk_run_hi == N_DM - 1 ?
+      N_DM - 1 : (pk_run_lo + pk_run_hi) >> 1));
+
 endmodule
 
 bind ovf_peak ovf_peak_chk #(
@@ -130,5 +143,7 @@ bind ovf_peak ovf_peak_chk #(
     .pk_cand_act  (pk_cand_act),
     .pk_epoch_act (pk_epoch_act),
     .pk_win_busy  (pk_win_busy),
-    .pk_centre    (pk_centre)
+    .pk_centre    (pk_centre),
+    .pk_run_lo    (pk_run_lo),
+    .pk_run_hi    (pk_run_hi)
 );

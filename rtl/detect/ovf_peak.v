@@ -35,7 +35,9 @@ module ovf_peak #(
     pk_tag,
     pk_epoch,
     pk_gap,
-    pk_centre
+    pk_centre,
+    pk_run_lo,
+    pk_run_hi
 );
 
   `include "ovf_params.vh"
@@ -86,6 +88,8 @@ module ovf_peak #(
   output [EPOCH_W-1:0] pk_epoch;
   output pk_gap;
   output [DM_W-1:0] pk_centre;
+  output [DM_W-1:0] pk_run_lo;
+  output [DM_W-1:0] pk_run_hi;
 
   // box width in samples, less one
   function [5:0] width_less_one;
@@ -465,6 +469,13 @@ module ovf_peak #(
   assign s1_at_last = (~s1_trial == {{(DM_W - REACH_W) {1'b0}}, s1_right});
   assign s1_centre = s1_at_first ? {DM_W{1'b0}} : s1_at_last ? {DM_W{1'b1}} : s1_sum[DM_W:1];
 
+  // run ends, for the clusterer's ridge
+  wire [DM_W-1:0] s1_run_lo;
+  wire [DM_W-1:0] s1_run_hi;
+
+  assign s1_run_lo = s1_trial - {{(DM_W - REACH_W) {1'b0}}, s1_left};
+  assign s1_run_hi = s1_trial + {{(DM_W - REACH_W) {1'b0}}, s1_right};
+
   // ==========================================================================
   // Output register
   // ==========================================================================
@@ -480,6 +491,8 @@ module ovf_peak #(
   reg [EPOCH_W-1:0] pk_out_epoch;
   reg               pk_out_gap;
   reg [   DM_W-1:0] pk_out_centre;
+  reg [   DM_W-1:0] pk_out_run_lo;
+  reg [   DM_W-1:0] pk_out_run_hi;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -502,6 +515,8 @@ module ovf_peak #(
       pk_out_epoch  <= s1_epoch;
       pk_out_gap    <= s1_gap;
       pk_out_centre <= s1_centre;
+      pk_out_run_lo <= s1_run_lo;
+      pk_out_run_hi <= s1_run_hi;
     end
   end
 
@@ -517,5 +532,7 @@ module ovf_peak #(
   assign pk_epoch  = pk_out_epoch;
   assign pk_gap    = pk_out_gap;
   assign pk_centre = pk_out_centre;
+  assign pk_run_lo = pk_out_run_lo;
+  assign pk_run_hi = pk_out_run_hi;
 
 endmodule
