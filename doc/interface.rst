@@ -170,8 +170,8 @@ Word  Bits    Field         Meaning
 ====  ======  ============  =================================================================
 0     63:0    TIME          time of the estimate point (as ``trig_time``)
 1     15:0    SNR           peak S/N, unsigned Q8.8
-1     31:16   TRIAL         centre trial of the estimate point, at its resolution, which may
-                            differ from its own trial d by up to RUN_REACH/2
+1     31:16   TRIAL         reported trial at the estimate's resolution, formed from the
+                            cluster's ridge ends (section `Clustering`_)
 1     39:32   RES           estimate resolution index
 1     47:40   WIDTH         box width of the estimate point's own trial d, in samples of its
                             resolution
@@ -389,16 +389,24 @@ When a point joins more than one cluster, they merge into one, which is a follow
 
 When a new cluster finds the table full, the cluster opened earliest closes early with the EARLY flag (CNT_EARLY_CLOSE, IRQ_EARLY_CLOSE). A cluster's peak is its member with the highest S/N, the earlier one on a tie. Round indices are compared as signed differences modulo 2^24, so a cluster must close within 2^23 rounds (about 8.5 minutes at the chip's rate), which the early close on a full table ensures in practice.
 
-Each cluster also keeps an estimate point, whose resolution, centre trial, width, round, time and epoch are the position that the trigger and the record report. A new cluster's estimate is its first point. When a point joins, the estimate is chosen after the merge and the peak update, from these candidates in this order: the merged peak, the estimates of the joined clusters in the order in which the clusters were opened, and the point. The floor is S - (S >> EST_SHIFT), where S is the merged peak's S/N. The choice starts at the peak, and each later candidate at or above the floor replaces the current choice when it has a higher resolution index than that choice, or the same index and a strictly higher S/N. The result is the new estimate, so an estimate that falls below the floor when the peak rises is dropped. The rule is needed because a box wider than the pulse gives nearly equal S/N along a ridge of trials and rounds at a fine resolution, where noise would pick the reported position, while at a coarser resolution the same ridge lies within one trial and one sample.
+Each cluster also keeps an estimate point, whose resolution, width, round, time and epoch are the position that the trigger and the record report, together with the trial formed from its ridge ends below. A new cluster's estimate is its first point. When a point joins, the estimate is chosen after the merge and the peak update, from these candidates in this order: the merged peak, the estimates of the joined clusters in the order in which the clusters were opened, and the point. The floor is S - (S >> EST_SHIFT), where S is the merged peak's S/N. The choice starts at the peak, and each later candidate at or above the floor replaces the current choice when it has a higher resolution index than that choice, or the same index and a strictly higher S/N. The result is the new estimate, so an estimate that falls below the floor when the peak rises is dropped. The rule is needed because a box wider than the pulse gives nearly equal S/N along a ridge of trials and rounds at a fine resolution, where noise would pick the reported position, while at a coarser resolution the same ridge lies within one trial and one sample.
 
-A candidate's S/N in this choice is its own, not that of its run. The linking test, the delay span and the peak use a point's own trial d, and only the reported trial is the centre trial. The table below gives the source of every field of the trigger and the record.
+A candidate's S/N in this choice is its own, not that of its run. The linking test, the delay span and the peak use a point's own trial d, and only the reported trial comes from the runs.
+
+A ridge that moves across trials from one step to the next makes the estimate's own step a choice of noise, so the reported trial is taken over the runs of the steps beside the estimate as well. Beside its estimate point E, each cluster keeps two trials of E's resolution r, the ridge ends RLO and RHI, and every point carries its run ends lo and hi (section `Peak finder`_). A candidate lies beside E when it has resolution r, its round differs from E's by at most 2^r, and its S/N is at least S_E - (S_E >> 5), where S_E is E's S/N. After each point the ridge ends are set as follows:
+
+1. A new cluster takes the lo and hi of its point.
+2. When E is the estimate of a joined cluster, RLO and RHI start from that cluster's. When E is the point, they start from the point's lo and hi, and each joined cluster whose estimate lies beside E lowers RLO to its RLO and raises RHI to its RHI where those reach further.
+3. When E is not the point and the point lies beside E, RLO becomes the lower of RLO and the point's lo, and RHI the higher of RHI and its hi.
+
+The reported trial is 0 when RLO is 0, N_DM - 1 when RHI is N_DM - 1, and (RLO + RHI) >> 1 otherwise. For a cluster of one point it is therefore the point's centre trial. The table below gives the source of every field of the trigger and the record.
 
 =====================================  ==============================================================
 Field                                  Source
 =====================================  ==============================================================
 ``trig_snr``, SNR                      the cluster's peak point
 ``trig_res``, RES                      the estimate point
-``trig_trial``, TRIAL                  the estimate point's centre trial
+``trig_trial``, TRIAL                  the cluster's ridge ends RLO and RHI
 ``trig_width``, WIDTH                  the estimate point's box width
 ``trig_time``, TIME                    the time of the estimate point's job
 EPOCH                                  the estimate point's epoch
