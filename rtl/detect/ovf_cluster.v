@@ -22,7 +22,8 @@ module ovf_cluster #(
     pk_tag,
     pk_epoch,
     pk_gap,
-    pk_centre,
+    pk_run_lo,
+    pk_run_hi,
     cfg_beam_en,
     cfg_thresh,
     cfg_cluster_ctrl,
@@ -54,7 +55,7 @@ module ovf_cluster #(
   localparam integer SLOT_IDX_W = $clog2(SLOTS);
   localparam integer FIFO_DEPTH = 16;
   localparam integer ITEM_W      = 1 + BEAM_W + RES_W + DM_W + BOX_W + SN_W + RND_W + TAG_W +
-      EPOCH_W + 1 + DM_W;
+      EPOCH_W + 1 + 2 * DM_W;
   localparam integer SCAN_BEAM_W = BEAM_W + 1;
   localparam integer NS = N_BEAM * SLOTS;
   localparam integer FLAT_W = BEAM_W + SLOT_IDX_W;
@@ -89,7 +90,8 @@ module ovf_cluster #(
   input [TAG_W-1:0] pk_tag;
   input [EPOCH_W-1:0] pk_epoch;
   input pk_gap;
-  input [DM_W-1:0] pk_centre;
+  input [DM_W-1:0] pk_run_lo;
+  input [DM_W-1:0] pk_run_hi;
   // Configuration registers are 32 bits wide and only their fields are read.
   /* verilator lint_off UNUSEDSIGNAL */
   input [31:0] cfg_beam_en;
@@ -142,7 +144,8 @@ module ovf_cluster #(
         pk_tag,
         pk_epoch,
         pk_gap,
-        pk_centre
+        pk_run_lo,
+        pk_run_hi
       }),
       .out_valid(clu_fifo_valid),
       .out_ready(clu_pop),
@@ -162,7 +165,8 @@ module ovf_cluster #(
   reg  [  TAG_W-1:0] it_tag;
   reg  [EPOCH_W-1:0] it_epoch;
   reg                it_gap;
-  reg  [   DM_W-1:0] it_centre;
+  reg  [   DM_W-1:0] it_run_lo;
+  reg  [   DM_W-1:0] it_run_hi;
   reg  [CLU_REACH_W-1:0] it_reach;
   reg  [CLU_EXTENT_W-1:0] it_extent;
   reg  [CLU_DELAY_W-1:0] it_delay;
@@ -180,10 +184,11 @@ module ovf_cluster #(
   wire [  TAG_W-1:0] f_tag;
   wire [EPOCH_W-1:0] f_epoch;
   wire               f_gap;
-  wire [   DM_W-1:0] f_centre;
+  wire [   DM_W-1:0] f_run_lo;
+  wire [   DM_W-1:0] f_run_hi;
 
-  assign {f_mark, f_beam, f_res, f_trial, f_box, f_snr, f_rnd, f_tag, f_epoch, f_gap, f_centre} =
-      clu_fifo_item;
+  assign {f_mark, f_beam, f_res, f_trial, f_box, f_snr, f_rnd, f_tag, f_epoch, f_gap, f_run_lo,
+      f_run_hi} = clu_fifo_item;
   assign clu_pop = clu_pop_slot & clu_fifo_valid;
 
   // box width less one, in samples
@@ -234,7 +239,8 @@ module ovf_cluster #(
       it_tag    <= f_tag;
       it_epoch  <= f_epoch;
       it_gap    <= f_gap;
-      it_centre <= f_centre;
+      it_run_lo <= f_run_lo;
+      it_run_hi <= f_run_hi;
       it_reach  <= f_reach;
       it_extent <= f_extent;
       it_delay  <= f_delay;
@@ -291,6 +297,18 @@ module ovf_cluster #(
       it_delay_hi  <= {1'b0, f_delay} + {{(CLU_DELAY_W - 7) {1'b0}}, clu_link_d_act};
       it_delay_lo  <= {1'b0, f_delay} - {{(CLU_DELAY_W - 7) {1'b0}}, clu_link_d_act};
       it_rnd_floor <= f_rnd - {{(RND_W - 8) {1'b0}}, clu_link_t_act};
+    end
+  end
+
+  // Window of the estimates beside the point, 2^res rounds back and a
+  // thirty-second of its S/N down.
+  reg [RND_W-1:0] it_rnd_near;
+  reg [ SN_W-1:0] it_snr_near;
+
+  always @(posedge clk) begin
+    if (clu_pop) begin
+      it_rnd_near <= f_rnd - ({{(RND_W - 1) {1'b0}}, 1'b1} << f_res);
+      it_snr_near <= f_snr - (f_snr >> 5);
     end
   end
 
@@ -436,7 +454,10 @@ module ovf_cluster #(
       .it_rnd            (it_rnd),
       .it_epoch          (it_epoch),
       .it_gap            (it_gap),
-      .it_centre         (it_centre),
+      .it_run_lo         (it_run_lo),
+      .it_run_hi         (it_run_hi),
+      .it_rnd_near       (it_rnd_near),
+      .it_snr_near       (it_snr_near),
       .it_reach          (it_reach),
       .it_extent         (it_extent),
       .it_delay          (it_delay),

@@ -17,7 +17,10 @@ module ovf_cluster_merge #(
     it_rnd,
     it_epoch,
     it_gap,
-    it_centre,
+    it_run_lo,
+    it_run_hi,
+    it_rnd_near,
+    it_snr_near,
     it_reach,
     it_extent,
     it_delay,
@@ -67,7 +70,10 @@ module ovf_cluster_merge #(
   input [RND_W-1:0] it_rnd;
   input [EPOCH_W-1:0] it_epoch;
   input it_gap;
-  input [DM_W-1:0] it_centre;
+  input [DM_W-1:0] it_run_lo;
+  input [DM_W-1:0] it_run_hi;
+  input [RND_W-1:0] it_rnd_near;
+  input [SN_W-1:0] it_snr_near;
   input [CLU_REACH_W-1:0] it_reach;
   input [CLU_EXTENT_W-1:0] it_extent;
   input [CLU_DELAY_W-1:0] it_delay;
@@ -121,6 +127,9 @@ module ovf_cluster_merge #(
   wire [    SLOTS-1:0] v_gap;
   wire [     SN_W-1:0] v_est_snr[0:SLOTS-1];
   wire [    RES_W-1:0] v_est_res[0:SLOTS-1];
+  wire [    RND_W-1:0] v_est_rnd[0:SLOTS-1];
+  wire [     DM_W-1:0] v_rlo    [0:SLOTS-1];
+  wire [     DM_W-1:0] v_rhi    [0:SLOTS-1];
   wire [CE_PEAK_W-1:0] v_peak   [0:SLOTS-1];
   wire [ CE_EST_W-1:0] v_est    [0:SLOTS-1];
 
@@ -140,6 +149,9 @@ module ovf_cluster_merge #(
       assign v_gap[slot]     = v_slots[slot*CE_W+CE_GAP];
       assign v_est_snr[slot] = v_slots[slot*CE_W+CE_EST_SNR+:SN_W];
       assign v_est_res[slot] = v_slots[slot*CE_W+CE_EST_RES+:RES_W];
+      assign v_est_rnd[slot] = v_slots[slot*CE_W+CE_EST_RND+:RND_W];
+      assign v_rlo[slot]     = v_slots[slot*CE_W+CE_RLO+:DM_W];
+      assign v_rhi[slot]     = v_slots[slot*CE_W+CE_RHI+:DM_W];
       assign v_peak[slot]    = v_slots[slot*CE_W+CE_SNR+:CE_PEAK_W];
       assign v_est[slot]     = v_slots[slot*CE_W+CE_EST+:CE_EST_W];
     end
@@ -260,8 +272,32 @@ module ovf_cluster_merge #(
     end
   endgenerate
 
+  // An estimate lies beside the point when it has the point's resolution,
+  // lies at most 2^res rounds back and is within a thirty-second of the S/N
+  // of whichever of the two becomes the estimate.
+  reg  [SLOTS-1:0] cm_beside_point;
+  reg  [SLOTS-1:0] cm_point_beside;
+  wire [SLOTS-1:0] cm_near_now;
+  wire [SLOTS-1:0] cm_beside_point_now;
+  wire [SLOTS-1:0] cm_point_beside_now;
+
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_beside
+      wire [RND_W-1:0] cm_near_margin;
+      wire [ SN_W-1:0] cm_est_near;
+
+      assign cm_near_margin = v_est_rnd[slot] - it_rnd_near;
+      assign cm_est_near = v_est_snr[slot] - (v_est_snr[slot] >> 5);
+      assign cm_near_now[slot] = (v_est_res[slot] == it_res) & ~cm_near_margin[RND_W-1];
+      assign cm_beside_point_now[slot] = cm_near_now[slot] & (v_est_snr[slot] >= it_snr_near);
+      assign cm_point_beside_now[slot] = cm_near_now[slot] & (it_snr >= cm_est_near);
+    end
+  endgenerate
+
   always @(posedge clk) begin
     if (mg_compare) begin
+      cm_beside_point   <= cm_beside_point_now;
+      cm_point_beside   <= cm_point_beside_now;
       cm_hit            <= cm_hit_now;
       cm_late           <= |(cm_link_now & cm_late_now);
       cm_key            <= it_rnd - {{(RND_W - DELAY_W) {1'b0}}, it_delay};
@@ -382,6 +418,50 @@ module ovf_cluster_merge #(
   end
 
   // ==========================================================================
+  // Ridge ends
+  // ==========================================================================
+  // With the point as the estimate, the ridge ends are the point's run ends
+  // widened by every joined estimate beside it, reduced here over pairs of
+  // slots and finished in MERGE. With a joined estimate, they are that
+  // slot's ends, widened by the point's when the point lies beside it.
+  reg  [DM_W-1:0] se_ridge_lo     [0:1];
+  reg  [DM_W-1:0] se_ridge_hi     [0:1];
+  reg  [DM_W-1:0] se_slot_lo      [0:SLOTS-1];
+  reg  [DM_W-1:0] se_slot_hi      [0:SLOTS-1];
+  reg  [DM_W-1:0] rg_lo           [0:SLOTS-1];
+  reg  [DM_W-1:0] rg_hi           [0:SLOTS-1];
+  reg  [DM_W-1:0] rg_lo4          [      0:3];
+  reg  [DM_W-1:0] rg_hi4          [      0:3];
+  integer         ridge;
+  integer         ridge_slot;
+
+  always @(*) begin
+    for (ridge = 0; ridge < SLOTS; ridge = ridge + 1) begin
+      rg_lo[ridge] = (cm_hit[ridge] & cm_beside_point[ridge]) ? v_rlo[ridge] : {DM_W{1'b1}};
+      rg_hi[ridge] = (cm_hit[ridge] & cm_beside_point[ridge]) ? v_rhi[ridge] : {DM_W{1'b0}};
+    end
+    for (ridge = 0; ridge < 4; ridge = ridge + 1) begin
+      rg_lo4[ridge] = (rg_lo[2*ridge+1] < rg_lo[2*ridge]) ? rg_lo[2*ridge+1] : rg_lo[2*ridge];
+      rg_hi4[ridge] = (rg_hi[2*ridge+1] > rg_hi[2*ridge]) ? rg_hi[2*ridge+1] : rg_hi[2*ridge];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mg_select) begin
+      se_ridge_lo[0] <= (rg_lo4[1] < rg_lo4[0]) ? rg_lo4[1] : rg_lo4[0];
+      se_ridge_lo[1] <= (rg_lo4[3] < rg_lo4[2]) ? rg_lo4[3] : rg_lo4[2];
+      se_ridge_hi[0] <= (rg_hi4[1] > rg_hi4[0]) ? rg_hi4[1] : rg_hi4[0];
+      se_ridge_hi[1] <= (rg_hi4[3] > rg_hi4[2]) ? rg_hi4[3] : rg_hi4[2];
+      for (ridge_slot = 0; ridge_slot < SLOTS; ridge_slot = ridge_slot + 1) begin
+        se_slot_lo[ridge_slot] <= (cm_point_beside[ridge_slot] &
+            (it_run_lo < v_rlo[ridge_slot])) ? it_run_lo : v_rlo[ridge_slot];
+        se_slot_hi[ridge_slot] <= (cm_point_beside[ridge_slot] &
+            (it_run_hi > v_rhi[ridge_slot])) ? it_run_hi : v_rhi[ridge_slot];
+      end
+    end
+  end
+
+  // ==========================================================================
   // Estimate point
   // ==========================================================================
   // The estimate is the best-ranked of the joined estimates and the point,
@@ -430,13 +510,20 @@ module ovf_cluster_merge #(
   // Merge: peak, estimate, extents, flags and member quads
   // ==========================================================================
   reg  [ CE_PEAK_W-1:0] mg_peak;
+  // the trial bits of the estimate are replaced at write-back
+  /* verilator lint_off UNUSEDSIGNAL */
   reg  [  CE_EST_W-1:0] mg_est;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg  [     RND_W-1:0] mg_first;
   reg  [   DELAY_W-1:0] mg_dmin;
   reg  [   DELAY_W-1:0] mg_dmax;
   reg                   mg_gap;
   reg                   mg_trig;
   reg                   mg_follow;
+  reg  [      DM_W-1:0] mg_rlo;
+  reg  [      DM_W-1:0] mg_rhi;
+  reg  [      DM_W-1:0] mg_point_lo;
+  reg  [      DM_W-1:0] mg_point_hi;
   reg  [    QUAD_W-1:0] mg_quad       [0:1];
   reg  [ CE_PEAK_W-1:0] mg_win_peak;
   reg  [     RND_W-1:0] mg_keep_first;
@@ -448,7 +535,8 @@ module ovf_cluster_merge #(
   wire [SLOT_IDX_W-1:0] mg_pick_index;
 
   assign mg_point_peak = {cm_key, it_rnd, it_res, it_snr};
-  assign mg_point_est  = {cm_time, it_epoch, it_rnd, it_box, it_res, it_centre, it_snr};
+  // the trial of the estimate is formed from the ridge ends at write-back
+  assign mg_point_est  = {cm_time, it_epoch, it_rnd, it_box, it_res, {DM_W{1'b0}}, it_snr};
   assign mg_win_index  = se_win_slot;
   assign mg_pick_index = se_pick_slot;
 
@@ -463,12 +551,22 @@ module ovf_cluster_merge #(
     if (it_delay > mg_hi) begin
       mg_hi = it_delay;
     end
+    mg_point_lo = (se_ridge_lo[1] < se_ridge_lo[0]) ? se_ridge_lo[1] : se_ridge_lo[0];
+    mg_point_hi = (se_ridge_hi[1] > se_ridge_hi[0]) ? se_ridge_hi[1] : se_ridge_hi[0];
+    if (it_run_lo < mg_point_lo) begin
+      mg_point_lo = it_run_lo;
+    end
+    if (it_run_hi > mg_point_hi) begin
+      mg_point_hi = it_run_hi;
+    end
   end
 
   always @(posedge clk) begin
     if (mg_merge) begin
       mg_peak    <= se_point_wins ? mg_point_peak : mg_win_peak;
       mg_est     <= es_take_point ? mg_point_est : v_est[es_slot];
+      mg_rlo     <= es_take_point ? mg_point_lo : se_slot_lo[es_slot];
+      mg_rhi     <= es_take_point ? mg_point_hi : se_slot_hi[es_slot];
       mg_first   <= se_any_hit ? mg_keep_first : it_rnd;
       mg_dmin    <= mg_lo;
       mg_dmax    <= mg_hi;
@@ -496,7 +594,32 @@ module ovf_cluster_merge #(
   assign mg_target_slot = (se_any_hit | se_full) ? se_pick_slot : index_of(se_free);
   assign mg_early = ~se_any_hit & se_full;
   assign mg_target = (se_any_hit | se_full) ? se_pick : se_free;
-  assign mg_entry = {mg_follow, mg_gap, wb_members, mg_est, mg_peak, mg_dmax, mg_dmin, it_rnd, mg_first};
+  // reported trial, pinned to a range end that the ridge reaches
+  // the halving drops the lowest bit of the sum
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [  DM_W:0] wb_ridge_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [DM_W-1:0] wb_trial;
+  wire [CE_EST_W-1:0] wb_est;
+
+  assign wb_ridge_sum = {1'b0, mg_rlo} + {1'b0, mg_rhi};
+  assign wb_trial = (mg_rlo == {DM_W{1'b0}}) ? {DM_W{1'b0}} :
+      ((&mg_rhi) ? {DM_W{1'b1}} : wb_ridge_sum[DM_W:1]);
+  assign wb_est = {mg_est[CE_EST_W-1:CE_EST_RES-CE_EST], wb_trial, mg_est[SN_W-1:0]};
+
+  assign mg_entry = {
+    mg_rhi,
+    mg_rlo,
+    mg_follow,
+    mg_gap,
+    wb_members,
+    wb_est,
+    mg_peak,
+    mg_dmax,
+    mg_dmin,
+    it_rnd,
+    mg_first
+  };
   assign mg_entry_trig = se_any_hit & mg_trig;
   assign mg_early_trig_now = se_early_now & (|se_pick_now) & se_victim_ready[se_pick_index];
 

@@ -313,7 +313,8 @@ module ovf_top #(
   wire [       TAG_W-1:0] pk_tag;
   wire [     EPOCH_W-1:0] pk_epoch;
   wire                    pk_gap;
-  wire [        DM_W-1:0] pk_centre;
+  wire [        DM_W-1:0] pk_run_lo;
+  wire [        DM_W-1:0] pk_run_hi;
 
   // clusterer outputs
   wire [       TAG_W-1:0] clu_time_tag;
@@ -810,7 +811,8 @@ module ovf_top #(
       .pk_tag      (pk_tag),
       .pk_epoch    (pk_epoch),
       .pk_gap      (pk_gap),
-      .pk_centre   (pk_centre)
+      .pk_run_lo   (pk_run_lo),
+      .pk_run_hi   (pk_run_hi)
   );
 
   ovf_cluster #(
@@ -834,7 +836,8 @@ module ovf_top #(
       .pk_tag          (pk_tag),
       .pk_epoch        (pk_epoch),
       .pk_gap          (pk_gap),
-      .pk_centre       (pk_centre),
+      .pk_run_lo       (pk_run_lo),
+      .pk_run_hi       (pk_run_hi),
       .cfg_beam_en     (cfg_beam_en),
       .cfg_thresh      (cfg_thresh),
       .cfg_cluster_ctrl(cfg_cluster_ctrl),
