@@ -68,7 +68,7 @@ class Job:
         self.res = res
         self.rnd = rnd
         self.tag = tag
-        self.points = points       # (beam, trial, box, snr, gap[, centre]), beam then trial order
+        self.points = points       # (beam, trial, box, snr, gap[, (run_lo, run_hi)]), beam then trial order
         self.cfg = cfg             # the empty job of a configuration marker
 
 
@@ -76,10 +76,11 @@ def expected_events(jobs):
     model = LoggedClusterer(TEST_SIZE)
     points = 0
     for job in jobs:
-        for beam, trial, box, snr, gap, *centre in job.points:
+        for beam, trial, box, snr, gap, *run in job.points:
+            run_lo, run_hi = run[0] if run else (trial, trial)
             model.point(Point(beam=beam, res=job.res, trial=trial, box=box, snr=snr, gap=bool(gap),
                               rnd=job.rnd, epoch=job.epoch, time=time_of(job.tag),
-                              centre=centre[0] if centre else trial), job.config)
+                              run_lo=run_lo, run_hi=run_hi), job.config)
             points += 1
         if not job.cfg:
             model.end_of_job(job.rnd, job.config)
@@ -108,7 +109,7 @@ class Bench:
         dut.rst_n.value = 0
         dut.test_en.value = 0
         for name in ("pk_valid", "pk_mark", "pk_beam", "pk_res", "pk_trial", "pk_box", "pk_snr",
-                     "pk_rnd", "pk_tag", "pk_epoch", "pk_gap", "pk_centre"):
+                     "pk_rnd", "pk_tag", "pk_epoch", "pk_gap", "pk_run_lo", "pk_run_hi"):
             getattr(dut, name).value = 0
         dut.cfg_beam_en.value = 0
         dut.cfg_thresh.value = R["RST_THRESH"]
@@ -186,12 +187,13 @@ class Bench:
                 dut.cfg_beam_en.value = job.config.regs["BEAM_EN"]
             common = dict(pk_res=job.res, pk_rnd=job.rnd % RND_MOD, pk_tag=job.tag,
                           pk_epoch=job.epoch)
-            for beam, trial, box, snr, gap, *centre in job.points:
+            for beam, trial, box, snr, gap, *run in job.points:
+                run_lo, run_hi = run[0] if run else (trial, trial)
                 await self.offer(dict(common, pk_mark=0, pk_beam=beam, pk_trial=trial, pk_box=box,
-                                      pk_snr=snr, pk_gap=gap,
-                                      pk_centre=centre[0] if centre else trial), bubble)
+                                      pk_snr=snr, pk_gap=gap, pk_run_lo=run_lo, pk_run_hi=run_hi),
+                                 bubble)
             await self.offer(dict(common, pk_mark=1, pk_beam=0, pk_trial=0, pk_box=0, pk_snr=0,
-                                  pk_gap=0, pk_centre=0), bubble)
+                                  pk_gap=0, pk_run_lo=0, pk_run_hi=0), bubble)
         dut.pk_valid.value = 0
 
     async def run(self, jobs, bubble=0.0):
@@ -347,9 +349,10 @@ async def cluster_random(dut):
                 centre + rng.integers(-12, 13, size=count), 0, (N_DM >> res) - 1)))
             for trial in trials:
                 snr = int(rng.choice([0x0600, 0x0800, 0x0A00, 0x0C00, int(rng.integers(0x600, 0x1800))]))
-                centre = int(np.clip(trial + offsets.integers(-4, 5), 0, (N_DM >> res) - 1))
+                run = (max(0, trial - int(offsets.integers(0, 7))),
+                       min((N_DM >> res) - 1, trial + int(offsets.integers(0, 7))))
                 points.append((beam, trial, int(rng.integers(0, 10)), snr, int(rng.random() < 0.05),
-                               centre))
+                               run))
         jobs.append(Job(epoch, config, res, rnd, tag, points))
         tag = (tag + 1) % 32
     jobs += flush_jobs(3, configs[2], rnd + 1, 40, tag)
@@ -549,20 +552,20 @@ async def cluster_estimate(dut):
 
 @cocotb.test()
 async def cluster_centre_trial(dut):
-    """The trigger and the record report the estimate point's centre trial,
+    """The trigger and the record report the middle of the estimate's run,
     while the linking test and the delay span use the point's own trial: a
-    centre that would link where the trial does not, and a coarser estimate
-    whose centre differs from its trial."""
+    run middle that would link where the trial does not, and a coarser
+    estimate whose run middle differs from its trial."""
     bench = Bench(dut, 40)
     await bench.start()
     config = make_config(link_t=8, link_d=4, hold=16, trig=0x0800)
     jobs = [
-        # beam 0: centres left and right of the trials
-        Job(1, config, 0, 100, 0, [(0, 40, 3, 0x1000, 0, 37)]),
-        Job(1, config, 1, 101, 1, [(0, 21, 2, 0x0F80, 0, 23)]),
-        # beam 1: the centre of the second point lies within LINK_DELAY of the
-        # first, its own trial does not, so it opens a cluster of its own
-        Job(1, config, 0, 110, 2, [(1, 10, 1, 0x0900, 0, 12), (1, 16, 1, 0x0A00, 0, 13)]),
+        # beam 0: run middles left and right of the trials
+        Job(1, config, 0, 100, 0, [(0, 40, 3, 0x1000, 0, (34, 40))]),
+        Job(1, config, 1, 101, 1, [(0, 21, 2, 0x0F80, 0, (21, 25))]),
+        # beam 1: the run middle of the second point lies within LINK_DELAY of
+        # the first, its own trial does not, so it opens a cluster of its own
+        Job(1, config, 0, 110, 2, [(1, 10, 1, 0x0900, 0, (10, 14)), (1, 16, 1, 0x0A00, 0, (10, 16))]),
     ]
     jobs += flush_jobs(1, config, 120, 40, len(jobs))
     expected, _, _ = await bench.run(jobs)
@@ -667,6 +670,36 @@ async def cluster_box_holds_two_events(dut):
     recs = sorted(records(bench.events), key=lambda r: r.time)
     assert [(r.trial, r.snr, r.members) for r in recs] == [(40, 0x1000, 6), (41, 0x0C00, 2)]
     assert all(r.flags & FLAG_TRIGGERED for r in recs)
+
+
+@cocotb.test()
+async def cluster_ridge_ends(dut):
+    """The reported trial spans the runs of the steps beside the estimate: a
+    later point beside the estimate, an earlier estimate beside a new one, a
+    step too far, an S/N too low, and runs that reach either end of the
+    trial range."""
+    bench = Bench(dut, 44)
+    await bench.start()
+    config = make_config(link_t=8, link_d=20, hold=16, trig=0x0800)
+    last = N_DM - 1
+    jobs = [
+        Job(1, config, 0, 100, 0, [(0, 40, 3, 0x0A00, 0, (40, 44)), (1, 50, 3, 0x0A00, 0, (48, 52)),
+                                   (2, 60, 3, 0x0900, 0, (58, 62)), (3, 2, 3, 0x0A00, 0, (0, 5)),
+                                   (3, last - 2, 3, 0x0A00, 0, (last - 5, last))]),
+        # beam 0 widens by the point beside its estimate, beam 1 by the
+        # estimate beside its new one, beam 2 keeps apart on S/N
+        Job(1, config, 0, 101, 1, [(0, 41, 3, 0x0A00, 0, (41, 45)), (1, 52, 3, 0x0A40, 0, (50, 56)),
+                                   (2, 61, 3, 0x0A00, 0, (60, 66))]),
+        # two rounds from the estimate, so not beside it
+        Job(1, config, 0, 102, 2, [(0, 42, 3, 0x0A00, 0, (42, 50))]),
+    ]
+    jobs += flush_jobs(1, config, 103, 40, len(jobs))
+    expected, _, _ = await bench.run(jobs)
+    compare(dut, bench.events, expected)
+    recs = sorted(records(bench.events), key=lambda r: (r.beam, r.delay_min))
+    assert [(r.beam, r.trial) for r in recs] == [(0, 42), (1, 52), (2, 63), (3, 0), (3, last)]
+    trgs = sorted(triggers(bench.events))
+    assert [(t[0], t[2]) for t in trgs] == [(0, 42), (1, 52), (2, 63), (3, 0), (3, last)]
 
 
 # ============================================================================
