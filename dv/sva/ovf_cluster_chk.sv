@@ -291,6 +291,18 @@ module ovf_cluster_chk #(
   assert property (@(posedge clk) disable iff (!armed)
       clu_state == ST_SELECT && (|(cm_hit & ~v_trig & follower)) |-> !(|(cm_hit & v_trig)));
 
+  // the ridge ends hold the reported trial
+  logic [DM_W-1:0] ridge_lo;
+  logic [DM_W-1:0] ridge_hi;
+  logic [DM_W-1:0] ridge_trial;
+
+  assign ridge_lo = mg_entry[CE_RLO+:DM_W];
+  assign ridge_hi = mg_entry[CE_RHI+:DM_W];
+  assign ridge_trial = mg_entry[CE_EST_TRIAL+:DM_W];
+
+  assert property (@(posedge clk) disable iff (!armed)
+      wb_write |-> ridge_lo <= ridge_trial && ridge_trial <= ridge_hi);
+
   // ==========================================================================
   // Outputs
   // ==========================================================================
