@@ -52,7 +52,7 @@ ovf_mf_box             rtl/detect/ovf_mf_box.v               boxcar sums
 ovf_mf_stats           rtl/detect/ovf_mf_stats.v             reciprocal sigma, statistics update, hold-off
 ovf_mf_snr             rtl/detect/ovf_mf_snr.v               width products, best width, S/N
 ovf_mf_mult            rtl/detect/ovf_mf_mult.v              pipelined multiplier
-ovf_peak               rtl/detect/ovf_peak.v                 local maxima over DM, centre trials
+ovf_peak               rtl/detect/ovf_peak.v                 local maxima over DM and their runs
 ovf_cluster            rtl/detect/ovf_cluster.v              friends-of-friends clustering, trigger hold
 ovf_cluster_merge      rtl/detect/ovf_cluster_merge.v        linking test, merge, estimate point
 ovf_cluster_order      rtl/detect/ovf_cluster_order.v        creation order of the open clusters
@@ -219,7 +219,7 @@ eng_tr_warm          1           the stream's history is valid at this step
 eng_tr_since_gap     GAP_W       steps since the stream's last gap sample, saturating
 ===================  ==========  =============================================================
 
-The engine-to-matched-filter interface is an observation point: every warm trial must equal the model's. The matched filter adds ``mf_snr`` (SN_W), ``mf_box`` (BOX_W, width index) and ``mf_live`` and drops the value and warm bit. The peak finder forwards points only, with ``pk_snr``, ``pk_box``, ``pk_trial``, ``pk_centre``, the run ends ``pk_run_lo`` and ``pk_run_hi`` and ``pk_gap``, and every job end marker.
+The engine-to-matched-filter interface is an observation point: every warm trial must equal the model's. The matched filter adds ``mf_snr`` (SN_W), ``mf_box`` (BOX_W, width index) and ``mf_live`` and drops the value and warm bit. The peak finder forwards points only, with ``pk_snr``, ``pk_box``, ``pk_trial``, the run ends ``pk_run_lo`` and ``pk_run_hi`` and ``pk_gap``, and every job end marker.
 
 Detection outputs
 -----------------
@@ -314,7 +314,7 @@ Peak finder
 
 The peak finder shifts each accepted trial into a window of 2 x RUN_REACH + 1 trials, newest first, and decides the trial at its centre as it leaves the centre. At that moment the RUN_REACH trials on either side are in view, so the local-maximum test and both runs of the point are formed from flops, with no search. Each entry carries a flag, set when it is accepted, that marks it as the next trial of the same beam after the entry before it. A run on either side is the unbroken prefix of entries that carry this link and reach the floor. The floor of the next centre is registered with the shift, which keeps its subtraction off the compares.
 
-The decision takes one stage and the run lengths, the centre trial and the output register a second one. The range ends are found without an adder on the run lengths. The run holds trial 0 when d equals the left length, and it holds trial N_DM - 1 when the bitwise complement of d, in DM_W bits, equals the right length. These two compares run beside the sum lo + hi and select the centre. At RUN_REACH = 12 the window holds 25 trials of SN_W bits. The window, both stages and the output register advance together whenever the output register is free, so backpressure holds the whole finder. An end marker is not accepted while the centre or any trial to its right is held. It shifts empty entries in instead, at most RUN_REACH + 1 of them, and clears the window when it is accepted, so every window holds the trials of one job only and the marker leaves after the job's last point. A job therefore costs at most RUN_REACH + 1 cycles more than its trials.
+The decision takes one stage and the run lengths, the run ends and the output register a second one. At RUN_REACH = 12 the window holds 25 trials of SN_W bits. The window, both stages and the output register advance together whenever the output register is free, so backpressure holds the whole finder. An end marker is not accepted while the centre or any trial to its right is held. It shifts empty entries in instead, at most RUN_REACH + 1 of them, and clears the window when it is accepted, so every window holds the trials of one job only and the marker leaves after the job's last point. A job therefore costs at most RUN_REACH + 1 cycles more than its trials.
 
 The previous step's S/N of every stream and trial sits in two RAMs behind ``ovf_sram_sp``, one for even and one for odd trials, each N_BEAM x N_RES x N_DM / 2 words of SN_W bits at the address (beam x N_RES + resolution, d >> 1). An accepted trial reads its own bank, and its S/N (zero on a not-live step) waits in that bank's write buffer for the next cycle without a read there, which is the next cycle in steady state, because trials alternate between the banks. A trial that finds its bank's buffer still full is held for a cycle. The read data returns two cycles after the trial is accepted, while the trial sits at window index 0 or 1, and the compare sets the trial's rising flag, which travels with it to the centre. A word is read again only at the stream's next step, N_DM trials later, so no forwarding is needed.
 

@@ -27,7 +27,6 @@ module ovf_peak_chk #(
     pk_cand_act,
     pk_epoch_act,
     pk_win_busy,
-    pk_centre,
     pk_run_lo,
     pk_run_hi
 );
@@ -54,7 +53,6 @@ module ovf_peak_chk #(
   input logic [SN_W-1:0] pk_cand_act;
   input logic [EPOCH_W-1:0] pk_epoch_act;
   input logic pk_win_busy;
-  input logic [DM_W-1:0] pk_centre;
   input logic [DM_W-1:0] pk_run_lo;
   input logic [DM_W-1:0] pk_run_hi;
 
@@ -95,25 +93,10 @@ module ovf_peak_chk #(
   assert property (@(posedge clk) disable iff (!armed)
       mf_valid && mf_ready && mf_mark |-> !pk_win_busy);
 
-  // the range-end tests of the centre need a power-of-two N_DM
-  initial assert (N_DM == (1 << DM_W));
-
-  // the centre lies within half the reach of its point, or at a range end
-  // within the reach
-  assert property (@(posedge clk) disable iff (!armed)
-      pk_valid && !pk_mark |-> pk_centre <= pk_trial + RUN_REACH / 2 &&
-      pk_trial <= pk_centre + RUN_REACH / 2 ||
-      pk_centre == 0 && pk_trial <= RUN_REACH ||
-      pk_centre == N_DM - 1 && pk_trial + RUN_REACH >= N_DM - 1);
-
-  // the run holds its point within the reach, and the centre is its middle
-  // or the range end that it holds
+  // the run holds its point and reaches at most RUN_REACH trials each side
   assert property (@(posedge clk) disable iff (!armed)
       pk_valid && !pk_mark |-> pk_run_lo <= pk_trial && pk_trial <= pk_run_hi &&
       pk_trial - pk_run_lo <= RUN_REACH && pk_run_hi - pk_trial <= RUN_REACH);
-  assert property (@(posedge clk) disable iff (!armed)
-      pk_valid && !pk_mark |-> pk_centre == (pk_run_lo == 0 ? 0 : pk_run_hi == N_DM - 1 ?
-      N_DM - 1 : (pk_run_lo + pk_run_hi) >> 1));
 
 endmodule
 
@@ -143,7 +126,6 @@ bind ovf_peak ovf_peak_chk #(
     .pk_cand_act  (pk_cand_act),
     .pk_epoch_act (pk_epoch_act),
     .pk_win_busy  (pk_win_busy),
-    .pk_centre    (pk_centre),
     .pk_run_lo    (pk_run_lo),
     .pk_run_hi    (pk_run_hi)
 );

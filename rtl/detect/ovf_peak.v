@@ -1,5 +1,5 @@
 // ----------------------------------------------------------------------------
-// ovf_peak.v: local maxima over DM and their centre trials
+// ovf_peak.v: local maxima over DM and their runs
 // ----------------------------------------------------------------------------
 module ovf_peak #(
     parameter integer N_BEAM       = 4,
@@ -35,7 +35,6 @@ module ovf_peak #(
     pk_tag,
     pk_epoch,
     pk_gap,
-    pk_centre,
     pk_run_lo,
     pk_run_hi
 );
@@ -50,7 +49,6 @@ module ovf_peak #(
   localparam integer REACH = RUN_REACH;
   localparam integer WIN = 2 * REACH + 1;
   localparam integer REACH_W = $clog2(REACH + 1);
-  localparam integer SUM_W = DM_W + 1;
   localparam integer STREAMS = N_BEAM * N_RES;
   localparam integer STREAM_W = $clog2(STREAMS);
   localparam integer PREV_DEPTH = STREAMS * N_DM / 2;
@@ -87,7 +85,6 @@ module ovf_peak #(
   output [TAG_W-1:0] pk_tag;
   output [EPOCH_W-1:0] pk_epoch;
   output pk_gap;
-  output [DM_W-1:0] pk_centre;
   output [DM_W-1:0] pk_run_lo;
   output [DM_W-1:0] pk_run_hi;
 
@@ -446,33 +443,14 @@ module ovf_peak #(
     end
   end
 
-  // centre trial (lo + hi) >> 1 with lo = d - left and hi = d + right
+  // run ends lo = d - left and hi = d + right
   wire [REACH_W-1:0] s1_left;
   wire [REACH_W-1:0] s1_right;
-  // bit 0 is the half that the shift drops
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [  SUM_W-1:0] s1_sum;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire               s1_at_first;
-  wire               s1_at_last;
-  wire [   DM_W-1:0] s1_centre;
+  wire [   DM_W-1:0] s1_run_lo;
+  wire [   DM_W-1:0] s1_run_hi;
 
-  assign s1_left = run_length(s1_left_ok);
-  assign s1_right = run_length(s1_right_ok);
-  assign s1_sum = {s1_trial, 1'b0} + {{(SUM_W - REACH_W) {1'b0}}, s1_right} -
-      {{(SUM_W - REACH_W) {1'b0}}, s1_left};
-
-  // A run cut by an end of the trial range reports that end. The tests
-  // compare d with the run lengths and need no adder, because lo = 0 is
-  // d = left, and hi = N_DM - 1 is ~d = right for N_DM a power of two.
-  assign s1_at_first = (s1_trial == {{(DM_W - REACH_W) {1'b0}}, s1_left});
-  assign s1_at_last = (~s1_trial == {{(DM_W - REACH_W) {1'b0}}, s1_right});
-  assign s1_centre = s1_at_first ? {DM_W{1'b0}} : s1_at_last ? {DM_W{1'b1}} : s1_sum[DM_W:1];
-
-  // run ends, for the clusterer's ridge
-  wire [DM_W-1:0] s1_run_lo;
-  wire [DM_W-1:0] s1_run_hi;
-
+  assign s1_left   = run_length(s1_left_ok);
+  assign s1_right  = run_length(s1_right_ok);
   assign s1_run_lo = s1_trial - {{(DM_W - REACH_W) {1'b0}}, s1_left};
   assign s1_run_hi = s1_trial + {{(DM_W - REACH_W) {1'b0}}, s1_right};
 
@@ -490,7 +468,6 @@ module ovf_peak #(
   reg [  TAG_W-1:0] pk_out_tag;
   reg [EPOCH_W-1:0] pk_out_epoch;
   reg               pk_out_gap;
-  reg [   DM_W-1:0] pk_out_centre;
   reg [   DM_W-1:0] pk_out_run_lo;
   reg [   DM_W-1:0] pk_out_run_hi;
 
@@ -514,7 +491,6 @@ module ovf_peak #(
       pk_out_tag    <= s1_tag;
       pk_out_epoch  <= s1_epoch;
       pk_out_gap    <= s1_gap;
-      pk_out_centre <= s1_centre;
       pk_out_run_lo <= s1_run_lo;
       pk_out_run_hi <= s1_run_hi;
     end
@@ -531,7 +507,6 @@ module ovf_peak #(
   assign pk_tag    = pk_out_tag;
   assign pk_epoch  = pk_out_epoch;
   assign pk_gap    = pk_out_gap;
-  assign pk_centre = pk_out_centre;
   assign pk_run_lo = pk_out_run_lo;
   assign pk_run_hi = pk_out_run_hi;
 

@@ -1,5 +1,5 @@
 # ----------------------------------------------------------------------------
-# test_peak.py: peak-finder local maxima, threshold, gap and marker tests
+# test_peak.py: peak-finder local maxima, runs, threshold, gap and markers
 # ----------------------------------------------------------------------------
 import random
 import sys
@@ -56,7 +56,8 @@ def expected_outputs(jobs):
             for point in find_peaks(block, mf, config):
                 expected.append(dict(mark=0, beam=point.beam, res=point.res, trial=point.trial,
                                      box=point.box, snr=point.snr, rnd=point.rnd, tag=job.tag,
-                                     epoch=point.epoch, gap=int(point.gap), centre=point.centre))
+                                     epoch=point.epoch, gap=int(point.gap),
+                                     run_lo=point.run_lo, run_hi=point.run_hi))
         expected.append(dict(mark=1, res=job.res, rnd=job.rnd, tag=job.tag, epoch=job.epoch))
     return expected
 
@@ -130,7 +131,7 @@ class Bench:
                     box=int(dut.pk_box.value), snr=int(dut.pk_snr.value),
                     rnd=int(dut.pk_rnd.value), tag=int(dut.pk_tag.value),
                     epoch=int(dut.pk_epoch.value), gap=int(dut.pk_gap.value),
-                    centre=int(dut.pk_centre.value)))
+                    run_lo=int(dut.pk_run_lo.value), run_hi=int(dut.pk_run_hi.value)))
 
     async def run(self, jobs, ready_prob=1.0, bubble=0.0):
         expected = expected_outputs(jobs)
@@ -271,10 +272,10 @@ async def peak_reset_mid_traffic(dut):
 
 @cocotb.test()
 async def peak_runs(dut):
-    """Centre trials of hand-built runs: floor equality, runs cut at
-    RUN_REACH, runs that hold trial 0 or N_DM - 1 and runs that stop one
-    trial short of them, an even run, beams that meet in the stream, and a
-    second job that the first job's runs do not see."""
+    """Run ends of hand-built runs: floor equality, runs cut at RUN_REACH,
+    runs that hold trial 0 or N_DM - 1 and runs that stop one trial short of
+    them, beams that meet in the stream, and a second job that the first
+    job's runs do not see."""
     bench = Bench(dut, 24)
     await bench.start()
     boxes = np.zeros(N_DM, dtype=np.int64)
@@ -319,18 +320,19 @@ async def peak_runs(dut):
                                               (1, near, boxes, True, GAP_MAX)])]
     expected = await bench.run(jobs, ready_prob=0.6, bubble=0.2)
     compare(dut, bench.outputs, expected)
-    centres = {(e["rnd"], e["beam"], e["trial"]): e["centre"] for e in expected if not e["mark"]}
-    assert centres[(10, 0, 10)] == 9
-    assert centres[(10, 0, 25)] == (25 + 25 + RUN_REACH) >> 1
-    assert centres[(10, 0, 40)] == (40 - RUN_REACH + 43) >> 1
-    assert centres[(10, 1, 0)] == 0
-    assert centres[(10, 1, N_DM - 1)] == N_DM - 1
-    assert centres[(10, 2, N_DM - 1)] == N_DM - 1
-    assert centres[(10, 3, 0)] == 0
-    assert centres[(11, 2, 0)] == 0
-    assert centres[(12, 0, 5)] == 5
-    assert centres[(12, 1, 3)] == 3
-    assert centres[(12, 1, N_DM - 4)] == N_DM - 4
+    runs = {(e["rnd"], e["beam"], e["trial"]): (e["run_lo"], e["run_hi"])
+            for e in expected if not e["mark"]}
+    assert runs[(10, 0, 10)] == (7, 12)
+    assert runs[(10, 0, 25)] == (25, 25 + RUN_REACH)
+    assert runs[(10, 0, 40)] == (40 - RUN_REACH, 43)
+    assert runs[(10, 1, 0)] == (0, 3)
+    assert runs[(10, 1, N_DM - 1)] == (N_DM - 3, N_DM - 1)
+    assert runs[(10, 2, N_DM - 1)] == (N_DM - 2, N_DM - 1)
+    assert runs[(10, 3, 0)] == (0, 1)
+    assert runs[(11, 2, 0)] == (0, 1)
+    assert runs[(12, 0, 5)] == (5, 5)
+    assert runs[(12, 1, 3)] == (1, 6)
+    assert runs[(12, 1, N_DM - 4)] == (N_DM - 6, N_DM - 2)
 
 
 @cocotb.test()
