@@ -397,7 +397,7 @@ A ridge that moves across trials from one step to the next makes the estimate's 
 2. When E is the estimate of a joined cluster, RLO and RHI start from that cluster's. When E is the point, they start from the point's lo and hi, and each joined cluster whose estimate lies beside E lowers RLO to its RLO and raises RHI to its RHI where those reach further.
 3. When E is not the point and the point lies beside E, RLO becomes the lower of RLO and the point's lo, and RHI the higher of RHI and its hi.
 
-The reported trial is 0 when RLO is 0, N_DM - 1 when RHI is N_DM - 1, and (RLO + RHI) >> 1 otherwise. For a cluster of one point it is therefore the point's centre trial. The table below gives the source of every field of the trigger and the record.
+E is always either the point or the estimate of a joined cluster, because an estimate is never below its cluster's peak in resolution and never below the floor of its peak. In rule 2 the estimates of the joined clusters are those held before the point. The reported trial is the centre trial (section `Peak finder`_) of the run from RLO to RHI. The table below gives the source of every field of the trigger and the record.
 
 =====================================  ==============================================================
 Field                                  Source
