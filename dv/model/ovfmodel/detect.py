@@ -135,11 +135,17 @@ class Point:
     epoch: int
     time: int
     centre: int = None
+    run_lo: int = None
+    run_hi: int = None
 
     def __post_init__(self):
         # points of the float64 search carry no run
         if self.centre is None:
             self.centre = self.trial
+        if self.run_lo is None:
+            self.run_lo = self.trial
+        if self.run_hi is None:
+            self.run_hi = self.trial
 
     @property
     def width(self):
@@ -164,15 +170,17 @@ def find_peaks(block, mf, config, time=0):
     for trial in hits:
         width = int(BOX_WIDTHS[mf.box[trial]])
         gap = block.since_gap <= trial + width - 1
+        low, high = run_ends(snr, int(trial))
         points.append(Point(beam=block.beam, res=block.res, trial=int(trial),
                             box=int(mf.box[trial]), snr=int(snr[trial]), gap=bool(gap),
                             rnd=block.rnd, epoch=block.epoch, time=time,
-                            centre=centre_trial(snr, int(trial))))
+                            centre=middle_trial(low, high, len(snr) - 1),
+                            run_lo=low, run_hi=high))
     return points
 
 
-def centre_trial(snr, trial):
-    """Middle of the run of trials within 2^-RUN_SHIFT of the point's S/N."""
+def run_ends(snr, trial):
+    """First and last trial of the run within 2^-RUN_SHIFT of the point's S/N."""
     floor = snr[trial] - (snr[trial] >> RUN_SHIFT)
     last = len(snr) - 1
     low = high = trial
@@ -180,8 +188,11 @@ def centre_trial(snr, trial):
         low -= 1
     while high < last and high - trial < RUN_REACH and snr[high + 1] >= floor:
         high += 1
+    return low, high
 
-    # a run cut by the trial range reports that end
+
+def middle_trial(low, high, last):
+    """Middle of a run or ridge, or the end of the trial range where it reaches one."""
     if low == 0:
         return 0
     if high == last:
@@ -206,6 +217,8 @@ class Cluster:
     triggered: bool = False
     early: bool = False
     follower: bool = False
+    ridge_lo: int = 0
+    ridge_hi: int = 0
 
 
 @dataclass
@@ -262,6 +275,9 @@ class Clusterer:
 
     def __init__(self, sizes):
         self.sizes = sizes
+        # The float search's sizes give no trial count. Its points carry no run, so the
+        # top end of the range changes none of its reported trials.
+        self.last_trial = getattr(sizes, "n_dm", 0) - 1
         self.slots = [[] for _ in range(sizes.n_beam)]
         self.newest = None
         self.order = 0
@@ -300,9 +316,11 @@ class Clusterer:
                 self._close(oldest, config)
             table.append(Cluster(order=self.order, first=rnd, last=rnd, delay_min=delay,
                                  delay_max=delay, peak=point, est=point, gap=point.gap,
-                                 follower=late))
+                                 follower=late, ridge_lo=point.run_lo,
+                                 ridge_hi=point.run_hi))
             self.order += 1
             return
+        ridges = [(c.est, c.ridge_lo, c.ridge_hi) for c in joined]
         keep = min(joined, key=lambda c: c.order)
         for other in joined:
             if other is keep:
@@ -328,7 +346,8 @@ class Clusterer:
         keep.follower |= late
         if point.snr > keep.peak.snr:
             keep.peak = point
-        keep.est = _estimate(keep.peak, [c.est for c in joined] + [point])
+        keep.est = _estimate(keep.peak, [est for est, _, _ in ridges] + [point])
+        keep.ridge_lo, keep.ridge_hi = _ridge(keep.est, ridges, point)
 
     def end_of_job(self, rnd, config):
         """Job end marker: advance the newest round, trigger held peaks, close old clusters."""
@@ -352,7 +371,7 @@ class Clusterer:
         cluster.triggered = True
         est = cluster.est
         self.counts["TRIGGERS"] += 1
-        self.triggers.append(Trigger(beam=est.beam, res=est.res, trial=est.centre,
+        self.triggers.append(Trigger(beam=est.beam, res=est.res, trial=self._trial(cluster),
                                      width=est.width, snr=cluster.peak.snr, time=est.time,
                                      rnd=est.rnd, peak_time=cluster.peak.time))
 
@@ -363,13 +382,18 @@ class Clusterer:
         flags = ((FLAG_GAP if cluster.gap else 0) | (FLAG_EARLY if cluster.early else 0)
                  | (FLAG_TRIGGERED if cluster.triggered else 0))
         self.records.append(Record(
-            time=est.time, snr=cluster.peak.snr, trial=est.centre, res=est.res, width=est.width,
+            time=est.time, snr=cluster.peak.snr, trial=self._trial(cluster), res=est.res,
+            width=est.width,
             beam=est.beam, flags=flags, delay_min=cluster.delay_min,
             delay_max=cluster.delay_max, t_before=est.rnd - cluster.first,
             t_after=cluster.last - est.rnd, members=cluster.members, epoch=est.epoch,
             seq=self.record_seq))
         self.record_seq = (self.record_seq + 1) & 0xFFFF
         self.counts["CLUSTERS"] += 1
+
+
+    def _trial(self, cluster):
+        return middle_trial(cluster.ridge_lo, cluster.ridge_hi, self.last_trial)
 
 
 def _earlier(first, second):
@@ -388,6 +412,31 @@ def _estimate(peak, candidates):
         if candidate.snr >= floor and (candidate.res, candidate.snr) > (best.res, best.snr):
             best = candidate
     return best
+
+
+def _beside(candidate, est):
+    """Same resolution, within one of its samples and 2^-5 of the estimate's S/N."""
+    return (candidate.res == est.res and abs(candidate.rnd - est.rnd) <= 1 << est.res
+            and candidate.snr >= est.snr - (est.snr >> 5))
+
+
+def _ridge(est, ridges, point):
+    """Ridge ends of the new estimate from (estimate, RLO, RHI) of each joined cluster."""
+    if est is point:
+        low, high = point.run_lo, point.run_hi
+        for joined_est, joined_lo, joined_hi in ridges:
+            if _beside(joined_est, est):
+                low = min(low, joined_lo)
+                high = max(high, joined_hi)
+        return low, high
+    owner = [(low, high) for joined_est, low, high in ridges if joined_est is est]
+    if not owner:
+        raise AssertionError("estimate is neither the point nor a joined cluster's estimate")
+    low, high = owner[0]
+    if _beside(point, est):
+        low = min(low, point.run_lo)
+        high = max(high, point.run_hi)
+    return low, high
 
 
 # ============================================================================

@@ -7,7 +7,7 @@ import numpy as np
 import pytest
 
 from ovfmodel.consts import P, R, TEST_SIZE
-from ovfmodel.detect import Clusterer, MatchedFilter, MfOutput, Point, find_peaks
+from ovfmodel.detect import Clusterer, MatchedFilter, MfOutput, Point, find_peaks, middle_trial
 from ovfmodel.fdmt import TrialBlock
 from ovfmodel.frontend import Config
 
@@ -170,15 +170,17 @@ def test_previous_step_of_the_stream():
 # ============================================================================
 # Reported position
 # ============================================================================
-def make_point(trial, centre, snr, res=0, rnd=100):
+def make_point(trial, run, snr, res=0, rnd=100):
+    low, high = run
     return Point(beam=1, res=res, trial=trial, box=2, snr=snr, gap=False, rnd=rnd, epoch=0,
-                 time=rnd, centre=centre)
+                 time=rnd, centre=middle_trial(low, high, N_DM - 1), run_lo=low, run_hi=high)
 
 
 def test_trigger_and_record_report_the_centre():
+    # a cluster of one point reports the point's centre trial
     clusterer = Clusterer(TEST_SIZE)
     regs = config(hold=4)
-    clusterer.point(make_point(trial=20, centre=23, snr=12 * 256), regs)
+    clusterer.point(make_point(trial=20, run=(20, 26), snr=12 * 256), regs)
     clusterer.end_of_job(110, regs)
     (trigger,) = clusterer.triggers
     assert (trigger.trial, trigger.res, trigger.snr) == (23, 0, 12 * 256)
@@ -192,9 +194,9 @@ def test_trigger_and_record_report_the_centre():
 def test_linking_uses_the_own_trial():
     clusterer = Clusterer(TEST_SIZE)
     regs = config(link_delay=4)
-    clusterer.point(make_point(trial=20, centre=28, snr=9 * 256, rnd=100), regs)
+    clusterer.point(make_point(trial=20, run=(20, 36), snr=9 * 256, rnd=100), regs)
     # own delay 27 is outside 20 + 4 although the first point's centre is 28
-    clusterer.point(make_point(trial=27, centre=27, snr=8 * 256, rnd=101), regs)
+    clusterer.point(make_point(trial=27, run=(27, 27), snr=8 * 256, rnd=101), regs)
     assert len(clusterer.slots[1]) == 2
 
 
@@ -203,8 +205,8 @@ def test_estimate_floor():
     regs = config()
     peak = 16 * 256
     floor = peak - (peak >> P["EST_SHIFT"])
-    clusterer.point(make_point(trial=40, centre=41, snr=peak, res=0), regs)
-    clusterer.point(make_point(trial=20, centre=21, snr=floor - 1, res=1, rnd=101), regs)
+    clusterer.point(make_point(trial=40, run=(40, 42), snr=peak, res=0), regs)
+    clusterer.point(make_point(trial=20, run=(20, 22), snr=floor - 1, res=1, rnd=101), regs)
     assert clusterer.slots[1][0].est.centre == 41
-    clusterer.point(make_point(trial=10, centre=9, snr=floor, res=2, rnd=103), regs)
+    clusterer.point(make_point(trial=10, run=(8, 10), snr=floor, res=2, rnd=103), regs)
     assert clusterer.slots[1][0].est.centre == 9

@@ -323,7 +323,7 @@ def report(name, trial_scale, rows, wall):
         print("  " + pulse_text(row, trial_scale))
         for point in row["points"]:
             print(f"      point x{1 << point.res:<2d} round {point.rnd:5d} trial {point.trial:3d} "
-                  f"centre {point.centre:3d} width {point.width:2d} S/N {point.snr / 256:5.2f}")
+                  f"run {point.run_lo:3d}-{point.run_hi:<3d} width {point.width:2d} S/N {point.snr / 256:5.2f}")
     if not rows:
         print("  no pulse judged")
         return
