@@ -343,7 +343,7 @@ class Bench:
                          f"after their peak, first {late[0]}"
         return worst
 
-    def check_accuracy(self, pulses, trial_scale, slack=48):
+    def check_accuracy(self, pulses, trial_scale, slack=48, until=None):
         """Pulses whose reported point is off by more than one trial or one sample.
 
         The reported point of a pulse is the record of its beam and time with the
@@ -351,17 +351,21 @@ class Bench:
         the run. Its DM must be within one trial, and its time within one sample of
         its resolution, of the injected pulse. Where the plan's trials are closer
         than one sample of delay, one sample of delay counts as the trial, as in
-        pulse_matches.
+        pulse_matches. until maps id(pulse) to a time from which no record or
+        trigger belongs to that pulse (see next_arrivals).
         """
         wrong = []
         for pulse in pulses:
-            found = [r for r in self.model.records if event_near(r, pulse, slack)]
+            limit = until.get(id(pulse)) if until else None
+            found = [r for r in self.model.records if event_near(r, pulse, slack)
+                     and (limit is None or r.time < limit)]
             # where pulses of one beam end together, take the cluster that spans this one
             spanning = [r for r in found
                         if r.delay_min - LINK_DELAY <= pulse.dm_delay <= r.delay_max + LINK_DELAY]
             found = spanning or found
             if not found:
-                found = [t for t in self.model.triggers if event_near(t, pulse, slack)]
+                found = [t for t in self.model.triggers if event_near(t, pulse, slack)
+                         and (limit is None or t.time < limit)]
             best = max(found, key=lambda r: r.snr, default=None)
             if best is None:
                 wrong.append((pulse, "no record or trigger"))
@@ -441,6 +445,25 @@ def pulse_matches(event, pulse, trial_scale):
     return (_field(event, "beam") == pulse.beam
             and abs(_field(event, "trial") - expected_trial) <= tolerance
             and abs(_field(event, "time") - completing_round(pulse, res)) <= step)
+
+
+def arrival_round(pulse):
+    """First round of the pulse at the top of the band."""
+    return int(np.floor(pulse.t_end - pulse.width - pulse.dm_delay))
+
+
+def next_arrivals(pulses, n_rounds):
+    """id(pulse) -> arrival round of the next pulse of its beam, or n_rounds.
+
+    A wide pulse's search window can reach the next pulse of its beam, so a
+    scenario judges each pulse on the input and the events before that round.
+    """
+    limits = {}
+    for pulse in pulses:
+        later = [arrival_round(other) for other in pulses
+                 if other.beam == pulse.beam and other.t_end > pulse.t_end]
+        limits[id(pulse)] = min(later, default=n_rounds)
+    return limits
 
 
 def event_near(event, pulse, slack=48):

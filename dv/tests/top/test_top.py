@@ -15,7 +15,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 from ovf_top_bench import (LIGHT_ROUND_CYCLES, RING_BASE, ROUND_CYCLES, Bench,  # noqa: E402
                            DmaChecker, boundary_scenario, burst_scenario, config_for,
-                           counter, event_near, live_round, noise_rounds,
+                           counter, event_near, live_round, next_arrivals, noise_rounds,
                            pulse_matches, pulse_scenario, q88, reg)
 from ovf_bfm_util import CLOCK_PS, cycle, value, wait_cycles                           # noqa: E402
 from ovfmodel import search                                                  # noqa: E402
@@ -253,11 +253,17 @@ async def test_decimation_boundary(dut):
     bench.check_records()
     misses = bench.check_pulses(pulses, SHORT_SCALE)
     log_misses(dut, misses)
+
+    # Each pulse is judged on the input and the records before the next pulse of its beam
+    # arrives, because the window of a width-96 pulse reaches the next one.
+    until = next_arrivals(pulses, data.shape[0])
     weak, wrong_res = [], []
     for pulse, res in zip(pulses, placed):
-        found = [r for r in bench.model.records if event_near(r, pulse, slack=64)]
+        found = [r for r in bench.model.records
+                 if event_near(r, pulse, slack=64) and r.time < until[id(pulse)]]
         best = max(found, key=lambda r: r.snr, default=None)
-        optimum = search.pulse_optimum(data, plan, pulse, resolutions=(0, 1, 2))[0]
+        optimum = search.pulse_optimum(data[:until[id(pulse)]], plan, pulse,
+                                       resolutions=(0, 1, 2))[0]
         ratio = best.snr / 256.0 / optimum if best else 0.0
         latency = bench.pulse_latency.get(id(pulse))
         dut._log.info("delay %5.1f width %4.1f placed at x%d: found at x%s, optimum %.2f, "
@@ -268,7 +274,7 @@ async def test_decimation_boundary(dut):
             weak.append((pulse.dm_delay, pulse.width, round(ratio, 2)))
         if pulse.dm_delay > 31 * (1 << (res - 1)) and (best is None or best.res < res):
             wrong_res.append((pulse.dm_delay, pulse.width))
-    wrong = bench.check_accuracy(pulses, SHORT_SCALE)
+    wrong = bench.check_accuracy(pulses, SHORT_SCALE, until=until)
     log_accuracy(dut, wrong)
     dut._log.info("%d trial blocks compared", compared)
     log_time(dut, "decimation boundary", start)
