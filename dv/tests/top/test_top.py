@@ -467,7 +467,7 @@ async def test_plan_change_in_flight(dut):
     bench = Bench(dut, seed=7)
     await bench.start()
     plan, pulses, data = pulse_scenario(seed=3, n_rounds=700, max_delay=31, start=420,
-                                        spacing=200)
+                                        spacing=150)
     await bench.commit(config_for(plan, resolutions=0x3))
     await bench.send(data, rounds=range(0, 350))
     other = compile_plan(max_delay=23)
@@ -488,6 +488,7 @@ async def test_plan_change_in_flight(dut):
     log_accuracy(dut, wrong)
     dut._log.info("%d of %d pulses judged after the swap", len(judged), len(pulses))
     log_time(dut, "plan change", start)
+    assert judged, "no pulse after the new plan's streams are live"
     assert not misses, f"{len(misses)} of {len(judged)} pulses missed"
     assert not wrong, f"{len(wrong)} of {len(judged)} pulses reported off in DM or time"
 
