@@ -359,9 +359,11 @@ class Bench:
             limit = until.get(id(pulse)) if until else None
             found = [r for r in self.model.records if event_near(r, pulse, slack)
                      and (limit is None or r.time < limit)]
-            # where pulses of one beam end together, take the cluster that spans this one
+            # Where pulses of one beam end together, take the cluster that spans this one.
+            # DELAY_MIN and DELAY_MAX count base-resolution trials (d x 2^res), not samples.
+            target = pulse.dm_delay / trial_scale
             spanning = [r for r in found
-                        if r.delay_min - LINK_DELAY <= pulse.dm_delay <= r.delay_max + LINK_DELAY]
+                        if r.delay_min - LINK_DELAY <= target <= r.delay_max + LINK_DELAY]
             found = spanning or found
             if not found:
                 found = [t for t in self.model.triggers if event_near(t, pulse, slack)
