@@ -35,7 +35,8 @@ import numpy as np                                                       # noqa:
 import ovf_detect_scenarios as scenarios                                 # noqa: E402
 from ovf_top_bench import (LINK_DELAY, Bench, boundary_scenario,       # noqa: E402
                            burst_scenario, completing_round, config_for, event_near,
-                           live_round, noise_rounds, pulse_matches, pulse_scenario)
+                           live_round, next_arrivals, noise_rounds, pulse_matches,
+                           pulse_scenario)
 from ovfmodel import search                                              # noqa: E402
 from ovfmodel.consts import R, TEST_SIZE                                 # noqa: E402
 from ovfmodel.frontend import Config                                     # noqa: E402
@@ -72,8 +73,8 @@ class ModelFeed:
                     self.model.packet(beam, seq, data[index, beam])
             self.raised += [index] * (len(self.model.triggers) - len(self.raised))
 
-    def check_accuracy(self, pulses, trial_scale, slack=48):
-        return Bench.check_accuracy(self, pulses, trial_scale, slack)
+    def check_accuracy(self, pulses, trial_scale, slack=48, until=None):
+        return Bench.check_accuracy(self, pulses, trial_scale, slack, until)
 
 
 # ============================================================================
@@ -83,7 +84,7 @@ class Scenario:
     """A finished model run with what its test judges."""
 
     def __init__(self, feed, plan, data, pulses, trial_scale, resolutions, slack=48,
-                 grid=False):
+                 grid=False, until=None):
         self.feed = feed
         self.plan = plan
         self.data = data
@@ -92,6 +93,7 @@ class Scenario:
         self.resolutions = resolutions
         self.slack = slack
         self.grid = grid
+        self.until = until or {}
 
 
 def pulses_full_rate():
@@ -116,7 +118,8 @@ def decimation_boundary():
     plan, pulses, _, data = boundary_scenario()
     feed.commit(config_for(plan, resolutions=0x7))
     feed.send(data)
-    return Scenario(feed, plan, data, pulses, SHORT_SCALE, 0x7)
+    return Scenario(feed, plan, data, pulses, SHORT_SCALE, 0x7,
+                    until=next_arrivals(pulses, data.shape[0]))
 
 
 def dma_ring_and_errors():
@@ -147,7 +150,7 @@ def gaps_and_restart():
 def plan_change_in_flight():
     feed = ModelFeed(7)
     plan, pulses, data = pulse_scenario(seed=3, n_rounds=700, max_delay=31, start=420,
-                                        spacing=200)
+                                        spacing=150)
     feed.commit(config_for(plan, resolutions=0x3))
     feed.send(data, rounds=range(0, 350))
     other = compile_plan(max_delay=23)
@@ -227,14 +230,17 @@ LONG = {"test_sensitivity_grid", "test_sensitivity_grid_shuffled"}
 # ============================================================================
 # Scoring
 # ============================================================================
-def reported_point(model, pulse, slack):
+def reported_point(model, pulse, trial_scale, slack, limit):
     """The record or trigger that check_accuracy judges for the pulse."""
-    found = [r for r in model.records if event_near(r, pulse, slack)]
+    found = [r for r in model.records if event_near(r, pulse, slack)
+             and (limit is None or r.time < limit)]
+    target = pulse.dm_delay / trial_scale
     spanning = [r for r in found
-                if r.delay_min - LINK_DELAY <= pulse.dm_delay <= r.delay_max + LINK_DELAY]
+                if r.delay_min - LINK_DELAY <= target <= r.delay_max + LINK_DELAY]
     found = spanning or found
     if not found:
-        found = [t for t in model.triggers if event_near(t, pulse, slack)]
+        found = [t for t in model.triggers if event_near(t, pulse, slack)
+                 and (limit is None or t.time < limit)]
     return max(found, key=lambda r: r.snr, default=None)
 
 
@@ -259,11 +265,14 @@ def score(scenario):
         optima = [row["optimum"] for row in graded]
     else:
         wrong = scenario.feed.check_accuracy(scenario.pulses, scenario.trial_scale,
-                                             scenario.slack)
+                                             scenario.slack, scenario.until or None)
         off = {id(pulse) for pulse, _ in wrong}
-        points = [reported_point(model, pulse, scenario.slack) for pulse in scenario.pulses]
-        optima = [search.pulse_optimum(scenario.data, scenario.plan, pulse, resolutions)[0]
-                  for pulse in scenario.pulses]
+        limits = [scenario.until.get(id(pulse)) for pulse in scenario.pulses]
+        points = [reported_point(model, pulse, scenario.trial_scale, scenario.slack, limit)
+                  for pulse, limit in zip(scenario.pulses, limits)]
+        optima = [search.pulse_optimum(scenario.data[:limit], scenario.plan, pulse,
+                                       resolutions)[0]
+                  for pulse, limit in zip(scenario.pulses, limits)]
     rows = []
     for pulse, point, optimum in zip(scenario.pulses, points, optima):
         row = {"pulse": pulse, "point": point, "optimum": optimum, "off": id(pulse) in off}
