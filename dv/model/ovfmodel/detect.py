@@ -174,7 +174,7 @@ def find_peaks(block, mf, config, time=0):
         points.append(Point(beam=block.beam, res=block.res, trial=int(trial),
                             box=int(mf.box[trial]), snr=int(snr[trial]), gap=bool(gap),
                             rnd=block.rnd, epoch=block.epoch, time=time,
-                            centre=middle_trial(low, high, len(snr) - 1),
+                            centre=middle_trial(low, high, len(snr) - 1, int(trial)),
                             run_lo=low, run_hi=high))
     return points
 
@@ -191,12 +191,10 @@ def run_ends(snr, trial):
     return low, high
 
 
-def middle_trial(low, high, last):
-    """Middle of a run or ridge, or the end of the trial range where it reaches one."""
-    if low == 0:
-        return 0
-    if high == last:
-        return last
+def middle_trial(low, high, last, own):
+    """Middle of a run or ridge around trial own, which is kept where it reaches a range end."""
+    if low == 0 or high == last:
+        return own
     return (low + high) >> 1
 
 
@@ -393,7 +391,8 @@ class Clusterer:
 
 
     def _trial(self, cluster):
-        return middle_trial(cluster.ridge_lo, cluster.ridge_hi, self.last_trial)
+        return middle_trial(cluster.ridge_lo, cluster.ridge_hi, self.last_trial,
+                            cluster.est.trial)
 
 
 def _earlier(first, second):

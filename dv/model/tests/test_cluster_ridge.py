@@ -111,15 +111,21 @@ def test_merge_into_the_point_takes_every_ridge_beside_it():
 # ============================================================================
 # Reported trial
 # ============================================================================
-def test_ridge_to_trial_zero_reports_zero():
+def test_ridge_to_trial_zero_keeps_the_estimate_trial():
     clusterer = feed([point(3, (0, 6), S_E), point(5, (2, 10), BESIDE, rnd=101)])
-    assert ridge(clusterer) == [(0, 10, 0)]
+    assert ridge(clusterer) == [(0, 10, 3)]
 
 
-def test_ridge_to_the_last_trial_reports_it():
+def test_ridge_to_the_last_trial_keeps_the_estimate_trial():
     clusterer = feed([point(N_DM - 6, (N_DM - 9, N_DM - 3), S_E),
                       point(N_DM - 3, (N_DM - 5, N_DM - 1), BESIDE, rnd=101)])
-    assert ridge(clusterer) == [(N_DM - 9, N_DM - 1, N_DM - 1)]
+    assert ridge(clusterer) == [(N_DM - 9, N_DM - 1, N_DM - 6)]
+
+
+def test_ridge_short_of_the_range_takes_its_middle():
+    # the middle, not the estimate's own trial, once the ridge ends inside the range
+    clusterer = feed([point(3, (1, 6), S_E), point(5, (2, 10), BESIDE, rnd=101)])
+    assert ridge(clusterer) == [(1, 10, 5)]
 
 
 def test_trigger_and_record_take_the_ridge_when_sent():

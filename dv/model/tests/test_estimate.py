@@ -97,16 +97,17 @@ def test_run_ends_at_the_trial_range():
     snr[:4] = [PEAK, PEAK, PEAK, 1000]
     snr[N_DM - 3:] = [PEAK, PEAK, PEAK]
     points = points_of(snr)
-    assert [(p.trial, p.centre) for p in points] == [(0, 0), (N_DM - 3, N_DM - 1)]
+    assert [(p.trial, p.centre) for p in points] == [(0, 0), (N_DM - 3, N_DM - 3)]
 
 
-def test_run_to_trial_zero_reports_zero():
+def test_run_to_trial_zero_keeps_the_point():
     # only trial 3 is a point, and its run reaches trial 0
     (point,) = points_of(plateau(0, [FLOOR, FLOOR + 1, FLOOR + 2, PEAK, 1000]))
-    assert (point.trial, point.centre) == (3, 0)
+    assert (point.trial, point.centre) == (3, 3)
 
 
-@pytest.mark.parametrize("trial, centre", [(RUN_REACH, 0), (RUN_REACH + 1, (RUN_REACH + 2) >> 1)])
+@pytest.mark.parametrize("trial, centre", [(RUN_REACH, RUN_REACH),
+                                           (RUN_REACH + 1, (RUN_REACH + 2) >> 1)])
 def test_run_reach_at_trial_zero(trial, centre):
     # trials below the point rise towards it, so only the point is a local maximum
     snr = np.zeros(N_DM, dtype=np.int64)
@@ -116,9 +117,18 @@ def test_run_reach_at_trial_zero(trial, centre):
     assert (point.trial, point.centre) == (trial, centre)
 
 
-def test_run_to_the_last_trial_reports_it():
+def test_run_to_the_last_trial_keeps_the_point():
     (point,) = points_of(plateau(N_DM - 6, [1000, PEAK, FLOOR + 2, FLOOR + 1, FLOOR, FLOOR]))
-    assert (point.trial, point.centre) == (N_DM - 5, N_DM - 1)
+    assert (point.trial, point.centre) == (N_DM - 5, N_DM - 5)
+
+
+def test_peak_below_the_last_trial():
+    # a ridge that peaks at 124 and falls off towards the last trial reports 124, where the
+    # middle of its cut run would give 123
+    values = [2800, 2900, 2950, 3000, 3050, 3072, 3050, 3000, 2950]
+    (point,) = points_of(plateau(N_DM - 9, values))
+    assert (point.trial, point.run_lo, point.run_hi) == (N_DM - 4, N_DM - 8, N_DM - 1)
+    assert point.centre == N_DM - 4
 
 
 def test_run_short_of_the_last_trial():
@@ -173,7 +183,8 @@ def test_previous_step_of_the_stream():
 def make_point(trial, run, snr, res=0, rnd=100):
     low, high = run
     return Point(beam=1, res=res, trial=trial, box=2, snr=snr, gap=False, rnd=rnd, epoch=0,
-                 time=rnd, centre=middle_trial(low, high, N_DM - 1), run_lo=low, run_hi=high)
+                 time=rnd, centre=middle_trial(low, high, N_DM - 1, trial), run_lo=low,
+                 run_hi=high)
 
 
 def test_trigger_and_record_report_the_centre():
