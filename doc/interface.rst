@@ -362,13 +362,7 @@ A trial's point is forwarded when its stream is live, its S/N is at or above THR
 
 Each point also carries the run of near-equal S/N around it, from which the clusterer forms the reported trial. A box wider than the pulse, or a sweep that the pulse only partly fills, gives nearly equal S/N over several adjacent trials, and noise then decides which of them is the local maximum. The run is taken from the point's S/N S, in the unsigned Q8.8 of ``mf_snr``, and its floor is F = S - (S >> RUN_SHIFT) in integers. From trial d the run takes trials d - 1, d - 2 and so on while their S/N is at or above F, and likewise d + 1, d + 2 and so on, at most RUN_REACH trials on each side. A trial below 0 or above N_DM - 1 ends the run. The S/N compared is the same as in the local-maximum test, the best width of each trial of the same stream step, whatever that width is. With a trials taken on the left and b on the right, the point carries the run ends lo = d - a (``pk_run_lo``) and hi = d + b (``pk_run_hi``).
 
-The centre trial of a run from lo to hi is chosen as follows:
-
-* 0 when lo = 0;
-* N_DM - 1 when lo > 0 and hi = N_DM - 1;
-* (lo + hi) >> 1 otherwise, which is the lower of the two middle trials when the run has an even number of trials.
-
-A run that reaches an end of the trial range is cut there, so its middle would move the estimate inward, away from a ridge that continues beyond the range. A broadband burst at DM 0 that is flat over the lowest trials is therefore reported at trial 0. For example, equal S/N on trials 94 to 106 between lower neighbours makes trial 94 the point, with the run 94 to 106 and the centre 100. The run is taken within one stream step, and the clusterer joins the runs of neighbouring steps into the ridge whose centre trial it reports (section `Clustering`_).
+The centre trial of a run from lo to hi around trial d is d when lo = 0 or hi = N_DM - 1, and (lo + hi) >> 1 otherwise, which is the lower of the two middle trials when the run has an even number of trials. A run that reaches an end of the trial range is cut there, so its middle would move the estimate inward, and the point's own trial is kept instead. A broadband burst at DM 0 that is flat over the lowest trials makes trial 0 its point and is therefore reported at trial 0. For example, equal S/N on trials 94 to 106 between lower neighbours makes trial 94 the point, with the run 94 to 106 and the centre 100. The run is taken within one stream step, and the clusterer joins the runs of neighbouring steps into the ridge whose centre trial it reports (section `Clustering`_).
 
 Points leave in the order of their trials within each beam of a job, and the job's end marker follows the last of them.
 
