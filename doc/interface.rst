@@ -391,7 +391,7 @@ A ridge that moves across trials from one step to the next makes the estimate's 
 2. When E is the estimate of a joined cluster, RLO and RHI start from that cluster's. When E is the point, they start from the point's lo and hi, and each joined cluster whose estimate lies beside E lowers RLO to its RLO and raises RHI to its RHI where those reach further.
 3. When E is not the point and the point lies beside E, RLO becomes the lower of RLO and the point's lo, and RHI the higher of RHI and its hi.
 
-E is always either the point or the estimate of a joined cluster, because an estimate is never below its cluster's peak in resolution and never below the floor of its peak. In rule 2 the estimates of the joined clusters are those held before the point. The reported trial is the centre trial (section `Peak finder`_) of the run from RLO to RHI. The table below gives the source of every field of the trigger and the record.
+E is always either the point or the estimate of a joined cluster, because an estimate is never below its cluster's peak in resolution and never below the floor of its peak. In rule 2 the estimates of the joined clusters are those held before the point. The reported trial is the centre trial (section `Peak finder`_) of the run from RLO to RHI around E's own trial d, so a ridge that reaches an end of the trial range reports d. The table below gives the source of every field of the trigger and the record.
 
 =====================================  ==============================================================
 Field                                  Source
