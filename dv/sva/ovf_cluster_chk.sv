@@ -298,7 +298,7 @@ module ovf_cluster_chk #(
 
   assign ridge_lo = mg_entry[CE_RLO+:DM_W];
   assign ridge_hi = mg_entry[CE_RHI+:DM_W];
-  assign ridge_trial = mg_entry[CE_EST_TRIAL+:DM_W];
+  assign ridge_trial = mg_entry[CE_TRIAL+:DM_W];
 
   assert property (@(posedge clk) disable iff (!armed)
       wb_write |-> ridge_lo <= ridge_trial && ridge_trial <= ridge_hi);

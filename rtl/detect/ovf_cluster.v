@@ -165,6 +165,7 @@ module ovf_cluster #(
   reg  [  TAG_W-1:0] it_tag;
   reg  [EPOCH_W-1:0] it_epoch;
   reg                it_gap;
+  reg  [   DM_W-1:0] it_trial;
   reg  [   DM_W-1:0] it_run_lo;
   reg  [   DM_W-1:0] it_run_hi;
   reg  [CLU_REACH_W-1:0] it_reach;
@@ -239,6 +240,7 @@ module ovf_cluster #(
       it_tag    <= f_tag;
       it_epoch  <= f_epoch;
       it_gap    <= f_gap;
+      it_trial  <= f_trial;
       it_run_lo <= f_run_lo;
       it_run_hi <= f_run_hi;
       it_reach  <= f_reach;
@@ -454,6 +456,7 @@ module ovf_cluster #(
       .it_rnd            (it_rnd),
       .it_epoch          (it_epoch),
       .it_gap            (it_gap),
+      .it_trial          (it_trial),
       .it_run_lo         (it_run_lo),
       .it_run_hi         (it_run_hi),
       .it_rnd_near       (it_rnd_near),

@@ -149,7 +149,7 @@ module ovf_cluster_emit #(
     if (em_trg_fire) begin
       trg_beam  <= em_beam;
       trg_res   <= em_slot[CE_EST_RES+:RES_W];
-      trg_trial <= em_slot[CE_EST_TRIAL+:DM_W];
+      trg_trial <= em_slot[CE_TRIAL+:DM_W];
       trg_width <= box_width(em_slot[CE_EST_BOX+:BOX_W]);
       trg_snr   <= em_slot[CE_SNR+:SN_W];
       trg_time  <= em_slot[CE_EST_TIME+:TIME_W];
@@ -180,7 +180,7 @@ module ovf_cluster_emit #(
         {(8 - RES_W) {1'b0}},
         em_slot[CE_EST_RES+:RES_W],
         {(16 - DM_W) {1'b0}},
-        em_slot[CE_EST_TRIAL+:DM_W],
+        em_slot[CE_TRIAL+:DM_W],
         em_slot[CE_SNR+:SN_W],
         // word 0
         em_slot[CE_EST_TIME+:TIME_W]

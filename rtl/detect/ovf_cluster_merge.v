@@ -17,6 +17,7 @@ module ovf_cluster_merge #(
     it_rnd,
     it_epoch,
     it_gap,
+    it_trial,
     it_run_lo,
     it_run_hi,
     it_rnd_near,
@@ -70,6 +71,7 @@ module ovf_cluster_merge #(
   input [RND_W-1:0] it_rnd;
   input [EPOCH_W-1:0] it_epoch;
   input it_gap;
+  input [DM_W-1:0] it_trial;
   input [DM_W-1:0] it_run_lo;
   input [DM_W-1:0] it_run_hi;
   input [RND_W-1:0] it_rnd_near;
@@ -510,10 +512,7 @@ module ovf_cluster_merge #(
   // Merge: peak, estimate, extents, flags and member quads
   // ==========================================================================
   reg  [ CE_PEAK_W-1:0] mg_peak;
-  // the trial bits of the estimate are replaced at write-back
-  /* verilator lint_off UNUSEDSIGNAL */
   reg  [  CE_EST_W-1:0] mg_est;
-  /* verilator lint_on UNUSEDSIGNAL */
   reg  [     RND_W-1:0] mg_first;
   reg  [   DELAY_W-1:0] mg_dmin;
   reg  [   DELAY_W-1:0] mg_dmax;
@@ -535,8 +534,7 @@ module ovf_cluster_merge #(
   wire [SLOT_IDX_W-1:0] mg_pick_index;
 
   assign mg_point_peak = {cm_key, it_rnd, it_res, it_snr};
-  // the trial of the estimate is formed from the ridge ends at write-back
-  assign mg_point_est  = {cm_time, it_epoch, it_rnd, it_box, it_res, {DM_W{1'b0}}, it_snr};
+  assign mg_point_est  = {cm_time, it_epoch, it_rnd, it_box, it_res, it_trial, it_snr};
   assign mg_win_index  = se_win_slot;
   assign mg_pick_index = se_pick_slot;
 
@@ -594,26 +592,25 @@ module ovf_cluster_merge #(
   assign mg_target_slot = (se_any_hit | se_full) ? se_pick_slot : index_of(se_free);
   assign mg_early = ~se_any_hit & se_full;
   assign mg_target = (se_any_hit | se_full) ? se_pick : se_free;
-  // reported trial, pinned to a range end that the ridge reaches
-  // the halving drops the lowest bit of the sum
+  // Reported trial. A ridge that reaches an end of the trial range reports
+  // the estimate's own trial, and the halving drops the lowest bit of the sum.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [  DM_W:0] wb_ridge_sum;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [DM_W-1:0] wb_trial;
-  wire [CE_EST_W-1:0] wb_est;
 
   assign wb_ridge_sum = {1'b0, mg_rlo} + {1'b0, mg_rhi};
-  assign wb_trial = (mg_rlo == {DM_W{1'b0}}) ? {DM_W{1'b0}} :
-      ((&mg_rhi) ? {DM_W{1'b1}} : wb_ridge_sum[DM_W:1]);
-  assign wb_est = {mg_est[CE_EST_W-1:CE_EST_RES-CE_EST], wb_trial, mg_est[SN_W-1:0]};
+  assign wb_trial = ((mg_rlo == {DM_W{1'b0}}) | (&mg_rhi)) ? mg_est[CE_EST_TRIAL-CE_EST+:DM_W] :
+      wb_ridge_sum[DM_W:1];
 
   assign mg_entry = {
+    wb_trial,
     mg_rhi,
     mg_rlo,
     mg_follow,
     mg_gap,
     wb_members,
-    wb_est,
+    mg_est,
     mg_peak,
     mg_dmax,
     mg_dmin,

@@ -677,7 +677,7 @@ async def cluster_ridge_ends(dut):
     """The reported trial spans the runs of the steps beside the estimate: a
     later point beside the estimate, an earlier estimate beside a new one, a
     step too far, an S/N too low, and runs that reach either end of the
-    trial range."""
+    trial range, which report the estimate's own trial."""
     bench = Bench(dut, 44)
     await bench.start()
     config = make_config(link_t=8, link_d=20, hold=16, trig=0x0800)
@@ -697,9 +697,9 @@ async def cluster_ridge_ends(dut):
     expected, _, _ = await bench.run(jobs)
     compare(dut, bench.events, expected)
     recs = sorted(records(bench.events), key=lambda r: (r.beam, r.delay_min))
-    assert [(r.beam, r.trial) for r in recs] == [(0, 42), (1, 52), (2, 63), (3, 0), (3, last)]
+    assert [(r.beam, r.trial) for r in recs] == [(0, 42), (1, 52), (2, 63), (3, 2), (3, last - 2)]
     trgs = sorted(triggers(bench.events))
-    assert [(t[0], t[2]) for t in trgs] == [(0, 42), (1, 52), (2, 63), (3, 0), (3, last)]
+    assert [(t[0], t[2]) for t in trgs] == [(0, 42), (1, 52), (2, 63), (3, 2), (3, last - 2)]
 
 
 # ============================================================================
