@@ -7,10 +7,14 @@
 Icarus runs dv/gls/test_gls.py from X. With --verilator, Icarus stops after
 the check at reset, and Verilator runs the whole test on the same netlist
 from random initial state, with the two-state cell models of gls_netlist.py.
+Every module of more than LIBRARY_PRIMITIVES primitives, counted with its
+submodules, is then Verilated alone into a library, and its parent sees
+only the library's wrapper.
 """
 import argparse
 import logging
 import multiprocessing
+import re
 import resource
 import subprocess
 import sys
@@ -31,6 +35,16 @@ from ovf_build import _public_control, _Verilator  # noqa: E402
 # Verilator is given its simulation waivers only.
 VERILATOR_ARGS = ["--x-assign", "unique", "--x-initial", "unique",
                   "-Wno-fatal", "-Wno-lint", "-Wno-style"]
+
+# Verilator needs about 12 kB for every primitive of the rewritten netlist
+# (20 kB a cell), so the flat test-size top would take about 20 GB in one
+# run. Modules past this size are built one at a time as libraries instead,
+# each run holding only its own module and the small modules below it.
+LIBRARY_PRIMITIVES = 100000
+LIBRARY_JOBS = 2
+
+MODULE = re.compile(r"^module\s+(\\\S+|\w+)\s*\(")
+INSTANCE = re.compile(r"^\s+(\\\S+|\w+)\s+(?:#\S+\s+)?(\\\S+\s|\w+)\s*\(")
 
 
 def measured(step, *args):
@@ -88,10 +102,22 @@ def build(sources, build_dir):
     return True
 
 
-def build_verilator(sources, build_dir):
+class _LinkedVerilator(_Verilator):
+    """Verilator runner that links the archives of prebuilt libraries."""
+
+    archives = ()
+
+    def _build_command(self):
+        commands = super()._build_command()
+        commands[0] += [str(archive) for archive in self.archives]
+        return commands
+
+
+def build_verilator(sources, build_dir, archives=()):
     # Only the top's own signals are public, so that the netlist below it
     # can be optimized.
-    runner = _Verilator()
+    runner = _LinkedVerilator()
+    runner.archives = archives
     runner.public_control = _public_control(Path(build_dir), [TOP])
     runner.build(
         sources=sources,
@@ -101,6 +127,120 @@ def build_verilator(sources, build_dir):
         timescale=("1ps", "1ps"),
         always=True,
     )
+    return True
+
+
+def split_modules(netlist, folder):
+    """Write every module of the netlist to a file of its own.
+
+    Modules get plain names, because a library is named after its module.
+    Returns the files, the submodules and the primitives of each module.
+    """
+    bodies, current = {}, None
+    for line in Path(netlist).read_text().splitlines(keepends=True):
+        match = MODULE.match(line)
+        if match:
+            current = match.group(1)
+            bodies[current] = []
+        if current is not None:
+            bodies[current].append(line)
+        if line.startswith("endmodule"):
+            current = None
+    names = {}
+    for number, name in enumerate(bodies):
+        plain = name if re.fullmatch(r"\w+", name) else f"ovf_gls_module{number}"
+        names[name] = plain
+    files, children, primitives = {}, {}, {}
+    folder.mkdir(parents=True, exist_ok=True)
+    for name, lines in bodies.items():
+        plain, kids, count = names[name], [], 0
+        for index, line in enumerate(lines):
+            match = MODULE.match(line) if index == 0 else INSTANCE.match(line)
+            if not match:
+                continue
+            kind = match.group(1)
+            if kind in names:
+                lines[index] = line.replace(kind, names[kind] + " ", 1)
+                if index:
+                    kids.append(names[kind])
+            elif index:
+                count += 1
+        files[plain] = folder / f"{plain}.v"
+        files[plain].write_text("`timescale 1ps/1ps\n" + "".join(lines))
+        children[plain], primitives[plain] = kids, count
+    return files, children, primitives
+
+
+def plan_libraries(top, children, primitives):
+    """Return the modules to build as libraries, children before parents."""
+    sizes = {}
+
+    def size(module):
+        if module not in sizes:
+            sizes[module] = primitives[module] + sum(size(kid) for kid in children[module])
+        return sizes[module]
+
+    order = []
+
+    def visit(module):
+        for kid in dict.fromkeys(children[module]):
+            visit(kid)
+        if module != top and size(module) > LIBRARY_PRIMITIVES and module not in order:
+            order.append(module)
+
+    visit(top)
+    return order
+
+
+def library_sources(module, files, children, libraries, folder):
+    """Return the module's own file, those of its small submodules and the
+    wrappers of the libraries it instantiates."""
+    sources, pending = [], [module]
+    while pending:
+        current = pending.pop()
+        if current != module and current in libraries:
+            wrapper = folder / current / f"{current}.sv"
+            if wrapper not in sources:
+                sources.append(wrapper)
+            continue
+        if files[current] not in sources:
+            sources.append(files[current])
+            pending.extend(children[current])
+    return sources
+
+
+def build_library(module, sources, folder):
+    build_dir = folder / module
+    commands = [["verilator", "--cc", "--lib-create", module, "--top-module", module,
+                 "--prefix", f"V{module}", "-Mdir", str(build_dir), *VERILATOR_ARGS,
+                 "--timescale", "1ps/1ps", *map(str, sources)],
+                ["make", "-j", str(LIBRARY_JOBS), "-C", str(build_dir), "-f", f"V{module}.mk"]]
+    for command in commands:
+        result = subprocess.run(command, capture_output=True, text=True)
+        if result.returncode != 0:
+            raise SystemExit(f"run_gls: {command[0]} failed for {module}\n"
+                             f"{result.stdout[-4000:]}{result.stderr[-4000:]}")
+    return True
+
+
+def build_verilator_libraries(netlist, common, build_dir):
+    """Build the libraries, then the top against their wrappers and archives."""
+    files, children, primitives = split_modules(netlist, build_dir / "modules")
+    if TOP not in files:
+        raise SystemExit(f"run_gls: {netlist} has no module {TOP}")
+    libraries = plan_libraries(TOP, children, primitives)
+    folder = build_dir / "libraries"
+    folder.mkdir(parents=True, exist_ok=True)
+    for module in libraries:
+        sources = library_sources(module, files, children, libraries, folder)
+        size = sum(primitives[source.stem] for source in sources if source.suffix == ".v")
+        print(f"gls: library {module}, {size} primitives")
+        measured(build_library, module, sources + common, folder)
+    # Static libraries are linked parents first, because a parent calls its
+    # children's wrapper functions.
+    archives = [folder / module / f"lib{module}.a" for module in reversed(libraries)]
+    sources = library_sources(TOP, files, children, libraries, folder) + common
+    measured(build_verilator, sources, build_dir, archives)
     return True
 
 
@@ -154,7 +294,10 @@ def main(netlist, cell_dir, build_dir, verilator=False):
 
     failures = 0
     for simulator, part, folder, sources in runs:
-        measured(build_verilator if simulator == "verilator" else build, sources, folder)
+        if simulator == "verilator":
+            build_verilator_libraries(sources[0], sources[1:], folder)
+        else:
+            measured(build, sources, folder)
         total, failed = measured(run, folder, simulator, part)
         if total == 0:
             raise SystemExit(f"run_gls: no test ran in {simulator}")
