@@ -21,6 +21,37 @@ def find(pattern, text, what):
     return match.group(1)
 
 
+def worst_path(timing):
+    """Return the start, end, cell count and widest net of the worst setup path."""
+    lines = timing.splitlines()
+    heads = [i for i, line in enumerate(lines) if line.rstrip().endswith("report_checks -path_delay max")]
+    if not heads:
+        raise SystemExit("synth_summary: worst setup path not found")
+    body = []
+    for line in lines[heads[0] + 2:]:
+        if line.startswith("====="):
+            break
+        body.append(line)
+    text = "\n".join(body)
+    start = find(r"^Startpoint: (\S+)", text, "startpoint")
+    end = find(r"^Endpoint: (\S+)", text, "endpoint")
+    # The capture clock after the arrival time is left out, because its
+    # buffers would count as loads of the data path.
+    data = text.split("data arrival time")[0]
+    cells, widest, widest_net = 0, 0, "-"
+    data_lines = data.splitlines()
+    for index, line in enumerate(data_lines):
+        match = re.match(r"^\s*(\d+)\s+" + NUMBER + r"\s+" + NUMBER + r"\s+-?" + NUMBER
+                         + r"\s+-?" + NUMBER + r"\s+[v^]\s+\S+/\S+ \(", line)
+        if not match:
+            continue
+        cells += 1
+        net = re.match(r"^\s+(\S+) \(net\)", data_lines[index + 1]) if index + 1 < len(data_lines) else None
+        if int(match.group(1)) > widest:
+            widest, widest_net = int(match.group(1)), net.group(1) if net else "-"
+    return start, end, cells, widest, widest_net
+
+
 def main(report_dir):
     reports = Path(report_dir)
     timing_file = reports / "1_Post_synthesis.rpt"
@@ -44,6 +75,7 @@ def main(report_dir):
     tns = find(r"^tns max (-?[\d.]+)", timing, "tns")
     slack = find(r"^worst slack max (-?[\d.]+)", timing, "worst slack")
     period = find(r"period_min = ([\d.]+)", timing, "minimum period")
+    start, end, path_cells, widest, widest_net = worst_path(timing)
 
     print(f"cells            {cells}")
     print(f"area             {float(area):.1f} um^2 (standard cells and macros)")
@@ -52,6 +84,8 @@ def main(report_dir):
     print(f"worst slack      {slack} ps (slow corner, data pins)")
     print(f"wns / tns        {wns} / {tns} ps")
     print(f"minimum period   {period} ps")
+    print(f"worst path       {start} to {end}")
+    print(f"path cells       {path_cells}, widest net {widest_net} with {widest} loads")
     return 0
 
 
