@@ -103,4 +103,4 @@ Every flop and macro starts from X. The test holds reset for eight cycles and ch
 
 ``make gls-sim`` runs the same test on a netlist that has already been synthesized (``GLS_NETLIST``). Icarus runs about four cycles per second on the test-size netlist. With ``GLS_ARGS=--verilator`` Icarus therefore stops after the check at reset, and Verilator builds a two-state form of the same netlist with the macro models and runs the whole test from random initial state. Its flops have no delay, because Verilator evaluates gated clocks before it updates any flop. Verilator is two-state, so the check of unknown control outputs holds trivially there, and the X check at reset stays with Icarus.
 
-Verilator needs about 12 kB for every primitive of the rewritten netlist (about 20 kB a cell), which puts the test-size top near 20 GB in one run. Optimization level, build jobs and tracing do not change this, because it is the memory of Verilator itself, and the C++ compiler needed at most 0.55 GB for one file. ``scripts/run_gls.py`` therefore writes every module of the netlist to a file of its own and Verilates each module of more than 100,000 primitives, its submodules included, alone into a library (``--lib-create``), children before parents and one at a time. Each run holds only the module, its smaller submodules and the wrappers of its library submodules. The top is built last against the wrappers and linked with the libraries. The ovf_regs netlist built as a library below a wrapper gave the same unit test results as its flat build.
+Verilator needs about 12 kB for every primitive of the rewritten netlist (about 20 kB a cell), which puts the test-size top near 20 GB in one run. Optimization level, build jobs and tracing do not change this, because it is the memory of Verilator itself, and the C++ compiler needed at most 0.55 GB for one file. ``scripts/run_gls.py`` therefore writes every module of the netlist to a file of its own and Verilates each module of more than 100,000 primitives, its submodules included, alone into a library (``--lib-create``), children before parents and one at a time. Each run holds only the module, its smaller submodules and the wrappers of its library submodules. The top is built last against the wrappers and linked with the libraries. The C++ is compiled at ``-O0``, which took 81 s of CPU on ovf_dma (8,113 cells) against 371 s at the default ``-Os``, because the test is too short for simulation speed to repay the longer compile. The ovf_regs netlist built as a library below a wrapper gave the same unit test results as its flat build.

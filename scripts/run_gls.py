@@ -43,6 +43,11 @@ VERILATOR_ARGS = ["--x-assign", "unique", "--x-initial", "unique",
 LIBRARY_PRIMITIVES = 100000
 LIBRARY_JOBS = 2
 
+# The C++ of the netlist is compiled without optimization. On an 8,000-cell
+# unit -O0 took 81 s of CPU against 371 s at the default -Os, and the test
+# is short, so compile time outweighs simulation speed.
+COMPILE_OPTIONS = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
+
 MODULE = re.compile(r"^module\s+(\\\S+|\w+)\s*\(")
 INSTANCE = re.compile(r"^\s+(\\\S+|\w+)\s+(?:#\S+\s+)?(\\\S+\s|\w+)\s*\(")
 
@@ -110,6 +115,7 @@ class _LinkedVerilator(_Verilator):
     def _build_command(self):
         commands = super()._build_command()
         commands[0] += [str(archive) for archive in self.archives]
+        commands[1] += COMPILE_OPTIONS
         return commands
 
 
@@ -214,7 +220,8 @@ def build_library(module, sources, folder):
     commands = [["verilator", "--cc", "--lib-create", module, "--top-module", module,
                  "--prefix", f"V{module}", "-Mdir", str(build_dir), *VERILATOR_ARGS,
                  "--timescale", "1ps/1ps", *map(str, sources)],
-                ["make", "-j", str(LIBRARY_JOBS), "-C", str(build_dir), "-f", f"V{module}.mk"]]
+                ["make", "-j", str(LIBRARY_JOBS), "-C", str(build_dir), "-f", f"V{module}.mk",
+                 *COMPILE_OPTIONS]]
     for command in commands:
         result = subprocess.run(command, capture_output=True, text=True)
         if result.returncode != 0:
