@@ -197,10 +197,16 @@ PNR_PARAMS_ovf_dd_bank_fifo += WIDTH 9 DEPTH 256
 PNR_BLOCKS = $(filter-out $(PNR_SPLIT_UNITS),$(PNR_UNITS)) \
              $(foreach unit,$(filter $(PNR_SPLIT_UNITS),$(PNR_UNITS)),$(SUB_BLOCKS_$(unit)))
 
+# The detailed router needed about 0.38 MB a cell at one thread on ovf_regs
+# and 8% more at two, so the units past 40,000 cells run on one thread to
+# stay within the machine's memory.
+PNR_CORES_ovf_rfi          := 1
+PNR_CORES_ovf_cluster      := 1
+
 PNR_HOME = $(CURDIR)/$(BUILD)/pnr
 UNIT_FLOW = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk OVF_TOP=$* \
             OVF_FILELIST=$(UNIT_LIST_$*) OVF_SIZE=test OVF_PARAMS="$(PNR_PARAMS_$*)" \
-            WORK_HOME=$(PNR_HOME)
+            WORK_HOME=$(PNR_HOME) $(if $(PNR_CORES_$*),NUM_CORES=$(PNR_CORES_$*))
 
 # The flow names a unit's folders by unit and size only, and its synthesis
 # does not depend on parameters, so a unit whose set has changed is cleared.
