@@ -163,7 +163,7 @@ UNIT_LIST_ovf_dma          := rtl/output/output.f
 
 # Units past 40,000 cells at the test size are laid out at a reduced size of
 # their own parameters, as the sign-off rules allow, because the router needs
-# about 0.36 MB a cell. Each set keeps every stage and kind of memory. The
+# about 0.4 MB a cell. Each set keeps every stage and kind of memory. The
 # decimator grows N_CHAN so that its sum RAMs are macros as in the chip.
 # ovf_rfi keeps the test size, because its smaller sets save under a tenth.
 PNR_PARAMS_ovf_decimator   := N_BEAM 4 N_CHAN 128 N_DM 128 STREAM_WORDS 6144

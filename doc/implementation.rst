@@ -4,7 +4,7 @@ Ovalle-FRB implementation
 
 .. sectnum::
 
-The block is laid out unit by unit with the stock OpenROAD flow on ASAP7, because the whole block is past the flow's practical size. Units under 40,000 cells are laid out at the test size (N_CHAN = 64, N_DM = 128, STREAM_WORDS = 6,144), larger units at a reduced size of their own parameters (``PNR_PARAMS_<unit>`` in the Makefile), because detailed routing needs about 0.36 MB per cell. Every unit is run from the same configuration (``syn/config.mk``) and the same SDC (``syn/constraint.sdc``) with its own file list. The chip size is synthesized and timed, but not laid out.
+The block is laid out unit by unit with the stock OpenROAD flow on ASAP7, because the whole block is past the flow's practical size. Units under 40,000 cells are laid out at the test size (N_CHAN = 64, N_DM = 128, STREAM_WORDS = 6,144), larger units at a reduced size of their own parameters (``PNR_PARAMS_<unit>`` in the Makefile), because detailed routing needs about 0.4 MB per cell (section Router memory). Every unit is run from the same configuration (``syn/config.mk``) and the same SDC (``syn/constraint.sdc``) with its own file list. The chip size is synthesized and timed, but not laid out.
 
 Constraints
 ===========
@@ -56,6 +56,22 @@ flop-memory units         30% utilization, placement density 0.45, one site of p
 The state memory's 16 fakeram7_2048x39 macros are 166.6 um high, so on a square core two rows of them need about 341 um of height and the core grows to about 141,000 um^2. Its flat core of about 455 um by 228 um (102,754 um^2) takes them in one row and leaves a band for the cells.
 
 The fakeram Liberty gives every macro input a hold time of 50 ps at both corners, and that figure is kept. The flow calls ``repair_timing`` without a buffer limit of its own, so hold repair stops once it has inserted buffers for 20% of the instances. On ovf_dma the data pins of the ten record RAMs need more than that. For the units in ``OVF_HOLD_BUFFER_UNITS`` the configuration therefore sets ``OVF_MAX_BUFFER_PERCENT``, and ``syn/repair_buffers.tcl``, sourced through the flow's ``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL`` hooks, passes it to every timing repair of those two steps as ``-max_buffer_percent``.
+
+Router memory
+=============
+
+The detailed router holds most of the memory of a layout, and its peak grows with the cells of the unit and with the thread count. It was measured on ovf_regs (9,263 cells after synthesis, 12,070 instances when routed) by running detailed routing alone, from one global-routing result, at each thread count. The table below gives the peak after the router's first and second passes. On ovf_trigger, routed to the end, the whole run peaked in its second pass. The machine was shared at a load of 18 to 28, so the wall times are of runs short of CPU.
+
+=======  ======================  ======================  ==============  ================
+Threads  Peak after first pass   Peak after second pass  Per cell        First pass (wall)
+=======  ======================  ======================  ==============  ================
+1        3,261 MB                3,551 MB                0.38 MB         26 min
+2        3,516 MB                3,846 MB                0.42 MB         28 min
+4        3,996 MB                4,344 MB (stopped)      0.47 MB         25 min
+8        4,872 MB                5,472 MB                0.59 MB         18 min
+=======  ======================  ======================  ==============  ================
+
+The per-cell figure divides the highest peak by the cells after synthesis. Each thread past the first adds about 0.3 GB on this unit. The four-thread run was stopped during its second pass to free memory for other jobs, so its second figure is the peak up to that point. ovf_rfi (45,236 cells) and ovf_cluster (43,149 cells at its layout size) therefore need about 17 GB at one thread. Both run the router on one thread (``PNR_CORES_<unit>`` in the Makefile), and each needs the machine nearly to itself. Their own top modules hold about a third of their cells (ovf_rfi also 9 of its 10 macros) outside any submodule, so they are laid out whole rather than as sub-blocks.
 
 Sub-blocks
 ==========
