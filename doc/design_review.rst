@@ -177,29 +177,30 @@ The centre trial and the estimate rule were reviewed again from the requirements
 =====  ============================================================  ========  ============================================================  ========================================================
 Case   Failing case                                                  Severity  Fix                                                           Covered by
 =====  ============================================================  ========  ============================================================  ========================================================
-ER-1   At x1, a plateau on trials 40 to 48 (true centre 44) with     high      Open. The run floor becomes the lower of S - (S >>            test_estimate_review.test_noisy_flat_ridge (model,
-       S/N 10.4, 10.0, 9.9, 10.0, 9.9, 10.0, 10.2, 9.9 and 10.0                RUN_SHIFT) and S less about 1.0 S/N, which gives the run 40   failing)
-       makes trial 40 the peak. Its run floor of 10.07 ends the run            to 48 here
-       at once, so trial 40 is reported, four trials off, while the
+ER-1   At x1, a plateau on trials 40 to 48 (true centre 44) with     high      Fixed. The run floor is S - (S >> 4) with a reach of 12       test_estimate_review.test_noisy_flat_ridge (model)
+       S/N 10.4, 10.0, 9.9, 10.0, 9.9, 10.0, 10.2, 9.9 and 10.0                trials, and the cluster reports the middle of the ridge ends
+       makes trial 40 the peak. Its run floor of 10.07 ends the run            of the runs beside its estimate (section Clustering of the
+       at once, so trial 40 is reported, four trials off, while the            interface specification), which gives 44 here
        point at 43 would have given 44
-ER-2   A 20-sample pulse in a 24-sample box at x1 is flat along a    high      Open. Each cluster keeps, per resolution, the lowest and      test_estimate_review.test_diagonal_ridge (model, failing
-       diagonal of trials and rounds, trials 40 + k to 44 + k in               highest run ends of its members within the run margin of the  with the peak in the first or last round)
-       round R + k for k = 0 to 4 (true trial 44). The run looks               best S/N and reports their middle (44 here), which also
-       within one step, so the round that noise makes the peak                 closes ER-1
-       gives a centre of 42 to 46, up to two trials and two samples
-       off
-ER-3   The run ends at trial 0 and at N_DM - 1, so the centre moves  high      Open. A run that ends at the range limit and not at the       test_estimate_review.test_pulse_at_top_of_dm_range;
-       inward. A pulse at trial 127 of the test size, flat over                floor sets a flag (FLAGS bit 4) and reports the limit trial   test_estimate_review.test_zero_dm_burst_at_x16 (model,
-       four trials on each side, is reported at 125. A radar burst             itself, and the accuracy test adds trials 0 and N_DM - 1 to   both failing)
-       at DM 0 that is flat over x16 trials 0 to 8 is reported at              its DM grid
+ER-2   A 20-sample pulse in a 24-sample box at x1 is flat along a    high      Partly fixed. Each cluster merges the run ends of the         test_estimate_review.test_diagonal_ridge (model; failing
+       diagonal of trials and rounds, trials 40 + k to 44 + k in               estimate candidates of its resolution within one step and     with the peak in the first or last round);
+       round R + k for k = 0 to 4 (true trial 44). The run looks               within 1/32 of the estimate's S/N, and reports their middle,  test_cluster_ridge (model);
+       within one step, so the round that noise makes the peak                 which gives 44 with the peak in rounds R + 1 to R + 3. With   test_cluster.cluster_ridge_ends
+       gives a centre of 42 to 46, up to two trials and two samples            the peak in the first or last round the ridge still gives 42
+       off                                                                     or 46, and on a ridge flat within noise the step remains a
+                                                                               choice of noise (test_repeat_pulse)
+ER-3   The run ends at trial 0 and at N_DM - 1, so the centre moves  high      Fixed. A run or ridge that reaches trial 0 or N_DM - 1        test_estimate_review.test_pulse_at_top_of_dm_range;
+       inward. A pulse at trial 127 of the test size, flat over                reports the own trial of its point or estimate, which is the  test_estimate_review.test_zero_dm_burst_at_x16 (model)
+       four trials on each side, is reported at 125. A radar burst             end trial for a plateau cut by the range
+       at DM 0 that is flat over x16 trials 0 to 8 is reported at
        trial 4, a delay of 64 samples that passes a host's DM-0 cut
-ER-4   On equal S/N (saturation, or equal integer box sums) the      medium    Open. The right reach is counted from the last trial equal    test_estimate_review.test_equal_plateau (model, failing)
-       local-maximum test places the point at the left end, so its             to the point's S/N
+ER-4   On equal S/N (saturation, or equal integer box sums) the      medium    Fixed. With a reach of 12 trials the run takes 94 to 106 and  test_estimate_review.test_equal_plateau (model);
+       local-maximum test places the point at the left end, so its             its centre is 100                                             test_peak.peak_runs
        run reaches RUN_REACH trials to the right only. Thirteen
        equal trials on 94 to 106 (centre 100) are reported at 98
-ER-5   A second burst at one DM within LINK_T of a cluster that has  high      Open. A point more than TRIG_HOLD rounds after a triggered    test_estimate_review.test_second_burst_at_one_dm (model,
-       triggered joins it and cannot trigger. A burst at x1 trial              cluster's peak opens a new cluster, so that every crossing    failing)
-       50, round 100 and S/N 9.0 triggers at round 116, and a burst            of THRESH.TRIG raises a trigger
+ER-5   A second burst at one DM within LINK_T of a cluster that has  high      Fixed. A point whose box starts after a triggered cluster's   test_estimate_review.test_second_burst_at_one_dm and
+       triggered joins it and cannot trigger. A burst at x1 trial              peak round P plus max(0, D - D_P) is late and opens or joins  test_cluster_link (model);
+       50, round 100 and S/N 9.0 triggers at round 116, and a burst            a follower cluster, which triggers on its own                 test_cluster.cluster_second_burst
        at round 125 and S/N 20.0 raises no trigger, leaves the
        voltage buffer frozen on the first, and gives a record
        flagged TRIGGERED that describes the second
@@ -225,4 +226,62 @@ ER-9   When every resolution completes in one round, once in 16      low       T
        points at four cycles each. That is 40,960 cycles against               within 64
        36,621 per round at the chip size, or 1.12 rounds, where the
        latency budget gave one round
+=====  ============================================================  ========  ============================================================  ========================================================
+
+Review of the run floor, ridge ends and joining rules
+=====================================================
+
+The sixteenth run floor, the range-end rule, the ridge ends and the joining rules for triggered clusters were reviewed from the requirements and the interface specification alone, and the table below lists the faults and ambiguities shown.
+
+=====  ============================================================  ========  ============================================================  ========================================================
+Case   Failing case                                                  Severity  Fix                                                           Covered by
+=====  ============================================================  ========  ============================================================  ========================================================
+R-1    At x1 and the test size, S/N 2800, 2900, 2950, 3000, 3050,    medium    Fixed. A run or ridge that reaches trial 0 or N_DM - 1        test_estimate.test_run_to_the_last_trial_keeps_the_point
+       3072, 3050, 3000 and 2950 (Q8.8) on trials 119 to 127 make              reports the own trial of its point or estimate (124 here)     and
+       trial 124 the point with the run 120 to 127. The run touches                                                                          test_cluster_ridge.test_ridge_to_the_last_trial_keeps_the_estimate_trial
+       trial 127, so the range-end rule reported 127 for a peak                                                                              (model); test_cluster.cluster_ridge_ends
+       centred on 124
+R-2    Two maxima in one step merge their runs. S/N 4992, 4950,      medium    Open. A run of the estimate's own round is to be merged only  None
+       4900, 4000, 4900, 5120, 4900 and 4000 on trials 40 to 47                when it overlaps or touches RLO to RHI. Applied to every
+       give the points 40 (run 40 to 42) and 45 (run 44 to 46).                round on the model, the same test costs
+       Point 40 lies within 1/32 of the estimate 45, so the ridge              test_gaps_and_restart its pass
+       is 40 to 46 and trial 43 is reported, which is neither
+       maximum
+R-3    A weak second burst at the DM of a bright one gets no         medium    Open. The matched filter forwards one best width per trial,   None
+       trigger of its own when the best box of its trial still                 so the clusterer cannot separate the bursts. A fix forwards
+       holds the first burst. One sample of 100 sigma at round 1000            the best box that starts after the trial's previous point
+       and one of 9 sigma at round 1020 give at step 1020 a box of
+       width 24 with S/N 22.2 that starts at 997, before the peak
+       round, so the point joins the triggered cluster
+R-4    A burst with a long scattering tail (decay 100 rounds, peak   medium    Open. Testing the box start against the cluster's newest      None
+       S/N 50) keeps tail boxes of about S/N 11 above THRESH.TRIG              member round instead of the peak round, as proposed, brings
+       after every box that holds the head has passed. Noise makes             back the merging of later pulses in the shuffled grid on the
+       local maxima among them, which start after the peak round               model (mean 0.878, lowest 0.000)
+       and so open a follower with a second trigger and record
+R-5    Bursts at rounds 1000, 1015, 1030, 1045 and 1060 with S/N 20  medium    Open. The hold should run from the first round at which the   None
+       to 60 at one DM each become the peak within TRIG_HOLD of the            cluster's peak reached THRESH.TRIG
+       last, so the hold restarts and the only trigger comes at
+       round 1076, 76 rounds after the first crossing
+R-6    S/N saturated at 65535 over trials 30 to 60 makes trial 30    medium    Open. The S/N should be carried unsaturated from the matched  None
+       the only point, and its run ends at the reach (29 to 42), so            filter through the peak finder and the clusterer and
+       trial 35 is reported for a plateau centred on 45. The                   saturated only in trig_snr and SNR
+       earliest saturated point also stays the peak, so later boxes
+       of the same pulse start after it and open a follower with a
+       second trigger and record
+R-7    The note under the field table said that a cluster which      low       Open, with ER-6                                               test_estimate_review.test_two_events_in_one_cluster
+       links two events reports the position of the one with the                                                                             (model, failing)
+       larger S/N. An x1 event of S/N 20 and an x4 event of S/N 16
+       within LINK_DELAY give the x4 event's position with the x1
+       event's S/N
+R-8    For a merged peak, "the earlier on a tie" can mean the        low       Open. The text is to name the point that arrived first        None
+       earlier point or the earlier-opened cluster, and the two
+       readings trigger at different rounds
+R-9    Ridge rule 2 did not say whether other joined clusters whose  low       Fixed in the text. Only the ridge of the cluster that owns    test_cluster_ridge.test_merge_keeps_only_the_estimate_owner_ridge
+       estimates lie beside a joined estimate widen its ridge                  the estimate is kept, widened by the point when the point     (model)
+                                                                               lies beside it
+R-10   The cluster's trial for RLO = 0 and RHI = N_DM - 1 could be   low       Fixed with R-1. Either end gives the estimate's own trial     test_cluster_ridge.test_ridge_to_trial_zero_keeps_the_estimate_trial
+       read as 0 or as N_DM - 1                                                                                                              (model)
+R-11   For a cluster that closes early because the table is full,    low       Open. The text is to state the order that the RTL has         None
+       the text does not say whether its trigger and record leave
+       at once or at the next end marker
 =====  ============================================================  ========  ============================================================  ========================================================
