@@ -950,23 +950,17 @@ LONG_TESTS = {
 
 # Tests that fail on the current design, each listed in the README's known issues.
 KNOWN_FAILING = {
-    "test_dm0_burst_on_pulse": "two of eight pulses reported 1.06 trials off in DM at x1, "
-                               "their triggers matching no pulse",
-    "test_decimation_boundary": "the second width-96 pulse reported 7.7 trials off at x4 "
-                                "without a matching trigger, three of eight pulses at 0.52 to "
-                                "0.68 of the optimum",
-    "test_gaps_and_restart": "one of nineteen pulses (beam 2, delay 10.3, width 12) reported "
-                             "5.85 trials off in DM at x2 and counted as missed",
-    "test_pulses_full_rate": "three of sixteen pulses reported 1.15 to 1.33 trials off in DM "
-                             "at x4 and counted as missed",
-    "test_repeat_pulse": "the first width-8 pulse reported 2 trials off in DM, both width-16 "
-                         "pulses 3 trials off and 3 samples early, at x1, the only resolution "
-                         "enabled",
-    "test_sensitivity_grid": "three of 38 pulses reported outside one trial and one sample, "
+    "test_decimation_boundary": "the second width-48 and width-96 pulses at 0.66 and 0.52 of the "
+                                "optimum, the second width-96 pulse (S/N 7.9, below THRESH.TRIG) "
+                                "without a trigger",
+    "test_pulses_full_rate": "two of sixteen pulses reported 1.15 and 1.20 trials off in DM at x4 "
+                             "and counted as missed",
+    "test_repeat_pulse": "both width-16 pulses reported 2 and 3 trials off in DM and 3 samples "
+                         "early, at x1, the only resolution enabled",
+    "test_sensitivity_grid": "two of 38 pulses reported outside one trial and one sample, "
                              "mean 0.920, lowest 0.777",
-    "test_sensitivity_grid_shuffled": "mean 0.864, three pulses merged into the clusters of "
-                                      "earlier bright or wide pulses, seven off or without a "
-                                      "matching trigger",
+    "test_sensitivity_grid_shuffled": "two of 38 pulses reported outside one trial and one "
+                                      "sample, mean 0.914, lowest 0.792",
 }
 
 HERE = Path(__file__).resolve().parent
