@@ -74,7 +74,7 @@ Trigger latency
 
 ``Bench.check_pulses`` measures the latency of each pulse from the round that completes the pulse at the resolution of its trigger to the first trigger that matches the pulse in beam, DM and time. It logs the largest value in spectra, so every scenario that checks pulses reports it. ``Bench.check_trigger_latency`` checks the third invariant on every trigger, including those of noise. The model gives each trigger the round of its cluster's peak point, which is the crossing of the trigger threshold that the trigger answers, and every block trigger, paired in order with the model trigger of equal payload, must come within 64 spectra of that round. Every cluster whose peak reaches the trigger threshold triggers in the model, and ``Bench.check_triggers`` requires the same triggers from the block. The grid and false-alarm scenarios run this check. The bound is taken from the peak and not from the first crossing, because a dispersed pulse already crosses the threshold at partial sweeps while it is still arriving, and a wide one does so for longer than the bound.
 
-The table below gives the figures of the grid runs. The first two rows were measured on the RTL that reported each point's own trial, and the next two on the RTL with the run-centre estimate, all with the matched-filter and normalizer settings at their reset values. The next two come from the reference model with the run-centre estimate, the deployed register values and the matched filter's S/N from the largest product. The last two were measured on this release's RTL (``make test-long``), which adds the peak finder's test over time and gives the same figures. Model figures stand for the RTL's because the block's records equal the model's in every grid run, but the latency needs the RTL.
+The table below gives the figures of the grid runs. The first two rows were measured on the RTL that reported each point's own trial, and the next two on the RTL with the run-centre estimate, all with the matched-filter and normalizer settings at their reset values. The next two come from the reference model with the run-centre estimate, the deployed register values and the matched filter's S/N from the largest product. The next two were measured on the previous release's RTL (``make test-long``), which adds the peak finder's test over time and gives the same figures. The last two were measured on this release's RTL, with the sixteenth run floor, the ridge ends and the follower clusters. Model figures stand for the RTL's because the block's records equal the model's in every grid run, but the latency needs the RTL.
 
 =========================  ============  =====  ======  ==========  ===  ==========  =======  ==============================
 Configuration              Order         Mean   Lowest  Below 0.75  Off  No trigger  Latency  Source
@@ -85,11 +85,15 @@ run centre, reset values   narrow first  0.901  0.347   1 of 38     3    3      
 run centre, reset values   shuffled      0.850  0.000   3 of 38     6    6           35.5     test_sensitivity_grid_shuffled
 run centre, deployed       narrow first  0.920  0.777   0 of 38     3    3           \-       model
 run centre, deployed       shuffled      0.864  0.000   3 of 38     7    7           \-       model
-this release's RTL         narrow first  0.920  0.777   0 of 38     3    3           35.5     test_sensitivity_grid
-this release's RTL         shuffled      0.864  0.000   3 of 38     7    7           35.5     test_sensitivity_grid_shuffled
+time test                  narrow first  0.920  0.777   0 of 38     3    3           35.5     test_sensitivity_grid
+time test                  shuffled      0.864  0.000   3 of 38     7    7           35.5     test_sensitivity_grid_shuffled
+ridge ends, followers      narrow first  0.920  0.777   0 of 38     2    2           35.5     test_sensitivity_grid
+ridge ends, followers      shuffled      0.914  0.792   0 of 38     2    2           35.5     test_sensitivity_grid_shuffled
 =========================  ============  =====  ======  ==========  ===  ==========  =======  ==============================
 
-Two block limitations set these figures. Pulses of a beam that follow a bright or wide pulse within about 32 samples of the coarse resolution that found it are merged into its cluster and get no record or trigger of their own. The widest box of that resolution holds the earlier pulse for 32 of its samples (256 rounds at x8), so points keep crossing THRESH.CAND over a widening DM span and link within LINK_T. The shuffled order puts a delay-30 and a delay-6 pulse of beam 2 behind the delay-90 bright pulse, whose record spans delays 2 to 252 and 240 rounds after its estimate, and the low-DM pulse of delay 16 on beam 1 behind the delay-40 bright pulse. With the reset values the same happens in the narrow-first order to the low-DM pulse of delay 12 and width 16 on beam 2, which scores 0.347 from a stray record. The peak finder's test over time (a point at least its trial's S/N at the stream's previous step), first tried in the model, clears that case but not the shuffled ones, because on the falling plateau of a wide box some trial of the wide DM span still meets its previous step at nearly every step. Apart from merged pulses the lowest ratio is 0.76 to 0.80. The other limitation is the estimate point, which is up to 3 trials or 2 samples off for the other pulses counted under Off.
+Before the follower clusters, pulses of a beam that followed a bright or wide pulse within about 32 samples of the coarse resolution that found it were merged into its cluster and got no record or trigger of their own. The widest box of that resolution holds the earlier pulse for 32 of its samples (256 rounds at x8), so points kept crossing THRESH.CAND over a widening DM span and linked within LINK_T. The shuffled order puts a delay-30 and a delay-6 pulse of beam 2 behind the delay-90 bright pulse, and the low-DM pulse of delay 16 on beam 1 behind the delay-40 bright pulse. A triggered cluster now takes a point only when the point's box starts by the peak round plus the delay difference, and a late point opens a follower cluster that the triggered one cannot absorb, so every such pulse has its own record and trigger. The follower clusters add two records in the narrow-first order and three in the shuffled order on the model.
+
+The pulses still counted under Off are estimate positions on a ridge that runs diagonally over trials and rounds. On such a ridge the S/N of neighbouring steps is equal within about 1%, so noise picks the estimate's step, and the ridge ends cover only the steps within one sample of it.
 
 Host ring stress
 ----------------
@@ -318,6 +322,8 @@ True matched-filter statistics lower the ratios (mean 0.785 against 0.836). SEED
 A gain of 2.0 instead of 1.5 lowers the rounding noise against the signal. In the same chain it raises the mean over the thirteen pulses from 0.836 to 0.875 and the lowest from 0.55 to 0.67, and from 0.771 to 0.825 with true box spreads, with the narrow pulses unchanged. It is not deployed, because on the RTL and the model it moves the reported DM of two width-12 pulses at x1 in ``test_beam_sleep_and_wake`` by two trials, and it lets the leading edge of the width-48 pulse in ``test_decimation_boundary`` trigger 22 rounds before the pulse ends. Raising NORM_CTRL.SHIFT from 8 to 12 changes no boundary pulse's S/N by more than 0.3 in the model, because a pulse 420 to 570 spectra after the blank still meets the normalizer's warm-up shift of 8 or 9.
 
 A rounding-error carry along the channels in both requantizers, with a Q7.8 zero-DM mean, answers the three roundings in the loss chain. With ``carry=True`` and an exact zero-DM mean, at a gain of 2.0, the thirteen pulses reach a mean of 0.968 and a lowest of 0.87 with true box spreads (0.825 and 0.56 without them). The carry was built in the RTL and the bit-exact model, with SEED and FACTOR counting the carried roundings, and then withdrawn. With it the straddling pulses of ``test_decimation_boundary`` reached 0.88 to 1.05 of the optimum on the RTL, but the rounding noise of low-DM trials cancelled almost completely, and in ``test_dma_ring_and_errors``, which passes without the carry, the reported DM of a width-2 pulse at a delay of 20 samples fell to trial 16 of the 31-sample plan, with a second pulse 5 trials off. A carry that leaves low-DM trials a noise floor which SEED and the variance floor describe is open (README, known issues).
+
+A second carry was built and measured in this release and not taken. It rounds the carried errors with halves up, because rounding away from zero tied the error to the sign of the sample at the exact halves of x4 and x16 and raised the x4 noise variance by 38%. Its SEED and FACTOR count the Gaussian part at GAIN^2 plus the run edges of the carried rounding, and the box noise measured on the model was 0.98 to 1.03 of the tables. Only trials whose channels all share one path delay lose their noise, because their sums are exact, and they get FACTOR 0. The loss chain then reaches a mean of 0.922 and a lowest of 0.85 over the thirteen pulses, the straddling pulses of ``test_decimation_boundary`` reached 0.84 to 1.01 on the RTL, and the narrow-first grid reached a mean of 0.971 and a lowest of 0.886 with no pulse off on the model. It was not taken because ``test_beam_sleep_and_wake``, which passes without it, then reports a width-12 pulse 1.28 trials and 2 samples off on a ridge whose S/N is flat within 1% over five steps, and ``test_dm0_burst_on_pulse`` one pulse 1.64 trials off. The failures of ``test_dma_ring_and_errors`` that withdrew the first carry came from ``Bench.check_accuracy`` comparing delays in samples with DELAY_MIN and DELAY_MAX in trials, which is fixed. With the carry the leading edge of the width-48 boundary pulse crosses THRESH.TRIG 24 rounds before its trailing edge peaks, so that scenario also needs TRIG_HOLD 20.
 
 Accuracy
 --------
