@@ -381,14 +381,12 @@ class Clusterer:
                  | (FLAG_TRIGGERED if cluster.triggered else 0))
         self.records.append(Record(
             time=est.time, snr=cluster.peak.snr, trial=self._trial(cluster), res=est.res,
-            width=est.width,
-            beam=est.beam, flags=flags, delay_min=cluster.delay_min,
+            width=est.width, beam=est.beam, flags=flags, delay_min=cluster.delay_min,
             delay_max=cluster.delay_max, t_before=est.rnd - cluster.first,
             t_after=cluster.last - est.rnd, members=cluster.members, epoch=est.epoch,
             seq=self.record_seq))
         self.record_seq = (self.record_seq + 1) & 0xFFFF
         self.counts["CLUSTERS"] += 1
-
 
     def _trial(self, cluster):
         return middle_trial(cluster.ridge_lo, cluster.ridge_hi, self.last_trial,
