@@ -241,14 +241,14 @@ R-1    At x1 and the test size, S/N 2800, 2900, 2950, 3000, 3050,    medium    F
        trial 124 the point with the run 120 to 127. The run touches                                                                          test_cluster_ridge.test_ridge_to_the_last_trial_keeps_the_estimate_trial
        trial 127, so the range-end rule reported 127 for a peak                                                                              (model); test_cluster.cluster_ridge_ends
        centred on 124
-R-2    Two maxima in one step merge their runs. S/N 4992, 4950,      medium    Open. A run of the estimate's own round is to be merged only  None
-       4900, 4000, 4900, 5120, 4900 and 4000 on trials 40 to 47                when it overlaps or touches RLO to RHI. Applied to every
-       give the points 40 (run 40 to 42) and 45 (run 44 to 46).                round on the model, the same test costs
-       Point 40 lies within 1/32 of the estimate 45, so the ridge              test_gaps_and_restart its pass
+R-2    Two maxima in one step merge their runs. S/N 4992, 4950,      medium    Open. A run of the estimate's own round is to be merged only  test_rule_review.test_two_maxima_in_one_step (model,
+       4900, 4000, 4900, 5120, 4900 and 4000 on trials 40 to 47                when it overlaps or touches RLO to RHI. Applied to every      failing);
+       give the points 40 (run 40 to 42) and 45 (run 44 to 46).                round on the model, the same test costs                       test_rule_review.test_zero_dm_burst_beside_a_pulse
+       Point 40 lies within 1/32 of the estimate 45, so the ridge              test_gaps_and_restart its pass                                (model)
        is 40 to 46 and trial 43 is reported, which is neither
        maximum
-R-3    A weak second burst at the DM of a bright one gets no         medium    Open. The matched filter forwards one best width per trial,   None
-       trigger of its own when the best box of its trial still                 so the clusterer cannot separate the bursts. A fix forwards
+R-3    A weak second burst at the DM of a bright one gets no         medium    Open. The matched filter forwards one best width per trial,   test_rule_review.test_weak_burst_after_a_bright_one
+       trigger of its own when the best box of its trial still                 so the clusterer cannot separate the bursts. A fix forwards   (model, failing)
        holds the first burst. One sample of 100 sigma at round 1000            the best box that starts after the trial's previous point
        and one of 9 sigma at round 1020 give at step 1020 a box of
        width 24 with S/N 22.2 that starts at 997, before the peak
@@ -258,11 +258,11 @@ R-4    A burst with a long scattering tail (decay 100 rounds, peak   medium    O
        after every box that holds the head has passed. Noise makes             back the merging of later pulses in the shuffled grid on the
        local maxima among them, which start after the peak round               model (mean 0.878, lowest 0.000)
        and so open a follower with a second trigger and record
-R-5    Bursts at rounds 1000, 1015, 1030, 1045 and 1060 with S/N 20  medium    Open. The hold should run from the first round at which the   None
-       to 60 at one DM each become the peak within TRIG_HOLD of the            cluster's peak reached THRESH.TRIG
+R-5    Bursts at rounds 1000, 1015, 1030, 1045 and 1060 with S/N 20  medium    Open. The hold should run from the first round at which the   test_rule_review.test_rising_bursts_within_the_hold
+       to 60 at one DM each become the peak within TRIG_HOLD of the            cluster's peak reached THRESH.TRIG                            (model, failing)
        last, so the hold restarts and the only trigger comes at
        round 1076, 76 rounds after the first crossing
-R-6    S/N saturated at 65535 over trials 30 to 60 makes trial 30    medium    Open. The S/N should be carried unsaturated from the matched  None
+R-6    S/N saturated at 65535 over trials 30 to 60 makes trial 30    medium    Open. The S/N should be carried unsaturated from the matched  test_rule_review.test_saturated_plateau (model, failing)
        the only point, and its run ends at the reach (29 to 42), so            filter through the peak finder and the clusterer and
        trial 35 is reported for a plateau centred on 45. The                   saturated only in trig_snr and SNR
        earliest saturated point also stays the peak, so later boxes
