@@ -177,8 +177,8 @@ Word  Bits    Field         Meaning
                             resolution
 1     55:48   BEAM          beam
 1     63:56   FLAGS         bit 0 GAP, bit 1 EARLY, bit 2 TRIGGERED, bit 3 BLANKED
-2     15:0    DELAY_MIN     smallest member delay, own trial d x 2^res, base samples
-2     31:16   DELAY_MAX     largest member delay, own trial d x 2^res, base samples
+2     15:0    DELAY_MIN     smallest member delay d x 2^res, in base-resolution trials
+2     31:16   DELAY_MAX     largest member delay d x 2^res, in base-resolution trials
 2     47:32   T_BEFORE      estimate round minus first member round, saturating
 2     63:48   T_AFTER       last member round minus estimate round, saturating
 3     31:0    MEMBERS       points merged into the cluster, saturating

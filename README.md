@@ -27,12 +27,12 @@ Ovalle-FRB is a four-beam real-time fast-radio-burst search engine for the digit
 - Plan-driven integer FDMT with four lanes shared by every beam and resolution, a level FIFO, rings of 2^k or 3 x 2^k words, a hazard scoreboard and per-stream warm-up. The plan compiler corrects the rounding of its children at every merge.
 - State memory of 16 single-port banks with an invertible XOR address hash, per-bank write buffers with forwarding and a fixed read delay of 10 cycles. Macro address, data and enables pass through registered copies, one per group of four macros, and read data returns through a registered mux tree.
 - Matched filter with ten boxcar widths from 1 to 32, statistics from the value leaving a 31-deep history, held off for BOX_MAX steps after every candidate crossing so that a repeating burst keeps its S/N, per-trial noise seeds and per-width noise factors from the plan compiler. The best width is picked on the ten numerator-by-factor products, and only its product is multiplied by the reciprocal sigma.
-- Local maxima over DM that are not below their trial's S/N at the stream's previous step, each carrying the centre of its run of adjacent trials within 1/32 of its S/N as its DM estimate, friends-of-friends clustering across resolutions, a trigger from the cluster peak after a hold, each event reported at the centre trial of its coarsest-resolution member within a quarter of the peak S/N (with the peak S/N), and 32-byte records written into a host ring with a separate issue pointer, in-order publication and a drain after errors.
+- Local maxima over DM that are not below their trial's S/N at the stream's previous step, each carrying the run of adjacent trials within 1/16 of its S/N, friends-of-friends clustering across resolutions in which a point whose box starts after a triggered cluster's peak opens a follower cluster with a trigger of its own, a trigger from the cluster peak after a hold, each event reported at its coarsest-resolution member within a quarter of the peak S/N, with the trial taken from the middle of the runs of that resolution within one sample and 1/32 of it (and the peak S/N), and 32-byte records written into a host ring with a separate issue pointer, in-order publication and a drain after errors.
 - APB4 control with shadowed configuration taken at a round boundary through epoch markers, banked plan and mask windows, 20 saturating counters, eight interrupt sources, per-beam and per-resolution clock gating and SRAM sleep.
 
 ## Sizes
 
-All sizes are top-level parameters fixed for the chip (N_CHAN = 1,024, N_DM = 1,024, STREAM_WORDS = 331,776). Every simulation and the formal proofs use the reduced size of the tests (N_CHAN = 64, N_DM = 128, STREAM_WORDS = 6,144) from the same RTL. `make synth` uses the chip size. `make pnr` lays the units out one by one from one configuration and SDC, because the whole block is past the flow's practical size. Units under 40,000 cells are laid out at the test size. Larger units are laid out at a reduced size of their own parameters (`PNR_PARAMS_<unit>` in the Makefile, table below), because detailed routing needs about 0.36 MB per cell. Each reduced size keeps every pipeline stage and every kind of memory, and the plan compiler fits its plan in the STREAM_WORDS given. The decimator's N_CHAN is raised to 128 so that its sum RAMs are macros as in the chip, and the state memory runs two lanes and four banks. ovf_dd_engine and ovf_mf are past the machine's memory even at their smallest legal size, so `make pnr` lays out each module of their hierarchy alone at the unit's layout parameters, with the same configuration and SDC (`SUB_BLOCKS_<unit>` in the Makefile). The glue logic of those two units' own top modules is then not laid out.
+All sizes are top-level parameters fixed for the chip (N_CHAN = 1,024, N_DM = 1,024, STREAM_WORDS = 331,776). Every simulation and the formal proofs use the reduced size of the tests (N_CHAN = 64, N_DM = 128, STREAM_WORDS = 6,144) from the same RTL. `make synth` uses the chip size. `make pnr` lays the units out one by one from one configuration and SDC, because the whole block is past the flow's practical size. Units under 40,000 cells are laid out at the test size. Larger units are laid out at a reduced size of their own parameters (`PNR_PARAMS_<unit>` in the Makefile, table below), because detailed routing needs about 0.4 MB per cell at one thread. Each reduced size keeps every pipeline stage and every kind of memory, and the plan compiler fits its plan in the STREAM_WORDS given. The decimator's N_CHAN is raised to 128 so that its sum RAMs are macros as in the chip, and the state memory runs two lanes and four banks. ovf_dd_engine and ovf_mf are past the machine's memory even at their smallest legal size, so `make pnr` lays out each module of their hierarchy alone at the unit's layout parameters, with the same configuration and SDC (`SUB_BLOCKS_<unit>` in the Makefile). The glue logic of those two units' own top modules is then not laid out.
 
 The table below gives the layout sizes and the cells after synthesis (`make pnr-synth-<unit>`).
 
@@ -40,11 +40,11 @@ The table below gives the layout sizes and the cells after synthesis (`make pnr-
 |---|---|---|---|---|
 | ovf_decimator | N_BEAM 4, N_CHAN 128, N_DM 128, STREAM_WORDS 6,144 | 48,248 | 19,958 | 2 |
 | ovf_state_mem | N_BEAM 4, N_CHAN 64, N_DM 64, STREAM_WORDS 1,536, SM_LANES 2, SM_BANKS 4 | 105,381 | 17,405 | 16 |
-| ovf_cluster | N_BEAM 2, N_CHAN 64, N_DM 128, STREAM_WORDS 6,144 | 78,446 | 41,022 | 0 |
+| ovf_cluster | N_BEAM 2, N_CHAN 64, N_DM 128, STREAM_WORDS 6,144 | 78,446 | 43,149 | 0 |
 | ovf_dd_engine | N_BEAM 2, N_CHAN 32, N_DM 64, STREAM_WORDS 1,536 | 200,054 | 93,535 | 16 |
 | ovf_mf | N_BEAM 2, N_CHAN 32, N_DM 32, STREAM_WORDS 512 | 368,042 | 143,539 | 24 |
 
-The ovf_cluster and ovf_dd_engine figures are from the RTL before the registered slot strobes and the issue window, and the test-size figure of ovf_mf from before its S/N change (the layout-size figure is after it, 162,047 before). Smaller sets fail a parameter check of the RTL (ovf_cluster needs N_BEAM of at least 2, ovf_mf N_DM above 24, ovf_rfi N_CHAN of at least 64) or grow the unit, because memories then fall under 4,096 bits and become flop arrays (ovf_dd_engine below N_DM 64). ovf_rfi keeps the test size (45,479 cells), because its spectral-kurtosis and statistics logic is about 33,000 cells at every size.
+The ovf_cluster test-size and ovf_dd_engine figures are from the RTL before the registered slot strobes and the issue window (ovf_cluster's layout-size figure is of the RTL after them and before this release's joining rules and ridge ends), and the test-size figure of ovf_mf from before its S/N change (the layout-size figure is after it, 162,047 before). Smaller sets fail a parameter check of the RTL (ovf_cluster needs N_BEAM of at least 2, ovf_mf N_DM above 24, ovf_rfi N_CHAN of at least 64) or grow the unit, because memories then fall under 4,096 bits and become flop arrays (ovf_dd_engine below N_DM 64). ovf_rfi keeps the test size (45,479 cells), because its spectral-kurtosis and statistics logic is about 33,000 cells at every size.
 
 ## Building and testing
 
@@ -146,7 +146,7 @@ Layout gave the following (`make pnr-<unit>`, 1,667 ps, slack in ps, cell counts
 | ovf_dd_engine | sub-blocks | 93,535 whole |  |  |  |  | laid out as the modules of its hierarchy (`make pnr-sub-ovf_dd_engine`); synthesized so far: ovf_dd_jobbuf 12,238, ovf_dd_bank_fifo 17,931, ovf_dd_plan 1,908 cells with 16 macros; none laid out |
 | ovf_mf | sub-blocks | 143,539 whole |  |  |  |  | laid out as the modules of its hierarchy (`make pnr-sub-ovf_mf`); none synthesized or laid out |
 
-The router's memory was measured against its thread count on one unit only in part: ovf_regs at two threads reached 2.45 GB 20% into its first pass, and ovf_dma at three threads 3.62 GB 60% into its first pass (`make pnr-<unit> NUM_CORES=<n>`). The runs at one, four and eight threads did not run, so the estimates of the table for ovf_rfi and ovf_cluster (about 0.4 MB per cell) stand unmeasured.
+The router's peak memory was measured against its thread count on ovf_regs (9,263 cells), with the flow's detailed routing alone at NUM_CORES = 1, 2, 4 and 8 from one global-routing result: 3.55, 3.85, 4.34 (stopped in its second pass) and 5.47 GB, or 0.38 to 0.59 MB per cell (doc/implementation.rst, Router memory). ovf_rfi (45,236 cells) and ovf_cluster (43,149 cells at its layout size) are therefore estimated at about 17 GB each on one thread, which fits the machine only when nothing else runs. Both are laid out whole on one thread (`PNR_CORES_<unit>` in the Makefile) rather than as sub-blocks, because their own top modules hold about a third of their cells.
 
 Power at the slow corner is given below for the units laid out (`make power POWER_UNITS="<units>"`). The rows of the previous release come from that release's layouts and its dump of test_pulses_full_rate from 0 to 2,700.5 us, for units whose RTL has not changed since; ovf_peak's row is of its previous RTL. This release's dump of the same scenario and span, on its final RTL, gave ovf_trigger's row on its new layout; the dump took 1,465 s. The last column gives the share of cell outputs and input ports that take their activity from the dump, the rest being propagated by report_power, clocks and tie cells.
 
