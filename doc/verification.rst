@@ -181,11 +181,11 @@ the integer transform equals the model's                   Bench.check_trials in
 a trigger follows each crossing within its bound           Bench.check_triggers and check_pulses, and            triggers equal
                                                            check_trigger_latency in test_sensitivity_grid,       the model's in
                                                            test_sensitivity_grid_shuffled and                    every scenario.
-                                                           test_false_alarm_rate                                 On earlier RTL,
-                                                                                                                 latency after the
-                                                                                                                 peak at most 35.5
-                                                                                                                 spectra (shuffled
-                                                                                                                 grid) and 20.3
+                                                           test_false_alarm_rate                                 On this release's
+                                                                                                                 RTL, latency after
+                                                                                                                 the peak at most
+                                                                                                                 35.5 spectra (both
+                                                                                                                 grids) and 20.3
                                                                                                                  (noise)
 four beams at full rate, random DMA backpressure,          test_pulses_full_rate                                 expected failure,
 no spectrum dropped                                                                                              see the README's
@@ -204,9 +204,9 @@ sensitivity grid, mean 90% and floor 75% of the optimum    test_sensitivity_grid
 bright wide and low-DM wide pulses at 75%                  test_sensitivity_grid,                                expected failure,
                                                            test_sensitivity_grid_shuffled                        see the README's
                                                                                                                  known issues
-false events on Gaussian noise within a factor of two      test_false_alarm_rate                                 passing on earlier
-                                                                                                                 RTL, 129 events
-                                                                                                                 against 100
+false events on Gaussian noise within a factor of two      test_false_alarm_rate                                 passing, 134 events
+                                                                                                                 against 100 on this
+                                                                                                                 release's RTL
                                                                                                                  expected
 pulse straddling a decimation boundary                     test_decimation_boundary                              expected failure,
                                                                                                                  see the README's
@@ -350,7 +350,7 @@ Unit       Lines                    Branches
 =========  =======================  =========================
 common     100.0% (279 of 279)      84.4% (2,738 of 3,245)
 decim      100.0% (240 of 240)      100.0% (620 of 620)
-detect     99.7% (768 of 770)       99.0% (2,234 of 2,257)
+detect     99.8% (829 of 831)       99.1% (2,428 of 2,451)
 engine     98.8% (757 of 766)       96.9% (2,001 of 2,066)
 ingest     100.0% (279 of 279)      97.2% (659 of 678)
 norm       96.6% (422 of 437)       93.0% (977 of 1,050)
@@ -358,7 +358,7 @@ output     97.7% (84 of 86)         96.5% (191 of 198)
 regs       100.0% (121 of 121)      98.1% (314 of 320)
 rfi        100.0% (394 of 394)      99.5% (1,019 of 1,024)
 state_mem  100.0% (144 of 144)      100.0% (555 of 555)
-total      99.2% (3,488 of 3,516)   94.1% (11,308 of 12,013)
+total      99.2% (3,549 of 3,577)   94.2% (11,502 of 12,207)
 =========  =======================  =========================
 
 Exclusions

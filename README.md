@@ -86,31 +86,31 @@ Every figure below names the make target or test that measured it. Targets are t
 |---|---|---|---|
 | lint at both sizes | clean | clean | `make lint` |
 | elaboration | no unintended latch, loop, undriven or multiply driven net | 45 latches, all in clock gates, 0 problems | `make elab` |
-| tests | pass | 139 passed and 14 strict expected failures (five top-level scenarios, known issues 3 to 7, and nine review-finding model tests, known issues 8 and 9), 922 s on 8 cores shared with a layout and two long simulations, coverage build | `make test` |
-| CI run time on 8 cores | about half an hour | 1,886 s, passed: tools 3, lint 39, test 922, elab 14, coverage 15 (merge only), formal 212, mutants 681, each test run once, on a machine shared with a layout, the whole-chip synthesis and two long simulations at low priority | `.ci/run` on a fresh clone |
+| tests | pass | 183 passed and 11 strict expected failures (three top-level scenarios, known issues 2 to 4, and eight review-finding model tests, known issue 5), 818 s on 8 cores shared with three layouts and two syntheses, coverage build | `make test` |
+| CI run time on 8 cores | about half an hour | 2,087 s, passed: tools 4, lint 34, test 818, elab 10, coverage 9 (merge only), formal 265, mutants 947, each test run once, on a machine shared with three layouts and three syntheses at a load of 15 to 25 | `.ci/run` on a fresh clone |
 | top-level simulation speed | 50,000 cycles per second (aim) | 19,400 cycles per CPU second at full rate in the previous release's plain build (4,650 with the runner's defaults), not measured again; `make test` now runs a coverage build, 3% to 35% slower | test_top.test_sim_speed |
 | spectra dropped, four beams at full rate, random AW, W and B backpressure | none | none (input stall, late, bad-packet and gap counters zero) | test_top.test_pulses_full_rate |
-| host ring under random AW, W and B stalls with software service over APB | every record once in ring order, ring full honoured, at most four outstanding | seeds 1 and 2 pass in `make test`; seeds 3 to 6 passed in the previous release and were not run again | test_top_host.test_host_ring_stress |
-| trigger latency after the spectrum completing the pulse at its widest box | 64 spectra | largest 20.9 rounds in test_pulses_full_rate, 20.8 in test_dm0_burst_on_pulse, 18.9 in test_gaps_and_restart, 17.6 in test_decimation_boundary; 35.5 spectra in both grids, where every trigger came within 35.5 spectra of its cluster's peak and 3 (narrow first) and 7 (shuffled) pulses had no matching trigger (known issues 1 and 2) | every top-level scenario with pulses; `make test-long` |
-| sensitivity, 38 pulses over DM, width and phase | mean at least 0.90 of the float64 optimum, none below 0.75 | narrow first: mean 0.920, lowest 0.777, none below 0.75, 3 pulses outside one trial or one sample and without a matching trigger; shuffled: mean 0.864, lowest 0.000, 3 below 0.75 (pulses merged into the cluster of an earlier bright or wide pulse), 7 off or without a matching trigger (known issues 1 and 2) | test_top_detect.test_sensitivity_grid and test_sensitivity_grid_shuffled (`make test-long`) |
-| ratio to the exact-template matched filter (information, not a target) | | mean 0.881 narrow first, 0.824 shuffled | test_top_detect.test_sensitivity_grid |
-| false events on pure noise | within a factor of two of about 100 expected | 133 against 100 at a threshold of 3.696 (28, 34 and 71 against 20, 27 and 53 by DM range, each within a factor of two); every one of 165 triggers within 20.3 spectra of its cluster's peak | test_top_detect.test_false_alarm_rate (`make test-long`) |
-| DM within one trial and time within one sample at the reported resolution | every pulse | missed in five short scenarios: 3 of 16 pulses in test_pulses_full_rate, 2 of 8 in test_dm0_burst_on_pulse, 1 of 8 in test_decimation_boundary, 1 of 19 in test_gaps_and_restart, 3 of 8 in test_repeat_pulse; test_dma_ring_and_errors now reports all 20 within the bound (known issues 3 to 9) | every top-level scenario with pulses |
+| host ring under random AW, W and B stalls with software service over APB | every record once in ring order, ring full honoured, at most four outstanding | seeds 1 and 2 pass in `make test`, seeds 3 to 6 in `make test-long` | test_top_host.test_host_ring_stress |
+| trigger latency after the spectrum completing the pulse at its widest box | 64 spectra | largest 21.8 spectra in test_repeat_pulse, 20.9 in test_pulses_full_rate, 20.8 in test_dm0_burst_on_pulse, 20.7 in test_beams_without_plan, 19.9 in test_beam_sleep_and_wake, 18.9 in test_gaps_and_restart, 18.7 in test_plan_change_in_flight and 17.6 in test_decimation_boundary (one pulse below THRESH.TRIG without a trigger, known issue 3); 35.5 spectra in both grids, where every trigger came within 35.5 spectra of its cluster's peak and 2 pulses of each grid had no matching trigger (known issue 1) | every top-level scenario with pulses; `make test-long` |
+| sensitivity, 38 pulses over DM, width and phase | mean at least 0.90 of the float64 optimum, none below 0.75 | narrow first: mean 0.920, lowest 0.777, none below 0.75, 2 pulses outside one trial or one sample and without a matching trigger; shuffled: mean 0.914, lowest 0.792, none below 0.75, 2 off and without a matching trigger (known issue 1) | test_top_detect.test_sensitivity_grid and test_sensitivity_grid_shuffled (`make test-long`) |
+| ratio to the exact-template matched filter (information, not a target) |  | mean 0.881 narrow first, 0.872 shuffled | test_top_detect.test_sensitivity_grid |
+| false events on pure noise | within a factor of two of about 100 expected | 134 against 100 at a threshold of 3.696 (28, 34 and 72 against 20, 27 and 53 by DM range, each within a factor of two); every one of 166 triggers within 20.3 spectra of its cluster's peak | test_top_detect.test_false_alarm_rate (`make test-long`) |
+| DM within one trial and time within one sample at the reported resolution | every pulse | missed in two short scenarios: 2 of 16 pulses in test_pulses_full_rate and 2 of 8 in test_repeat_pulse (known issues 2 and 4); every pulse within the bound in test_dm0_burst_on_pulse, test_gaps_and_restart, test_decimation_boundary, test_dma_ring_and_errors, test_beam_sleep_and_wake and test_plan_change_in_flight, which now judges three pulses after its plan swap | every top-level scenario with pulses |
 | trials equal to the model | every warm trial | equal in every scenario run | test_engine; top-level observation point |
 | plan path-delay error, largest and mean | reduce from 1.35 samples | 0.99 and 0.28 samples at the test size, 1.49 and 0.35 at the chip size | dv/model/tests/test_plan.py |
 | engine load from the compiled plan | within a round | 26,046 of 36,621 cycles (71%) at the chip size, 1,757 of 2,289 (77%) at the test size | plan compiler (doc/model.rst) |
-| coverage of the RTL | 90% of lines and of branches, every cover point hit | 99.2% of lines (3,488 of 3,516), 94.1% of branches (11,308 of 12,013), 15 of 15 cover points, 20 exclusions with reasons, from the data of the `make test` run | `make coverage` after `make test` |
-| formal proofs | pass, depth stated | 11 tasks pass: FIFO (4 depths), DMA ring and drop count, level FIFO count, and the state memory's flow (2 lanes), bank and return slots (4 lanes), each unbounded at read delay 10; level FIFO order and hazard scoreboard bounded at 8 cycles (212 s in CI; the state memory's flow, bank and slots tasks 194, 122 and 143 s) | `make formal` |
-| mutants | every mutant killed or proved equivalent | 27 killed, 1 proved equivalent by eqy, 2 waived with reasons (dv/mutants/waivers.tsv), every row's test first passing on the unmutated tree, 681 s | `make mutants` |
-| targeted faults in logic added after the mutant draw (information, outside the drawn 30) | | 8 of 8 killed in the previous release, not run again in this one | `scripts/run_mutants.py --table dv/mutants/targeted.tsv --all` |
-| unit timing at 1,667 ps, slow corner, chip size | no negative slack | every unit meets, tightest ovf_state_mem with 46 ps (table below) | `make synth TOP=<unit> FILELIST=<its file list>` |
-| whole-chip synthesis | no negative slack | not measured on this release: the run on the RTL before this release's detection changes had not finished technology mapping of the flat top after more than three hours on the shared machine (known issue 14); the previous release's runs missed with -374.57 and -536.72 ps on a DMA path since removed | `make synth` |
-| layout at the test size, or at a reduced size past 40,000 cells | every unit routed, clean | 5 of 13 units clean at WC and BC with 0 DRC (ovf_trigger in this release, four in the previous one with their RTL unchanged); eight units missed or not run (table below, known issue 15) | `make pnr-<unit>` |
-| power, WC, activity of test_pulses_full_rate from 0 to 2,700.5 us | reported | previous release's figures for the units laid out (table below); ovf_trigger measured again on this release's layout and dump: 0.086 mW; other units not laid out | `make power POWER_UNITS="<units>"` |
-| gate-level test from X | control outputs known after reset, one top-level test on the netlist | not run on this release (known issue 17); the previous release's netlist passed the X check at reset in Icarus | `make gls` |
+| coverage of the RTL | 90% of lines and of branches, every cover point hit | 99.2% of lines (3,549 of 3,577), 94.2% of branches (11,502 of 12,207), 15 of 15 cover points, 20 exclusions with reasons, from the data of the `make test` run | `make coverage` after `make test` |
+| formal proofs | pass, depth stated | 11 tasks pass: FIFO (4 depths), DMA ring and drop count, level FIFO count, and the state memory's flow (2 lanes), bank and return slots (4 lanes), each unbounded at read delay 10; level FIFO order and hazard scoreboard bounded at 8 cycles (265 s in CI; the state memory's flow, bank and slots tasks 251, 79 and 92 s) | `make formal` |
+| mutants | every mutant killed or proved equivalent | 27 killed, 1 proved equivalent by eqy, 2 waived with reasons (dv/mutants/waivers.tsv), every row's test first passing on the unmutated tree, 947 s | `make mutants` |
+| targeted faults in logic added after the mutant draw (information, outside the drawn 30) |  | T07 and T08 (clusterer) killed in this release; the other six were killed in the previous release and not run again | `scripts/run_mutants.py --table dv/mutants/targeted.tsv --id <row>` |
+| unit timing at 1,667 ps, slow corner, chip size | no negative slack | every unit meets, tightest ovf_state_mem with 46 ps (table below); ovf_peak and ovf_cluster measured again on this release's RTL | `make synth TOP=<unit> FILELIST=<its file list>` |
+| whole-chip synthesis | no negative slack | not measured: the flat run and a run with the hierarchy kept, both on the RTL before this release's peak finder and clustering changes, had not finished technology mapping when this release was cut (known issue 10); every unit meets in its own chip-size synthesis | `make synth`, `make synth SYNTH_HIERARCHICAL=1` |
+| layout at the test size, or at a reduced size past 40,000 cells | every unit routed, clean | 6 of 13 units clean at WC and BC with 0 DRC (ovf_dma and ovf_trigger in this release, four in the previous one with their RTL unchanged); ovf_peak, ovf_decimator and ovf_state_mem in detailed routing when this release was cut, ovf_rfi, ovf_cluster and the sub-blocks of ovf_dd_engine and ovf_mf not run (table below, known issue 11) | `make pnr-<unit>` |
+| power, WC, activity of test_pulses_full_rate from 0 to 2,700.5 us | reported | 45.995 mW over the eight units laid out (table below): ovf_dma 19.185 and ovf_trigger 0.086 mW from this release's dump and layouts, the others from the previous release's; the state memory and four other units have no layout (known issue 12) | `make power-activity`, `make power POWER_UNITS="<units>"` |
+| gate-level test from X | control outputs known after reset, one top-level test on the netlist | not run to its end: the test-size netlist of the RTL before this release's detection changes was synthesized (3 h 14 min), and its Icarus run had not left reset when this release was cut (known issue 13); the previous release's netlist passed the X check at reset in Icarus | `make gls` |
 | macro memory at the chip size | reported | 278.4 Mbit in 3,809 fakeram macros, of which 3,321 fakeram7_2048x39 | `make synth` |
 
-Unit synthesis at the chip size gave the following (`make synth TOP=<unit> FILELIST=<its file list>`, before placement, slow corner, data pins only, macros included in the area), every unit on the RTL of this release. In ovf_dd_engine the issue queue's worst register path now has 368 ps of slack over 24 gates (157 ps over 30 gates before its head window), and the unit's worst path (52 ps) runs from the level FIFO's read index through the plan-error drop to the error event. In ovf_cluster no select or strobe decoded from the state drives the slots any more; the widest nets left are the beam view and the emission select read from the slots (235 to 313 loads). ovf_mf picks its best width on ten numerator-by-factor products and multiplies once by the reciprocal sigma, which took it from 347,021 cells (123 ps) to 328,579 (136 ps) and from 94 to 78 multiplier slices at the test size. ovf_peak now holds the previous step's S/N of every stream and trial in two RAMs (10 macros at the chip size) and a window of 17 trials.
+Unit synthesis at the chip size gave the following (`make synth TOP=<unit> FILELIST=<its file list>`, before placement, slow corner, data pins only, macros included in the area), every unit on the RTL of this release. In ovf_dd_engine the issue queue's worst register path now has 368 ps of slack over 24 gates (157 ps over 30 gates before its head window), and the unit's worst path (52 ps) runs from the level FIFO's read index through the plan-error drop to the error event. In ovf_cluster no select or strobe decoded from the state drives the slots any more; the widest nets left are the beam view and the emission select read from the slots (235 to 313 loads). ovf_mf picks its best width on ten numerator-by-factor products and multiplies once by the reciprocal sigma, which took it from 347,021 cells (123 ps) to 328,579 (136 ps) and from 94 to 78 multiplier slices at the test size. ovf_peak holds the previous step's S/N of every stream and trial in two RAMs (10 macros at the chip size), and its window grew from 17 to 25 trials for the run of 12 trials on each side (4,728 cells and 427 ps before). ovf_cluster grew from 55,283 cells (286 ps) for the joining rules and the ridge ends of each slot.
 
 | Unit | Cells | Area (um^2) | Macros | Worst slack (ps) |
 |---|---|---|---|---|
@@ -122,13 +122,13 @@ Unit synthesis at the chip size gave the following (`make synth TOP=<unit> FILEL
 | ovf_dd_engine | 84,069 | 139,914 | 96 | 52 |
 | ovf_state_mem | 331,805 | 10,990,266 | 3,264 | 46 |
 | ovf_mf | 328,579 | 570,147 | 408 | 136 |
-| ovf_peak | 4,728 | 34,228 | 10 | 427 |
-| ovf_cluster | 55,283 | 9,126 | 0 | 286 |
+| ovf_peak | 5,779 | 34,393 | 10 | 389 |
+| ovf_cluster | 65,867 | 10,863 | 0 | 261 |
 | ovf_trigger | 432 | 64 | 0 | 887 |
 | ovf_dma | 8,123 | 1,875 | 10 | 374 |
 | ovf_regs | 8,725 | 1,250 | 0 | 424 |
 
-Layout gave the following (`make pnr-<unit>`, 1,667 ps, slack in ps, cell counts after layout, or after synthesis where the layout did not finish), at the test size or at the unit's layout size of the table in the section on sizes. Each row gives the best attempt and the release whose run it is, and the last column its state. The rows of the previous release stand for this release where the unit's RTL and flow settings have not changed since (ovf_regs, ovf_norm_requant, ovf_norm_stats, ovf_ingest). In this release the machine was shared by the whole-chip synthesis, up to ten simulation jobs and three layouts, at a load of 20 to 50 on eight cores, and the layouts of ovf_decimator, ovf_state_mem and ovf_peak were stopped in detailed routing or clock tree synthesis to give the CI run the machine.
+Layout gave the following (`make pnr-<unit>`, 1,667 ps, slack in ps, cell counts after layout, or after synthesis where the layout did not finish), at the test size or at the unit's layout size of the table in the section on sizes. Each row gives the best attempt and the release whose run it is, and the last column its state. The rows of the previous release stand for this release where the unit's RTL and flow settings have not changed since (ovf_regs, ovf_norm_requant, ovf_norm_stats, ovf_ingest). In this release the machine was shared by two whole-chip syntheses, the gate-level synthesis, up to four layouts and up to twelve simulation jobs, at a load of 15 to 30 on eight cores.
 
 | Unit | Size | Cells | Cell area (um^2) | WC setup / hold | BC setup / hold | DRC | State |
 |---|---|---|---|---|---|---|---|
@@ -137,29 +137,30 @@ Layout gave the following (`make pnr-<unit>`, 1,667 ps, slack in ps, cell counts
 | ovf_norm_requant | test | 15,788 | 2,313 | 225.9 / 35.0 | 537.3 / 29.8 | 0 | clean (previous release) |
 | ovf_norm_stats | test | 22,646 | 3,881 | 65.4 / 34.6 | 402.0 / 3.0 | 0 | clean (previous release) |
 | ovf_ingest | test | 27,195 | 4,146 | 210.4 / 71.4 | 470.0 / 26.8 | 0 | clean (previous release, third attempt, 11.7 GB) |
-| ovf_peak | test | 2,402 after synthesis |  |  |  |  | RTL changed in this release (window and previous-S/N RAMs); its layout was stopped in clock tree synthesis; the previous RTL (1,129 cells) was clean |
-| ovf_decimator | layout | 20,390 | 3,663 | 34.8 / 57.7 | 327.5 / -4.8 | 0 | routed in the previous release with BC hold missed by 4.77 ps (TNS -102 ps); the second attempt, with a 20 ps hold margin and test_en held by case analysis, reached detailed routing (4,070 violations after its first pass, 7.5 GB at four threads) and was stopped |
-| ovf_dma | test | 11,884 after global routing | 2,281 with macros | 299.7 / 22.7 after global routing |  |  | second attempt: with hold buffers allowed up to the instance count, hold after clock tree synthesis was repaired to the 20 ps margin with 2,638 buffers and global routing found no hold violation; detailed routing was 70% into its second pass (965 violations) when this release was cut |
-| ovf_state_mem | layout | 17,405 |  | -26.8 / -1.7 after global routing (previous release) |  |  | a core twice as wide as high at 55% utilization (102,754 um^2 against 141,000) places its 16 macros in one row; that run was stopped in clock tree synthesis; the previous run's detailed routing ran out of memory at 9 GB |
-| ovf_rfi | test | 45,479 |  |  |  |  | not run: about 18 GB estimated at two or three router threads |
-| ovf_cluster | layout | 41,022 (previous RTL) |  |  |  |  | not run: about 22 GB estimated at its test-size count of about 55,000 |
+| ovf_peak | test | 2,402 after synthesis (previous RTL) |  |  |  |  | this release's RTL (25-trial window, run ends) in detailed routing when this release was cut, 563 violations 80% into its first pass; the RTL before the previous release (1,129 cells) was clean |
+| ovf_decimator | layout | 20,390 | 3,663 | 34.8 / 57.7 | 327.5 / -4.8 | 0 | routed in the previous release with BC hold missed by 4.77 ps (TNS -102 ps); the third attempt, with a 20 ps hold margin and test_en held by case analysis, resumed at detailed routing (2,168 violations 80% into its first pass, 6.3 GB at two threads) when this release was cut |
+| ovf_dma | test | 11,200 | 2,261 | 319.2 / 47.1 | 737.9 / 20.9 | 0 | clean (this release, second attempt, with the hold buffers it needs; detailed routing 2.5 h at three threads, 4.1 GB) |
+| ovf_state_mem | layout | 17,405 after synthesis |  | -50.1 / 20.0 after global routing |  |  | second attempt on the denser core (102,754 um^2): 4,171 hold buffers after clock tree synthesis and 1,330 after global routing at the default port latency of 60 ps (insertion delays 536 to 820 ps), WC setup -50.1 ps (TNS -696.6 ps) after global routing; in detailed routing when this release was cut |
+| ovf_rfi | test | 45,236 after synthesis |  |  |  |  | not run: about 17 GB at one router thread from the thread series on ovf_regs |
+| ovf_cluster | layout | 43,149 after synthesis (RTL before the joining rules) |  |  |  |  | not run: about 17 GB at one router thread from the thread series on ovf_regs |
 | ovf_dd_engine | sub-blocks | 93,535 whole |  |  |  |  | laid out as the modules of its hierarchy (`make pnr-sub-ovf_dd_engine`); synthesized so far: ovf_dd_jobbuf 12,238, ovf_dd_bank_fifo 17,931, ovf_dd_plan 1,908 cells with 16 macros; none laid out |
 | ovf_mf | sub-blocks | 143,539 whole |  |  |  |  | laid out as the modules of its hierarchy (`make pnr-sub-ovf_mf`); none synthesized or laid out |
 
 The router's peak memory was measured against its thread count on ovf_regs (9,263 cells), with the flow's detailed routing alone at NUM_CORES = 1, 2, 4 and 8 from one global-routing result: 3.55, 3.85, 4.34 (stopped in its second pass) and 5.47 GB, or 0.38 to 0.59 MB per cell (doc/implementation.rst, Router memory). ovf_rfi (45,236 cells) and ovf_cluster (43,149 cells at its layout size) are therefore estimated at about 17 GB each on one thread, which fits the machine only when nothing else runs. Both are laid out whole on one thread (`PNR_CORES_<unit>` in the Makefile) rather than as sub-blocks, because their own top modules hold about a third of their cells.
 
-Power at the slow corner is given below for the units laid out (`make power POWER_UNITS="<units>"`). The rows of the previous release come from that release's layouts and its dump of test_pulses_full_rate from 0 to 2,700.5 us, for units whose RTL has not changed since; ovf_peak's row is of its previous RTL. This release's dump of the same scenario and span, on its final RTL, gave ovf_trigger's row on its new layout; the dump took 1,465 s. The last column gives the share of cell outputs and input ports that take their activity from the dump, the rest being propagated by report_power, clocks and tie cells.
+Power at the slow corner is given below for the units laid out (`make power POWER_UNITS="<units>"`). The ovf_dma and ovf_trigger rows come from this release's dump of test_pulses_full_rate from 0 to 2,700.5 us on its final RTL (`make power-activity`, 1,523 s) and their layouts, whose RTL equals this release's. The other rows come from the previous release's layouts and dump of the same span, for units whose RTL has not changed since, and ovf_peak's row is of its RTL before the previous release. The last column gives the share of cell outputs and input ports that take their activity from the dump, the rest being propagated by report_power, clocks and tie cells. The fakeram macros give ovf_dma 17.4 of its 19.2 mW.
 
 | Unit | Internal (mW) | Switching (mW) | Leakage (mW) | Total (mW) | Drivers from the dump |
 |---|---|---|---|---|---|
+| ovf_dma (this release) | 17.485 | 0.384 | 1.316 | 19.185 | 20% (84% of flops, every macro output) |
+| ovf_trigger (this release) | 0.067 | 0.017 | 0.001 | 0.086 | 33% (every flop) |
 | ovf_ingest | 4.903 | 1.229 | 0.071 | 6.204 | 21% (every flop) |
 | ovf_decimator (layout size) | 6.899 | 0.938 | 0.308 | 8.145 | 20% (98% of flops, no macro) |
 | ovf_norm_stats | 6.239 | 0.918 | 0.311 | 7.468 | 14% (96% of flops, every macro) |
 | ovf_norm_requant | 2.310 | 0.624 | 0.039 | 2.973 | 17% (every flop) |
 | ovf_regs | 1.408 | 0.315 | 0.020 | 1.743 | 20% (every flop) |
-| ovf_peak (previous RTL) | 0.147 | 0.042 | 0.003 | 0.191 | 28% (every flop) |
-| ovf_trigger (this release) | 0.067 | 0.017 | 0.001 | 0.086 | 33% (every flop) |
-| sum of the seven rows | 21.972 | 4.083 | 0.754 | 26.809 | |
+| ovf_peak (earlier RTL) | 0.147 | 0.042 | 0.003 | 0.191 | 28% (every flop) |
+| sum of the eight rows | 39.458 | 4.467 | 2.069 | 45.995 | |
 
 The state memory uses 36% of its macro bits, because 14-bit words sit in fakeram7_2048x39 macros, and the flow's macro set forces this. Of the nine ASAP7 fakeram7 macros only the 2048x39 is deep. The 64-word and 256-word macros that waste fewer bits would need 103,680 or 25,920 instances instead of 3,264, each with its halo. Packing two words into one row would make every write a read-modify-write, because the macros have no write mask. A 2048x14 macro at the platform's 0.042 um^2 per bit would take 1,204 um^2 instead of 3,354 um^2, saving 7.0 of the 11.0 mm^2 of state-memory macros (64%). The fakeram Liberty files give every macro the same 128.9 uW of leakage whatever its size, so the model puts the state memory at 420.7 mW in either case. A real array, whose leakage follows its bit count, would save the same 64%.
 
@@ -167,32 +168,30 @@ The state memory uses 36% of its macro bits, because 14-bit words sit in fakeram
 
 Each line gives an issue and its reason. Top-level scenarios that fail on a detection target are marked strict expected failures in `dv/tests/top/test_top.py`, so that they stay in the suite without failing CI, and a scenario that starts to pass fails CI until its mark and its line here are removed. A crash, an assertion or the cycle watchdog still fails them. The scenario figures below come from a run of every short top-level scenario on this release's RTL (`python3 -m pytest dv/tests/top -m "not long"`), whose records, triggers and trials equal the model's.
 
-1. The sensitivity grids miss on this release's RTL (`make test-long`). Narrow first, the mean is 0.920 and the lowest 0.777, with no pulse below 0.75, but 3 of 38 pulses are reported outside one trial or one sample and so have no matching trigger (the estimate, known issues 7 and 9). Shuffled, the mean is 0.864 with 3 pulses below 0.75 and 7 off or without a matching trigger, because pulses merge into the cluster of an earlier bright or wide pulse (next issue). Every trigger of both runs came within 35.5 spectra of its cluster's peak.
-2. The block needs ordered pulses. A pulse that follows a bright or wide pulse of the same beam within about 32 samples of the coarse resolution that found it is merged into that pulse's cluster and gets no record or trigger of its own, because the widest box keeps crossing THRESH.CAND over a widening DM span after the pulse has passed. The peak finder's test against the previous step clears the narrow-first case in the model but not the shuffled ones, because some trial of the wide DM span still meets its previous step. A fix must act over the whole DM span.
-3. test_pulses_full_rate: three of 16 pulses are reported 1.15 to 1.33 trials off in DM at x4 and their triggers match no pulse (one before this release). No spectrum is dropped and the largest trigger latency is 20.9 rounds.
-4. test_dm0_burst_on_pulse: two of eight pulses (beams 2 and 3, width 2) are reported 1.06 trials off in DM at x1, and their triggers match no pulse. No record falls at DM 0.
-5. test_decimation_boundary: the second width-96 pulse is reported 7.7 trials off at x4 and has no matching trigger, and three of the eight pulses reach only 0.52 to 0.68 of the float64 optimum (the others 0.78 to 1.03). Wide low-DM pulses lose most of this to three roundings that zero-DM subtraction does not cancel (doc/verification.rst, Loss attribution). Carrying the rounding error along the channels raised these pulses to 0.88 to 1.05 on the RTL and was withdrawn, because the rounding noise of low-DM trials then cancelled almost completely and test_dma_ring_and_errors reported a width-2 pulse at trial 16 of the 31-sample plan for a delay of 20 samples. The boundary test's search window of the pulse width plus 64 spectra also reaches the next pulse 120 rounds later.
-6. test_gaps_and_restart, which passed in the previous release, now fails: one of 19 pulses (beam 2, delay 10.3, width 12) is reported 5.85 trials off in DM at x2. It came with this release's changes to the DM estimate, the peak finder's test over time and the matched filter's S/N, and which of them moved it was not isolated.
-7. test_repeat_pulse: the first width-8 pulse is reported 2 trials off in DM, and both width-16 pulses 3 trials off and 3 samples early, at x1, the only resolution the scenario enables. The run of adjacent trials is taken within one step, so it cannot follow a ridge that is diagonal in trial and round (review finding ER-2). The pulses of a pair end 96 spectra apart, because at 64 their threshold crossings came within LINK_T rounds and the specified clustering merged them into one event.
-8. The clustering cannot separate two bursts at one DM whose threshold crossings come within LINK_T rounds of each other. A second burst that joins a cluster after it has triggered raises no trigger (review finding ER-5, test_estimate_review.test_second_burst_at_one_dm), which breaks the requirement that a trigger follows each threshold crossing.
-9. The review of the DM estimate rule found faults that are open, each with a strict expected-failure test in dv/model/tests/test_estimate_review.py: a noisy flat ridge gives its highest point the shortest run (ER-1, trial 40 for a ridge centred on 44), a diagonal ridge moves the centre by up to 2 trials (ER-2), the ends of the trial range pull the centre inward (ER-3, 125 for trial 127, and trial 4 at x16 for a DM-0 burst), equal values give a one-sided run (ER-4, 98 for 100), a cluster that links two events reports one event's position with the other's S/N (ER-6, LC-4) and a passed-over coarser member is forgotten when the peak rises (ER-7, LC-3).
-10. Where a plan's trials are closer than one sample of delay (the 31-sample plan of the shorter scenarios), the accuracy check takes one sample of delay as the trial, because no plan resolves DM more finely than its sample.
-11. SEED and FACTOR leave out the decimator's rounding, so the block reports the S/N of low-DM boxes at x2 and coarser about 6% high (14% for the wide boundary pulses), and during its warm-up of 2^NORM_CTRL.SHIFT spectra after a blank the normalizer does not clip, so RFI in that time enters its statistics in full. A wide low-DM pulse has two S/N peaks after zero-DM subtraction, at its leading and trailing edges, and TRIG_HOLD = 16 is shorter than the gap between them, so the trigger can report the leading edge.
-12. The trigger latency check runs from the cluster's peak, not from the first threshold crossing. A wide dispersed pulse crosses the threshold up to about 100 spectra before its trigger while it is still arriving (an analysis of the model, not a test).
-13. The top level simulates at 19,400 cycles per CPU second (previous release, plain build), short of the 50,000 aim. `make test` now builds with coverage, which simulates 3% to 35% slower and needs about 2.8 times the memory per build, so test_sim_speed in `make test` reports less than the plain build.
-14. The whole chip has no timing figure on this release's RTL. Its synthesis (`make synth`) was started on the RTL before this release's detection changes and had not finished its technology mapping of the flattened top after more than three hours on the shared machine when this release was cut. The previous release's two runs missed 1,667 ps before placement (figures above); their worst path, a 64-bit carry chain from DMA_CTRL.LOG2 to m_axi_awaddr, has since been removed by ORing the slot offset into the aligned base, the clusterer's decoded-state nets into its slots (-273 ps there) now start at flops, and the engine's issue path (-251 ps there) issues from a registered head window, each met in unit synthesis (table above). The chip-level figure therefore stays a miss.
-15. `make pnr` does not pass. Of the 13 units, ovf_trigger (this release), ovf_regs, ovf_norm_requant, ovf_norm_stats and ovf_ingest (previous release, RTL unchanged) are laid out clean at WC and BC. ovf_peak's RTL changed and its new layout was stopped. ovf_decimator routed with 0 DRC in the previous release but missed BC hold by 4.77 ps, and its second attempt with a 20 ps hold margin was stopped in detailed routing. ovf_dma now meets hold after clock tree synthesis with the buffers it needs (2,638 hold buffers up to the 20 ps margin, 11,884 instances after global routing, WC setup +299.67 ps and hold +22.71 ps there) and was still in detailed routing when this release was cut. ovf_state_mem has a denser core (102,754 um^2) whose run was stopped in clock tree synthesis. ovf_rfi (45,479 cells) and ovf_cluster (about 55,000) were not run, because their router memory is estimated at 18 to 22 GB, and the measurement of router memory against threads is incomplete. ovf_dd_engine and ovf_mf are now laid out as the modules of their hierarchy, of which three of ovf_dd_engine's were synthesized and none laid out, and the glue of their own top modules would stay outside layout. These are first attempts for the sub-blocks, ovf_rfi and ovf_cluster, and second attempts for ovf_decimator and ovf_dma.
-16. Power with top-level activity is reported in the table above from the previous release's layouts and dump for units whose RTL has not changed since, and from this release's dump for ovf_trigger (0.086 mW, as before). ovf_decimator's figure is of its layout with the BC hold miss, at N_CHAN = 128 while the dump is of the test size, so its flops of the second half of the channels get no activity from the dump. Units without a layout have no power figure.
-17. The gate-level test has not run to its end on any netlist. Its test-size synthesis of `ovf_top` with the hierarchy kept ran for 2 hours 50 minutes on the shared machine without finishing its mapping and was stopped to give the CI run the machine, so no netlist of this release exists. `make gls-sim GLS_ARGS=--verilator` now runs the whole test in Verilator after the Icarus X check at reset; it was tried on the ovf_regs netlist only (its unit tests, 8 of 9 passing; test_counters reads a register that synthesis removed), and Verilator's memory for the 1.07 million-cell top is estimated at about 20 GB from that run. The previous release's netlist passed the X check at reset in Icarus.
-18. Before placement the state memory meets 1,667 ps with 46 ps to spare, on the input path from eng_sm_wr_addr to sm_rd_stall, and ovf_rfi's buffer RAM address net drives 17 macros with a 1.18 ns slew, which will likely need a request stage after placement.
-19. The decimator's worst path (68 ps of slack) is an input-to-output path from nrq_epoch through nrq_ready to rtq_ready. A registered ready or a skid buffer would remove it.
-20. The state-memory stall bound is proved at two lanes; at four lanes abc pdr gave no result in 8 minutes, so there the bound is checked only in simulation (`a_stall_bounded`). That the bank proof justifies the slots proof's bank contract is argued in the verification plan, not machine-checked. The level FIFO order and hazard scoreboard proofs are bounded at 8 cycles, and their properties are checked without a bound in simulation.
-21. The state memory uses 36% of its macro bits (see above).
-22. The XOR hash spreads 2^k strides without conflict, but 3 x 2^k strides on all four lanes stall 11% to 15% of cycles in the state-memory test.
-23. The DMA's record FIFO (`ovf_ram_fifo`) moves at most one record every two cycles while records wait in its RAM, because a record costs a RAM write and a read. The AXI side takes one record every four cycles, so only the head drop (one record per cycle, ring full or DMA disabled) can fall behind arrivals; every record is still written or counted as dropped exactly once.
-24. The X check of test_reset_release cannot fire in Verilator, which is two-state; the gate-level test in Icarus checks the control outputs from X.
-25. `.ci/run` took 1,886 s on eight cores shared with lower-priority jobs, just over the half-hour aim. Each test now runs once: `make coverage` merges the data that `make test` leaves instead of running the tests again. The mutants take 681 s, including a first run of each row's test on the unmutated tree.
-26. The checker of the RAM wrapper (`ovf_sram_sp_chk`) is armed from its second clock edge rather than the first reset, because `ovf_sram_sp` has no reset. Every bench asserts reset before the first edge.
-27. Each beam's cluster slots sit behind eight per-slot clock gates inside the beam's gate. Clock tree synthesis and the gate-level test have not run on this yet, because ovf_cluster is not laid out and no gate-level netlist of this RTL exists.
-28. ovf_peak grew from about 615 to 2,402 cells at the test size (4,728 cells and 10 macros at the chip size) for its 17-trial window and the previous step's S/N, and its window shifts 272 bits every trial, whose power is not measured. The previous-S/N RAMs are not reset; the specification relies on every stream running a blanked step before its first live one.
-29. The targeted faults of `dv/mutants/targeted.tsv` were not run again in this release. Their COCOTB_TEST_FILTER matches every test whose name contains it, so a filter can select more than its named test. `xfail_strict = true` in pytest.ini makes every expected-failure mark strict.
+1. The sensitivity grids miss on this release's RTL (`make test-long`) through the estimate alone. Narrow first, the mean is 0.920 and the lowest 0.777, with no pulse below 0.75, but 2 of 38 pulses are reported outside one trial or one sample and so have no matching trigger. Shuffled, the mean is 0.914 and the lowest 0.792, with no pulse below 0.75 and 2 off. Every trigger came within 35.5 spectra of its cluster's peak. No pulse is merged into an earlier pulse's cluster any more (follower clusters).
+2. test_pulses_full_rate: two of 16 pulses are reported 1.15 and 1.20 trials off in DM at x4 (the second also one sample early), and their triggers match no pulse. The first is a low-DM width-12 pulse whose x1 and x2 points were within one trial but whose x4 member is the estimate; the second is an estimate one step early on a diagonal ridge. No spectrum is dropped.
+3. test_decimation_boundary: the second width-48 and width-96 pulses reach only 0.66 and 0.52 of the float64 optimum (the others 0.77 to 1.03), and the second width-96 pulse, at S/N 7.9 below THRESH.TRIG, has no trigger. Wide low-DM pulses lose this to three roundings that zero-DM subtraction does not cancel (doc/verification.rst, Loss attribution). A second rounding-error carry, built and measured in this release, raised these pulses to 0.84 to 1.01 on the RTL and the narrow-first grid to a mean of 0.971 with no pulse off on the model, but was not taken, because test_beam_sleep_and_wake, which passes, then reports a width-12 pulse 1.28 trials and 2 samples off on a ridge flat within 1%. With it the width-48 pulse's leading edge also needs TRIG_HOLD 20.
+4. test_repeat_pulse: both width-16 pulses are reported 2 and 3 trials off in DM and 3 samples early at x1, the only resolution the scenario enables. Their S/N ridge runs diagonally over trials and rounds and is flat within noise, so noise picks the estimate's step, and the ridge ends span only one sample around it (review finding ER-2, partly fixed). The pulses of a pair end 96 spectra apart.
+5. The review of the estimate and clustering rules left findings open, each listed in doc/design_review.rst: ER-2 (a diagonal ridge still moves the trial by 2 with the peak in its first or last round), ER-6 and R-7 (a cluster that links two events reports one event's position with the other's S/N), ER-7 (a passed-over coarser member is forgotten when the peak rises), R-2 (two maxima of one step within 1/32 merge their runs and report a trial between them), R-3 (a weak second burst whose trial's best box still holds a bright first burst joins the triggered cluster and gets no trigger), R-4 (a burst with a long scattering tail can give a follower with a second trigger and record), R-5 (peaks that keep rising within TRIG_HOLD restart the hold, so the trigger latency has no bound, which breaks the third invariant for such bursts), R-6 (S/N saturated at 65535 over more than 13 trials reports a trial biased low and can split one pulse into two records), R-8 and R-11 (wording of the merged peak's tie and of an early close). ER-2, ER-6 and ER-7 have strict expected-failure model tests; R-2, R-3, R-5 and R-6 have them in dv/model/tests/test_rule_review.py.
+6. Where a plan's trials are closer than one sample of delay (the 31-sample plan of the shorter scenarios), the accuracy check takes one sample of delay as the trial, because no plan resolves DM more finely than its sample.
+7. SEED and FACTOR leave out the decimator's rounding, so the block reports the S/N of low-DM boxes at x2 and coarser about 6% high (14% for the wide boundary pulses); the carry of issue 3 counted it. During its warm-up of 2^NORM_CTRL.SHIFT spectra after a blank the normalizer does not clip, so RFI in that time enters its statistics in full. A wide low-DM pulse has two S/N peaks after zero-DM subtraction, at its leading and trailing edges, and TRIG_HOLD = 16 is shorter than the gap between them, so the trigger can report the leading edge.
+8. The trigger latency check runs from the cluster's peak, not from the first threshold crossing. A wide dispersed pulse crosses the threshold up to about 100 spectra before its trigger while it is still arriving (an analysis of the model, not a test).
+9. The top level simulates at 19,400 cycles per CPU second (an earlier release, plain build), short of the 50,000 aim. `make test` builds with coverage, which simulates 3% to 35% slower and needs about 2.8 times the memory per build, so test_sim_speed in `make test` reports less than the plain build.
+10. The whole chip has no timing figure. Both runs of this release started at its beginning, on the RTL before its peak finder and clustering changes: `make synth` with the top flattened was still in technology mapping of the flat top after more than two hours of it (three hours and twenty minutes in all), and a second attempt that keeps the hierarchy (`make synth SYNTH_HIERARCHICAL=1`), so that ABC maps module by module, had mapped every unit but the state memory and the top when this release was cut. Every unit meets 1,667 ps in its own chip-size synthesis, ovf_peak and ovf_cluster on this release's RTL (table above). The previous release's runs missed with -374.57 and -536.72 ps on a 64-bit carry chain from DMA_CTRL.LOG2 to m_axi_awaddr, which has since been removed, and the widest nets left inside units are listed in issue 14. This is the second attempt on the chip figure and stays a miss.
+11. `make pnr` does not pass. Of the 13 units, ovf_dma and ovf_trigger (this release), and ovf_regs, ovf_norm_requant, ovf_norm_stats and ovf_ingest (previous release, RTL unchanged), are laid out clean at WC and BC. ovf_dma's second attempt routed clean once hold repair was given the buffers it needs (2,638 hold buffers after clock tree synthesis). ovf_peak's new RTL, ovf_decimator's third attempt (20 ps hold margin, 4.2 to 6.3 GB at two router threads) and ovf_state_mem's second attempt were in detailed routing when this release was cut (table above). ovf_state_mem ran with the default port clock latency of 60 ps against clock insertion delays of 536 to 820 ps, so hold repair added 4,171 buffers after clock tree synthesis and 1,330 after global routing, and global routing ended at -50.1 ps of WC setup slack (TNS -696.6 ps); a port latency of its own (about 600 ps) is the next attempt. ovf_rfi and ovf_cluster were not run, because the router series on ovf_regs puts each at about 17 GB on one thread, which needs the machine to itself. The sub-blocks of ovf_dd_engine and ovf_mf were not laid out, and the glue of their own top modules would stay outside layout.
+12. Power with top-level activity is reported for ovf_dma and ovf_trigger from this release's dump and layouts, and for five more units from the previous release's layouts and dump, whose RTL has not changed since (ovf_peak's row is of earlier RTL). ovf_decimator's figure is of its previous layout with the BC hold miss, at N_CHAN = 128 while the dump is of the test size, so its flops of the second half of the channels get no activity from the dump. ovf_state_mem, ovf_rfi, ovf_cluster, ovf_dd_engine and ovf_mf have no layout and so no power figure, and the sum leaves out the state memory's macros, which the Liberty models put at 420.7 mW of leakage alone.
+13. The gate-level test has not run to its end. The test-size synthesis of `ovf_top` with the hierarchy kept finished in this release for the first time (3 h 14 min on the shared machine, on the RTL before the peak finder and clustering changes), and the Icarus run from X on its netlist (`make gls`) had not reached the end of reset when this release was cut. Verilator needs about 20 kB per cell, about 20 GB for the 1.07 million-cell top in one build, so `make gls-sim GLS_ARGS=--verilator` now builds every module above 100,000 primitives as its own library at -O0; this was tried on unit netlists only (ovf_regs 8 of 9 tests, as its flat build; test_counters reads a register that synthesis removed). The previous release's netlist passed the X check at reset in Icarus.
+14. Before placement the state memory meets 1,667 ps with 46 ps to spare, on the input path from eng_sm_wr_addr to sm_rd_stall, and ovf_rfi's buffer RAM address net drives 17 macros with a 1.18 ns slew, which will likely need a request stage after placement. In ovf_dd_engine the widest nets after chip-size unit synthesis are the row FIFO's read pointer (2,421 loads behind 269 buffers, 10 deep), the issue queue's read pointer (1,327 to 1,678 loads) and the sm_rd_stall input (1,565 loads), the likeliest misses of a whole-chip run.
+15. The decimator's worst path (68 ps of slack) is an input-to-output path from nrq_epoch through nrq_ready to rtq_ready, and dec_time is also combinational from its inputs. A registered ready or a skid buffer would remove them.
+16. The state-memory stall bound is proved at two lanes; at four lanes abc pdr gave no result in 8 minutes, so there the bound is checked only in simulation (`a_stall_bounded`). That the bank proof justifies the slots proof's bank contract is argued in the verification plan, not machine-checked. The level FIFO order and hazard scoreboard proofs are bounded at 8 cycles, and their properties are checked without a bound in simulation.
+17. The state memory uses 36% of its macro bits (see above).
+18. The XOR hash spreads 2^k strides without conflict, but 3 x 2^k strides on all four lanes stall 11% to 15% of cycles in the state-memory test.
+19. The DMA's record FIFO (`ovf_ram_fifo`) moves at most one record every two cycles while records wait in its RAM, because a record costs a RAM write and a read. The AXI side takes one record every four cycles, so only the head drop (one record per cycle, ring full or DMA disabled) can fall behind arrivals; every record is still written or counted as dropped exactly once.
+20. The X check of test_reset_release cannot fire in Verilator, which is two-state; the gate-level test in Icarus checks the control outputs from X.
+21. `.ci/run` took 2,087 s on eight cores shared with three layouts and three syntheses, past the half-hour aim. Each test runs once: `make coverage` merges the data that `make test` leaves instead of running the tests again. The mutants take 947 s, including a first run of each row's test on the unmutated tree.
+22. The checker of the RAM wrapper (`ovf_sram_sp_chk`) is armed from its second clock edge rather than the first reset, because `ovf_sram_sp` has no reset. Every bench asserts reset before the first edge.
+23. Each beam's cluster slots sit behind eight per-slot clock gates inside the beam's gate. Clock tree synthesis and the gate-level test have not run on this yet, because ovf_cluster is not laid out and the gate-level test has not reached it.
+24. ovf_peak grew from about 615 to 2,402 cells at the test size for its window and the previous step's S/N, and its window now holds 25 trials (RUN_REACH 12), shifting every trial, whose power is not measured. The previous-S/N RAMs are not reset; the specification relies on every stream running a blanked step before its first live one. ovf_cluster.v now holds about 640 lines of declarations and logic, past the house style's split at about 600.
+25. The targeted faults of `dv/mutants/targeted.tsv` were not run again in this release, except T07 and T08 on the clusterer. Their COCOTB_TEST_FILTER matches every test whose name contains it, so a filter can select more than its named test. `xfail_strict = true` in pytest.ini makes every expected-failure mark strict.
+26. The follower clusters add records: two more in the narrow-first grid and three in the shuffled one on the model, and a bright burst with a long tail can give a second record (R-4).
+27. A wide pulse found at x4 can give several records, breaking one record per event: the second width-96 pulse of test_decimation_boundary gave four on the RTL before this release's clustering changes, because LINK_DELAY = 8 base samples spans only two x4 trials while its points lie 3 to 5 x4 trials apart along its ridge. It was not measured again on this release's RTL, whose accuracy check now takes the record that spans the pulse's delay.
