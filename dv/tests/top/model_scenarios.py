@@ -36,7 +36,7 @@ import ovf_detect_scenarios as scenarios                                 # noqa:
 from ovf_top_bench import (LINK_DELAY, Bench, boundary_scenario,       # noqa: E402
                            burst_scenario, completing_round, config_for, event_near,
                            live_round, next_arrivals, noise_rounds, pulse_matches,
-                           pulse_scenario)
+                           pulse_scenario, reported_point)
 from ovfmodel import search                                              # noqa: E402
 from ovfmodel.consts import R, TEST_SIZE                                 # noqa: E402
 from ovfmodel.frontend import Config                                     # noqa: E402
@@ -230,20 +230,6 @@ LONG = {"test_sensitivity_grid", "test_sensitivity_grid_shuffled"}
 # ============================================================================
 # Scoring
 # ============================================================================
-def reported_point(model, pulse, trial_scale, slack, limit):
-    """The record or trigger that check_accuracy judges for the pulse."""
-    found = [r for r in model.records if event_near(r, pulse, slack)
-             and (limit is None or r.time < limit)]
-    target = pulse.dm_delay / trial_scale
-    spanning = [r for r in found
-                if r.delay_min - LINK_DELAY <= target <= r.delay_max + LINK_DELAY]
-    found = spanning or found
-    if not found:
-        found = [t for t in model.triggers if event_near(t, pulse, slack)
-                 and (limit is None or t.time < limit)]
-    return max(found, key=lambda r: r.snr, default=None)
-
-
 def first_trigger(scenario, pulse):
     """(trigger, latency in input rounds) of the first matching model trigger."""
     feed = scenario.feed

@@ -357,18 +357,7 @@ class Bench:
         wrong = []
         for pulse in pulses:
             limit = until.get(id(pulse)) if until else None
-            found = [r for r in self.model.records if event_near(r, pulse, slack)
-                     and (limit is None or r.time < limit)]
-            # Where pulses of one beam end together, take the cluster that spans this one.
-            # DELAY_MIN and DELAY_MAX count base-resolution trials (d x 2^res), not samples.
-            target = pulse.dm_delay / trial_scale
-            spanning = [r for r in found
-                        if r.delay_min - LINK_DELAY <= target <= r.delay_max + LINK_DELAY]
-            found = spanning or found
-            if not found:
-                found = [t for t in self.model.triggers if event_near(t, pulse, slack)
-                         and (limit is None or t.time < limit)]
-            best = max(found, key=lambda r: r.snr, default=None)
+            best = reported_point(self.model, pulse, trial_scale, slack, limit)
             if best is None:
                 wrong.append((pulse, "no record or trigger"))
                 continue
@@ -466,6 +455,27 @@ def next_arrivals(pulses, n_rounds):
                  if other.beam == pulse.beam and other.t_end > pulse.t_end]
         limits[id(pulse)] = min(later, default=n_rounds)
     return limits
+
+
+def reported_point(model, pulse, trial_scale, slack=48, limit=None):
+    """The record or trigger of the model that stands for the pulse, or None.
+
+    It is the record of the pulse's beam and time with the highest S/N, or the
+    trigger where no record has closed. limit is a time from which no record or
+    trigger belongs to the pulse.
+    """
+    found = [r for r in model.records if event_near(r, pulse, slack)
+             and (limit is None or r.time < limit)]
+    # Where pulses of one beam end together, take the cluster that spans this one.
+    # DELAY_MIN and DELAY_MAX count base-resolution trials (d x 2^res), not samples.
+    target = pulse.dm_delay / trial_scale
+    spanning = [r for r in found
+                if r.delay_min - LINK_DELAY <= target <= r.delay_max + LINK_DELAY]
+    found = spanning or found
+    if not found:
+        found = [t for t in model.triggers if event_near(t, pulse, slack)
+                 and (limit is None or t.time < limit)]
+    return max(found, key=lambda r: r.snr, default=None)
 
 
 def event_near(event, pulse, slack=48):
