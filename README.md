@@ -105,7 +105,7 @@ Every figure below names the make target or test that measured it. Targets are t
 | targeted faults in logic added after the mutant draw (information, outside the drawn 30) |  | T07 and T08 (clusterer) killed in this release; the other six were killed in the previous release and not run again | `scripts/run_mutants.py --table dv/mutants/targeted.tsv --id <row>` |
 | unit timing at 1,667 ps, slow corner, chip size | no negative slack | every unit meets, tightest ovf_state_mem with 46 ps (table below); ovf_peak and ovf_cluster measured again on this release's RTL | `make synth TOP=<unit> FILELIST=<its file list>` |
 | whole-chip synthesis | no negative slack | not measured: the flat run and a run with the hierarchy kept, both on the RTL before this release's peak finder and clustering changes, had not finished technology mapping when this release was cut (known issue 10); every unit meets in its own chip-size synthesis | `make synth`, `make synth SYNTH_HIERARCHICAL=1` |
-| layout at the test size, or at a reduced size past 40,000 cells | every unit routed, clean | 6 of 13 units clean at WC and BC with 0 DRC (ovf_dma and ovf_trigger in this release, four in the previous one with their RTL unchanged); ovf_peak, ovf_decimator and ovf_state_mem in detailed routing when this release was cut, ovf_rfi, ovf_cluster and the sub-blocks of ovf_dd_engine and ovf_mf not run (table below, known issue 11) | `make pnr-<unit>` |
+| layout at the test size, or at a reduced size past 40,000 cells | every unit routed, clean | 6 of 13 units clean at WC and BC with 0 DRC (ovf_dma and ovf_trigger in this release, four in the previous one with their RTL unchanged); ovf_peak and ovf_decimator in detailed routing when this release was cut, ovf_state_mem killed in detailed routing for memory, ovf_rfi, ovf_cluster and the sub-blocks of ovf_dd_engine and ovf_mf not run (table below, known issue 11) | `make pnr-<unit>` |
 | power, WC, activity of test_pulses_full_rate from 0 to 2,700.5 us | reported | 45.995 mW over the eight units laid out (table below): ovf_dma 19.185 and ovf_trigger 0.086 mW from this release's dump and layouts, the others from the previous release's; the state memory and four other units have no layout (known issue 12) | `make power-activity`, `make power POWER_UNITS="<units>"` |
 | gate-level test from X | control outputs known after reset, one top-level test on the netlist | not run to its end: the test-size netlist of the RTL before this release's detection changes was synthesized (3 h 14 min), and its Icarus run had not left reset when this release was cut (known issue 13); the previous release's netlist passed the X check at reset in Icarus | `make gls` |
 | macro memory at the chip size | reported | 278.4 Mbit in 3,809 fakeram macros, of which 3,321 fakeram7_2048x39 | `make synth` |
@@ -140,7 +140,7 @@ Layout gave the following (`make pnr-<unit>`, 1,667 ps, slack in ps, cell counts
 | ovf_peak | test | 2,402 after synthesis (previous RTL) |  |  |  |  | this release's RTL (25-trial window, run ends) in detailed routing when this release was cut, 563 violations 80% into its first pass; the RTL before the previous release (1,129 cells) was clean |
 | ovf_decimator | layout | 20,390 | 3,663 | 34.8 / 57.7 | 327.5 / -4.8 | 0 | routed in the previous release with BC hold missed by 4.77 ps (TNS -102 ps); the third attempt, with a 20 ps hold margin and test_en held by case analysis, resumed at detailed routing (2,168 violations 80% into its first pass, 6.3 GB at two threads) when this release was cut |
 | ovf_dma | test | 11,200 | 2,261 | 319.2 / 47.1 | 737.9 / 20.9 | 0 | clean (this release, second attempt, with the hold buffers it needs; detailed routing 2.5 h at three threads, 4.1 GB) |
-| ovf_state_mem | layout | 17,405 after synthesis |  | -50.1 / 20.0 after global routing |  |  | second attempt on the denser core (102,754 um^2): 4,171 hold buffers after clock tree synthesis and 1,330 after global routing at the default port latency of 60 ps (insertion delays 536 to 820 ps), WC setup -50.1 ps (TNS -696.6 ps) after global routing; in detailed routing when this release was cut |
+| ovf_state_mem | layout | 17,405 after synthesis |  | -50.1 / 20.0 after global routing |  |  | second attempt on the denser core (102,754 um^2): 4,171 hold buffers after clock tree synthesis and 1,330 after global routing at the default port latency of 60 ps (insertion delays 536 to 820 ps), WC setup -50.1 ps (TNS -696.6 ps) after global routing; detailed routing was killed by the machine's out-of-memory handler at 7.3 GB, 12 minutes into its first pass, while the CI run and the gate-level compile ran beside it |
 | ovf_rfi | test | 45,236 after synthesis |  |  |  |  | not run: about 17 GB at one router thread from the thread series on ovf_regs |
 | ovf_cluster | layout | 43,149 after synthesis (RTL before the joining rules) |  |  |  |  | not run: about 17 GB at one router thread from the thread series on ovf_regs |
 | ovf_dd_engine | sub-blocks | 93,535 whole |  |  |  |  | laid out as the modules of its hierarchy (`make pnr-sub-ovf_dd_engine`); synthesized so far: ovf_dd_jobbuf 12,238, ovf_dd_bank_fifo 17,931, ovf_dd_plan 1,908 cells with 16 macros; none laid out |
@@ -178,7 +178,7 @@ Each line gives an issue and its reason. Top-level scenarios that fail on a dete
 8. The trigger latency check runs from the cluster's peak, not from the first threshold crossing. A wide dispersed pulse crosses the threshold up to about 100 spectra before its trigger while it is still arriving (an analysis of the model, not a test).
 9. The top level simulates at 19,400 cycles per CPU second (an earlier release, plain build), short of the 50,000 aim. `make test` builds with coverage, which simulates 3% to 35% slower and needs about 2.8 times the memory per build, so test_sim_speed in `make test` reports less than the plain build.
 10. The whole chip has no timing figure. Both runs of this release started at its beginning, on the RTL before its peak finder and clustering changes: `make synth` with the top flattened was still in technology mapping of the flat top after more than two hours of it (three hours and twenty minutes in all), and a second attempt that keeps the hierarchy (`make synth SYNTH_HIERARCHICAL=1`), so that ABC maps module by module, had mapped every unit but the state memory and the top when this release was cut. Every unit meets 1,667 ps in its own chip-size synthesis, ovf_peak and ovf_cluster on this release's RTL (table above). The previous release's runs missed with -374.57 and -536.72 ps on a 64-bit carry chain from DMA_CTRL.LOG2 to m_axi_awaddr, which has since been removed, and the widest nets left inside units are listed in issue 14. This is the second attempt on the chip figure and stays a miss.
-11. `make pnr` does not pass. Of the 13 units, ovf_dma and ovf_trigger (this release), and ovf_regs, ovf_norm_requant, ovf_norm_stats and ovf_ingest (previous release, RTL unchanged), are laid out clean at WC and BC. ovf_dma's second attempt routed clean once hold repair was given the buffers it needs (2,638 hold buffers after clock tree synthesis). ovf_peak's new RTL, ovf_decimator's third attempt (20 ps hold margin, 4.2 to 6.3 GB at two router threads) and ovf_state_mem's second attempt were in detailed routing when this release was cut (table above). ovf_state_mem ran with the default port clock latency of 60 ps against clock insertion delays of 536 to 820 ps, so hold repair added 4,171 buffers after clock tree synthesis and 1,330 after global routing, and global routing ended at -50.1 ps of WC setup slack (TNS -696.6 ps); a port latency of its own (about 600 ps) is the next attempt. ovf_rfi and ovf_cluster were not run, because the router series on ovf_regs puts each at about 17 GB on one thread, which needs the machine to itself. The sub-blocks of ovf_dd_engine and ovf_mf were not laid out, and the glue of their own top modules would stay outside layout.
+11. `make pnr` does not pass. Of the 13 units, ovf_dma and ovf_trigger (this release), and ovf_regs, ovf_norm_requant, ovf_norm_stats and ovf_ingest (previous release, RTL unchanged), are laid out clean at WC and BC. ovf_dma's second attempt routed clean once hold repair was given the buffers it needs (2,638 hold buffers after clock tree synthesis). ovf_peak's new RTL and ovf_decimator's third attempt (20 ps hold margin, 4.2 to 6.3 GB at two router threads) were in detailed routing when this release was cut, and ovf_state_mem's second attempt was killed in detailed routing by the machine's out-of-memory handler at 7.3 GB (table above). ovf_state_mem ran with the default port clock latency of 60 ps against clock insertion delays of 536 to 820 ps, so hold repair added 4,171 buffers after clock tree synthesis and 1,330 after global routing, and global routing ended at -50.1 ps of WC setup slack (TNS -696.6 ps); a port latency of its own (about 600 ps) is the next attempt. ovf_rfi and ovf_cluster were not run, because the router series on ovf_regs puts each at about 17 GB on one thread, which needs the machine to itself. The sub-blocks of ovf_dd_engine and ovf_mf were not laid out, and the glue of their own top modules would stay outside layout.
 12. Power with top-level activity is reported for ovf_dma and ovf_trigger from this release's dump and layouts, and for five more units from the previous release's layouts and dump, whose RTL has not changed since (ovf_peak's row is of earlier RTL). ovf_decimator's figure is of its previous layout with the BC hold miss, at N_CHAN = 128 while the dump is of the test size, so its flops of the second half of the channels get no activity from the dump. ovf_state_mem, ovf_rfi, ovf_cluster, ovf_dd_engine and ovf_mf have no layout and so no power figure, and the sum leaves out the state memory's macros, which the Liberty models put at 420.7 mW of leakage alone.
 13. The gate-level test has not run to its end. The test-size synthesis of `ovf_top` with the hierarchy kept finished in this release for the first time (3 h 14 min on the shared machine, on the RTL before the peak finder and clustering changes), and the Icarus run from X on its netlist (`make gls`) had not reached the end of reset when this release was cut. Verilator needs about 20 kB per cell, about 20 GB for the 1.07 million-cell top in one build, so `make gls-sim GLS_ARGS=--verilator` now builds every module above 100,000 primitives as its own library at -O0; this was tried on unit netlists only (ovf_regs 8 of 9 tests, as its flat build; test_counters reads a register that synthesis removed). The previous release's netlist passed the X check at reset in Icarus.
 14. Before placement the state memory meets 1,667 ps with 46 ps to spare, on the input path from eng_sm_wr_addr to sm_rd_stall, and ovf_rfi's buffer RAM address net drives 17 macros with a 1.18 ns slew, which will likely need a request stage after placement. In ovf_dd_engine the widest nets after chip-size unit synthesis are the row FIFO's read pointer (2,421 loads behind 269 buffers, 10 deep), the issue queue's read pointer (1,327 to 1,678 loads) and the sm_rd_stall input (1,565 loads), the likeliest misses of a whole-chip run.
