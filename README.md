@@ -107,7 +107,7 @@ Every figure below names the make target or test that measured it. Targets are t
 | whole-chip synthesis | no negative slack | not measured: the flat run and a run with the hierarchy kept, both on the RTL before this release's peak finder and clustering changes, had not finished technology mapping when this release was cut (known issue 10); every unit meets in its own chip-size synthesis | `make synth`, `make synth SYNTH_HIERARCHICAL=1` |
 | layout at the test size, or at a reduced size past 40,000 cells | every unit routed, clean | 6 of 13 units clean at WC and BC with 0 DRC (ovf_dma and ovf_trigger in this release, four in the previous one with their RTL unchanged); ovf_peak and ovf_decimator in detailed routing when this release was cut, ovf_state_mem killed in detailed routing for memory, ovf_rfi, ovf_cluster and the sub-blocks of ovf_dd_engine and ovf_mf not run (table below, known issue 11) | `make pnr-<unit>` |
 | power, WC, activity of test_pulses_full_rate from 0 to 2,700.5 us | reported | 45.995 mW over the eight units laid out (table below): ovf_dma 19.185 and ovf_trigger 0.086 mW from this release's dump and layouts, the others from the previous release's; the state memory and four other units have no layout (known issue 12) | `make power-activity`, `make power POWER_UNITS="<units>"` |
-| gate-level test from X | control outputs known after reset, one top-level test on the netlist | not run to its end: the test-size netlist of the RTL before this release's detection changes was synthesized (3 h 14 min), and its Icarus run had not left reset when this release was cut (known issue 13); the previous release's netlist passed the X check at reset in Icarus | `make gls` |
+| gate-level test from X | control outputs known after reset, one top-level test on the netlist | X check passed in Icarus: started from X, every control output (trig_valid, irq, pready, pslverr, s_axis_tready, m_axi_awvalid, m_axi_wvalid, m_axi_bready) was known after reset, on the test-size netlist of the RTL before this release's peak finder and clustering changes (synthesis 3 h 14 min); the register accesses and spectra of the same test were still running in Icarus when this release was cut (known issue 13) | `make gls` |
 | macro memory at the chip size | reported | 278.4 Mbit in 3,809 fakeram macros, of which 3,321 fakeram7_2048x39 | `make synth` |
 
 Unit synthesis at the chip size gave the following (`make synth TOP=<unit> FILELIST=<its file list>`, before placement, slow corner, data pins only, macros included in the area), every unit on the RTL of this release. In ovf_dd_engine the issue queue's worst register path now has 368 ps of slack over 24 gates (157 ps over 30 gates before its head window), and the unit's worst path (52 ps) runs from the level FIFO's read index through the plan-error drop to the error event. In ovf_cluster no select or strobe decoded from the state drives the slots any more; the widest nets left are the beam view and the emission select read from the slots (235 to 313 loads). ovf_mf picks its best width on ten numerator-by-factor products and multiplies once by the reciprocal sigma, which took it from 347,021 cells (123 ps) to 328,579 (136 ps) and from 94 to 78 multiplier slices at the test size. ovf_peak holds the previous step's S/N of every stream and trial in two RAMs (10 macros at the chip size), and its window grew from 17 to 25 trials for the run of 12 trials on each side (4,728 cells and 427 ps before). ovf_cluster grew from 55,283 cells (286 ps) for the joining rules and the ridge ends of each slot.
@@ -180,7 +180,7 @@ Each line gives an issue and its reason. Top-level scenarios that fail on a dete
 10. The whole chip has no timing figure. Both runs of this release started at its beginning, on the RTL before its peak finder and clustering changes: `make synth` with the top flattened was still in technology mapping of the flat top after more than two hours of it (three hours and twenty minutes in all), and a second attempt that keeps the hierarchy (`make synth SYNTH_HIERARCHICAL=1`), so that ABC maps module by module, had mapped every unit but the state memory and the top when this release was cut. Every unit meets 1,667 ps in its own chip-size synthesis, ovf_peak and ovf_cluster on this release's RTL (table above). The previous release's runs missed with -374.57 and -536.72 ps on a 64-bit carry chain from DMA_CTRL.LOG2 to m_axi_awaddr, which has since been removed, and the widest nets left inside units are listed in issue 14. This is the second attempt on the chip figure and stays a miss.
 11. `make pnr` does not pass. Of the 13 units, ovf_dma and ovf_trigger (this release), and ovf_regs, ovf_norm_requant, ovf_norm_stats and ovf_ingest (previous release, RTL unchanged), are laid out clean at WC and BC. ovf_dma's second attempt routed clean once hold repair was given the buffers it needs (2,638 hold buffers after clock tree synthesis). ovf_peak's new RTL and ovf_decimator's third attempt (20 ps hold margin, 4.2 to 6.3 GB at two router threads) were in detailed routing when this release was cut, and ovf_state_mem's second attempt was killed in detailed routing by the machine's out-of-memory handler at 7.3 GB (table above). ovf_state_mem ran with the default port clock latency of 60 ps against clock insertion delays of 536 to 820 ps, so hold repair added 4,171 buffers after clock tree synthesis and 1,330 after global routing, and global routing ended at -50.1 ps of WC setup slack (TNS -696.6 ps); a port latency of its own (about 600 ps) is the next attempt. ovf_rfi and ovf_cluster were not run, because the router series on ovf_regs puts each at about 17 GB on one thread, which needs the machine to itself. The sub-blocks of ovf_dd_engine and ovf_mf were not laid out, and the glue of their own top modules would stay outside layout.
 12. Power with top-level activity is reported for ovf_dma and ovf_trigger from this release's dump and layouts, and for five more units from the previous release's layouts and dump, whose RTL has not changed since (ovf_peak's row is of earlier RTL). ovf_decimator's figure is of its previous layout with the BC hold miss, at N_CHAN = 128 while the dump is of the test size, so its flops of the second half of the channels get no activity from the dump. ovf_state_mem, ovf_rfi, ovf_cluster, ovf_dd_engine and ovf_mf have no layout and so no power figure, and the sum leaves out the state memory's macros, which the Liberty models put at 420.7 mW of leakage alone.
-13. The gate-level test has not run to its end. The test-size synthesis of `ovf_top` with the hierarchy kept finished in this release for the first time (3 h 14 min on the shared machine, on the RTL before the peak finder and clustering changes), and the Icarus run from X on its netlist (`make gls`) had not reached the end of reset when this release was cut. Verilator needs about 20 kB per cell, about 20 GB for the 1.07 million-cell top in one build, so `make gls-sim GLS_ARGS=--verilator` now builds every module above 100,000 primitives as its own library at -O0; this was tried on unit netlists only (ovf_regs 8 of 9 tests, as its flat build; test_counters reads a register that synthesis removed). The previous release's netlist passed the X check at reset in Icarus.
+13. The gate-level test has not run to its end. The test-size synthesis of `ovf_top` with the hierarchy kept finished in this release for the first time (3 h 14 min on the shared machine, on the RTL before the peak finder and clustering changes), and in the Icarus run from X on its netlist (`make gls`) every control output was known after reset; the register accesses and spectra that follow were still running when this release was cut, so the functional part has no result. Verilator needs about 20 kB per cell, about 20 GB for the 1.07 million-cell top in one build, so `make gls-sim GLS_ARGS=--verilator` now builds every module above 100,000 primitives as its own library at -O0; this was tried on unit netlists only (ovf_regs 8 of 9 tests, as its flat build; test_counters reads a register that synthesis removed). 
 14. Before placement the state memory meets 1,667 ps with 46 ps to spare, on the input path from eng_sm_wr_addr to sm_rd_stall, and ovf_rfi's buffer RAM address net drives 17 macros with a 1.18 ns slew, which will likely need a request stage after placement. In ovf_dd_engine the widest nets after chip-size unit synthesis are the row FIFO's read pointer (2,421 loads behind 269 buffers, 10 deep), the issue queue's read pointer (1,327 to 1,678 loads) and the sm_rd_stall input (1,565 loads), the likeliest misses of a whole-chip run.
 15. The decimator's worst path (68 ps of slack) is an input-to-output path from nrq_epoch through nrq_ready to rtq_ready, and dec_time is also combinational from its inputs. A registered ready or a skid buffer would remove them.
 16. The state-memory stall bound is proved at two lanes; at four lanes abc pdr gave no result in 8 minutes, so there the bound is checked only in simulation (`a_stall_bounded`). That the bank proof justifies the slots proof's bank contract is argued in the verification plan, not machine-checked. The level FIFO order and hazard scoreboard proofs are bounded at 8 cycles, and their properties are checked without a bound in simulation.
