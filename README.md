@@ -104,7 +104,7 @@ Every figure below names the make target or test that measured it. Targets are t
 | mutants | every mutant killed or proved equivalent | 27 killed, 1 proved equivalent by eqy, 2 waived with reasons (dv/mutants/waivers.tsv), every row's test first passing on the unmutated tree, 947 s | `make mutants` |
 | targeted faults in logic added after the mutant draw (information, outside the drawn 30) |  | T07 and T08 (clusterer) killed in this release; the other six were killed in the previous release and not run again | `scripts/run_mutants.py --table dv/mutants/targeted.tsv --id <row>` |
 | unit timing at 1,667 ps, slow corner, chip size | no negative slack | every unit meets, tightest ovf_state_mem with 46 ps (table below); ovf_peak and ovf_cluster measured again on this release's RTL | `make synth TOP=<unit> FILELIST=<its file list>` |
-| whole-chip synthesis | no negative slack | not measured: the flat run and a run with the hierarchy kept, both on the RTL before this release's peak finder and clustering changes, had not finished technology mapping when this release was cut (known issue 10); every unit meets in its own chip-size synthesis | `make synth`, `make synth SYNTH_HIERARCHICAL=1` |
+| whole-chip synthesis | no negative slack | missed on the RTL before this release's peak finder and clustering changes: 930,489 cells, 11,853,236 um^2 with 3,835 macros, worst slack -329.82 ps, TNS -318,423 ps (minimum period 1,996.8 ps), worst path from u_mf.u_stats.u_rsqrt.out_mant[14] to the first partial-product register of u_mf.u_stats.u_sigma_mult, which ovf_mf's own synthesis meets; technology mapping of the flat top took 8,251 s (known issue 10) | `make synth` |
 | layout at the test size, or at a reduced size past 40,000 cells | every unit routed, clean | 6 of 13 units clean at WC and BC with 0 DRC (ovf_dma and ovf_trigger in this release, four in the previous one with their RTL unchanged); ovf_peak and ovf_decimator in detailed routing when this release was cut, ovf_state_mem killed in detailed routing for memory, ovf_rfi, ovf_cluster and the sub-blocks of ovf_dd_engine and ovf_mf not run (table below, known issue 11) | `make pnr-<unit>` |
 | power, WC, activity of test_pulses_full_rate from 0 to 2,700.5 us | reported | 45.995 mW over the eight units laid out (table below): ovf_dma 19.185 and ovf_trigger 0.086 mW from this release's dump and layouts, the others from the previous release's; the state memory and four other units have no layout (known issue 12) | `make power-activity`, `make power POWER_UNITS="<units>"` |
 | gate-level test from X | control outputs known after reset, one top-level test on the netlist | X check passed in Icarus: started from X, every control output (trig_valid, irq, pready, pslverr, s_axis_tready, m_axi_awvalid, m_axi_wvalid, m_axi_bready) was known after reset, on the test-size netlist of the RTL before this release's peak finder and clustering changes (synthesis 3 h 14 min); the register accesses and spectra of the same test were still running in Icarus when this release was cut (known issue 13) | `make gls` |
@@ -177,7 +177,7 @@ Each line gives an issue and its reason. Top-level scenarios that fail on a dete
 7. SEED and FACTOR leave out the decimator's rounding, so the block reports the S/N of low-DM boxes at x2 and coarser about 6% high (14% for the wide boundary pulses); the carry of issue 3 counted it. During its warm-up of 2^NORM_CTRL.SHIFT spectra after a blank the normalizer does not clip, so RFI in that time enters its statistics in full. A wide low-DM pulse has two S/N peaks after zero-DM subtraction, at its leading and trailing edges, and TRIG_HOLD = 16 is shorter than the gap between them, so the trigger can report the leading edge.
 8. The trigger latency check runs from the cluster's peak, not from the first threshold crossing. A wide dispersed pulse crosses the threshold up to about 100 spectra before its trigger while it is still arriving (an analysis of the model, not a test).
 9. The top level simulates at 19,400 cycles per CPU second (an earlier release, plain build), short of the 50,000 aim. `make test` builds with coverage, which simulates 3% to 35% slower and needs about 2.8 times the memory per build, so test_sim_speed in `make test` reports less than the plain build.
-10. The whole chip has no timing figure. Both runs of this release started at its beginning, on the RTL before its peak finder and clustering changes: `make synth` with the top flattened was still in technology mapping of the flat top after more than two hours of it (three hours and twenty minutes in all), and a second attempt that keeps the hierarchy (`make synth SYNTH_HIERARCHICAL=1`), so that ABC maps module by module, had mapped every unit but the state memory and the top when this release was cut. Every unit meets 1,667 ps in its own chip-size synthesis, ovf_peak and ovf_cluster on this release's RTL (table above). The previous release's runs missed with -374.57 and -536.72 ps on a 64-bit carry chain from DMA_CTRL.LOG2 to m_axi_awaddr, which has since been removed, and the widest nets left inside units are listed in issue 14. This is the second attempt on the chip figure and stays a miss.
+10. The whole chip misses 1,667 ps before placement. `make synth`, started at the beginning of this release on the RTL before its peak finder and clustering changes, mapped the flattened top in 8,251 s and gave 930,489 cells, 11,853,236 um^2 with 3,835 macros, a worst slack of -329.82 ps and a TNS of -318,423 ps. The worst path runs inside ovf_mf from the reciprocal square root's mantissa (u_mf.u_stats.u_rsqrt.out_mant[14]) to the first partial-product register of the sigma multiplier, at fanouts of ten or less, and ovf_mf's own chip-size synthesis meets the same path with 136 ps to spare, so the flat mapping of the whole chip is weaker there than the unit's; the other failing paths were not analysed when this release was cut. A second attempt with the hierarchy kept (`make synth SYNTH_HIERARCHICAL=1`) had mapped every module but the state memory and the top by then. Every unit meets in its own chip-size synthesis, ovf_peak and ovf_cluster on this release's RTL (table above). This is the second attempt on the chip figure and stays a miss, with -329.82 ps as its best figure.
 11. `make pnr` does not pass. Of the 13 units, ovf_dma and ovf_trigger (this release), and ovf_regs, ovf_norm_requant, ovf_norm_stats and ovf_ingest (previous release, RTL unchanged), are laid out clean at WC and BC. ovf_dma's second attempt routed clean once hold repair was given the buffers it needs (2,638 hold buffers after clock tree synthesis). ovf_peak's new RTL and ovf_decimator's third attempt (20 ps hold margin, 4.2 to 6.3 GB at two router threads) were in detailed routing when this release was cut, and ovf_state_mem's second attempt was killed in detailed routing by the machine's out-of-memory handler at 7.3 GB (table above). ovf_state_mem ran with the default port clock latency of 60 ps against clock insertion delays of 536 to 820 ps, so hold repair added 4,171 buffers after clock tree synthesis and 1,330 after global routing, and global routing ended at -50.1 ps of WC setup slack (TNS -696.6 ps); a port latency of its own (about 600 ps) is the next attempt. ovf_rfi and ovf_cluster were not run, because the router series on ovf_regs puts each at about 17 GB on one thread, which needs the machine to itself. The sub-blocks of ovf_dd_engine and ovf_mf were not laid out, and the glue of their own top modules would stay outside layout.
 12. Power with top-level activity is reported for ovf_dma and ovf_trigger from this release's dump and layouts, and for five more units from the previous release's layouts and dump, whose RTL has not changed since (ovf_peak's row is of earlier RTL). ovf_decimator's figure is of its previous layout with the BC hold miss, at N_CHAN = 128 while the dump is of the test size, so its flops of the second half of the channels get no activity from the dump. ovf_state_mem, ovf_rfi, ovf_cluster, ovf_dd_engine and ovf_mf have no layout and so no power figure, and the sum leaves out the state memory's macros, which the Liberty models put at 420.7 mW of leakage alone.
 13. The gate-level test has not run to its end. The test-size synthesis of `ovf_top` with the hierarchy kept finished in this release for the first time (3 h 14 min on the shared machine, on the RTL before the peak finder and clustering changes), and in the Icarus run from X on its netlist (`make gls`) every control output was known after reset; the register accesses and spectra that follow were still running when this release was cut, so the functional part has no result. Verilator needs about 20 kB per cell, about 20 GB for the 1.07 million-cell top in one build, so `make gls-sim GLS_ARGS=--verilator` now builds every module above 100,000 primitives as its own library at -O0; this was tried on unit netlists only (ovf_regs 8 of 9 tests, as its flat build; test_counters reads a register that synthesis removed). 
