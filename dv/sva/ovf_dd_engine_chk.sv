@@ -110,6 +110,21 @@ module ovf_dd_engine_chk #(
   a_row_room :
   assert property (wb_row_any_wr |-> rw_in_ready);
 
+  // Head row held until every lane is written. The head is sampled through
+  // registers, because Verilator cannot sample an upward reference.
+  localparam integer ROW_W = LANES * (1 + BEAM_W + SM_ADDR_W + STATE_W);
+
+  logic             head_held;
+  logic [ROW_W-1:0] head_row;
+
+  always_ff @(posedge clk) begin
+    head_held <= ovf_dd_engine.rw_out_valid && !ovf_dd_engine.rw_pop;
+    head_row  <= ovf_dd_engine.rw_out;
+  end
+
+  a_row_head_hold :
+  assert property (head_held |-> ovf_dd_engine.rw_out_valid && ovf_dd_engine.rw_out == head_row);
+
   a_trial_no_drop :
   assert property (ovf_dd_engine.u_trial_out.to_drop == 0);
 

@@ -249,8 +249,11 @@ module ovf_dd_engine #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire                              rw_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                              rw_out_valid;
-  wire    [              ROW_W-1:0] rw_out;
+  wire                              rf_out_valid;
+  wire    [              ROW_W-1:0] rf_out;
+  wire                              rf_pop;
+  reg                               rw_out_valid;
+  reg     [              ROW_W-1:0] rw_out;
   reg     [              LANES-1:0] rw_done;
   reg     [              LANES-1:0] rw_lane_valid;
   reg     [              LANES-1:0] rw_accept;
@@ -590,11 +593,29 @@ module ovf_dd_engine #(
       .in_valid (wb_row_any_wr),
       .in_ready (rw_in_ready),
       .in_data  (wb_row),
-      .out_valid(rw_out_valid),
-      .out_ready(rw_pop),
-      .out_data (rw_out),
+      .out_valid(rf_out_valid),
+      .out_ready(rf_pop),
+      .out_data (rf_out),
       .count    (rw_count)
   );
+
+  // The row at the head is held in flops, because the state memory hashes the
+  // write address and predicts its bank occupancy from it in the same cycle.
+  assign rf_pop = rf_out_valid && (!rw_out_valid || rw_pop);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rw_out_valid <= 1'b0;
+    end else if (!rw_out_valid || rw_pop) begin
+      rw_out_valid <= rf_out_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rf_pop) begin
+      rw_out <= rf_out;
+    end
+  end
 
   always @* begin
     rw_pop = rw_out_valid;
@@ -629,7 +650,7 @@ module ovf_dd_engine #(
     end
   endgenerate
 
-  assign wb_row_credit = {1'b0, rw_pop} + {1'b0, wb_row_any_op && !wb_row_any_wr};
+  assign wb_row_credit = {1'b0, rf_pop} + {1'b0, wb_row_any_op && !wb_row_any_wr};
 
   // ==========================================================================
   // Scoreboard release
@@ -655,7 +676,8 @@ module ovf_dd_engine #(
   // ==========================================================================
   // Idle and events
   // ==========================================================================
-  assign en_idle = !sq_grp_valid && iq_q_empty && !(|iq_s1_valid) && !(|ln_busy) && !rw_out_valid;
+  assign en_idle = !sq_grp_valid && iq_q_empty && !(|iq_s1_valid) && !(|ln_busy) && !rf_out_valid &&
+      !rw_out_valid;
 
   // Several plan errors can occur in one cycle, and each leaves as its own
   // pulse, so the counter sees every one.
