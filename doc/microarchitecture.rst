@@ -266,6 +266,8 @@ Moves issued in one cycle must read the same job-buffer word. Each entry records
 
 The payload of the lanes is read from the queue at the read pointer and goes only to the stage 1 registers. The state-memory stall arrives late in the cycle, so the lanes are chosen as if the state memory accepts, and the stall only clears the issue.
 
+Write-back puts the ring writes of a row into the 16-row row FIFO. The row at its head moves into a register before it is offered to the state memory, whose write hash and bank occupancy prediction start from that register, so the FIFO's read multiplexer stays off the state memory's stall path. A row slot is returned when the row moves into the head register, and the head leaves when every lane of the row has been accepted.
+
 The level hazard scoreboard counts, per beam, the writes issued and not yet completed. A level FIFO push and a suppressed ring write complete at write-back, and a ring write when the state memory accepts it. The writes issued in a cycle are held in their own count for one cycle and then added to the scoreboard, which keeps the adder off the issue path, and the level check reads both counts. No write completes in the cycle after its issue, so the delayed add changes no decision.
 
 Matched filter
@@ -372,7 +374,7 @@ Configuration distribution
 
 The control unit drives the pending copy of every shadowed register as ``cfg_<register>`` (32 bits each, for example ``cfg_norm_ctrl``), with ``cfg_time_epoch`` as 64 bits, and ``cfg_epoch``, ``cfg_plan_bank`` and ``cfg_mask_bank``. Each unit holds active copies of the fields it uses, reset to the register reset values, and loads them from the pending copies when it takes a beat, job or trial whose epoch differs from its active epoch. The pending copies stay stable from a commit until the marker has passed the clusterer, so every unit loads the same values.
 
-Window writes reach the units on one bus: ``win_wr_valid``, ``win_wr_sel`` (3 bits: 0 plan header, 1 channel mask, 2 seed, 3 factor, 4 plan entries), ``win_wr_addr`` (16 bits, the word index within the window) and ``win_wr_data`` (32 bits). ``win_wr_bank`` gives the copy written. The engine takes the plan and its header, the matched filter the seeds and factors, and the RFI stage the masks. Writes always land in the inactive copy, so they never meet the reads of the active one.
+Window writes reach the units on one bus: ``win_wr_valid``, ``win_wr_sel`` (3 bits: 0 plan header, 1 channel mask, 2 seed, 3 factor, 4 plan entries), ``win_wr_addr`` (16 bits, the word index within the window) and ``win_wr_data`` (32 bits). ``win_wr_bank`` gives the copy written. The engine takes the plan and its header, the matched filter the seeds and factors, and the RFI stage the masks. Writes always land in the inactive copy, so they never meet the reads of the active one. The engine's plan and the matched filter's tables register the bus on entry, because it fans out to every copy of their tables, so their writes land one cycle after the others.
 
 Events and status
 =================

@@ -53,6 +53,34 @@ module ovf_mf_tables #(
   output [N_BOX*MF_FACT_W-1:0] factors;
 
   // ==========================================================================
+  // Window input register
+  // ==========================================================================
+  // The window bus is registered once on entry, because it fans out to every
+  // table copy of the unit and arrives from the register block.
+  reg        tab_win_valid;
+  reg [ 2:0] tab_win_sel;
+  reg [15:0] tab_win_addr;
+  reg [31:0] tab_win_data;
+  reg        tab_win_bank;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tab_win_valid <= 1'b0;
+    end else begin
+      tab_win_valid <= win_wr_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (win_wr_valid) begin
+      tab_win_sel  <= win_wr_sel;
+      tab_win_addr <= win_wr_addr;
+      tab_win_data <= win_wr_data;
+      tab_win_bank <= win_wr_bank;
+    end
+  end
+
+  // ==========================================================================
   // Window decode
   // ==========================================================================
   wire            tab_seed_wr;
@@ -62,13 +90,13 @@ module ovf_mf_tables #(
   wire [     3:0] tab_win_width;
   wire [    15:0] tab_factor_top;
 
-  assign tab_win_trial_seed = win_wr_addr[DM_W-1:0];
-  assign tab_win_trial_factor = win_wr_addr[DM_W+3:4];
-  assign tab_win_width = win_wr_addr[3:0];
-  assign tab_seed_wr = win_wr_valid & (win_wr_sel == WIN_SEL_SEED) &
-      (win_wr_addr[15:DM_W] == {(16 - DM_W) {1'b0}});
-  assign tab_factor_top = win_wr_addr >> (DM_W + 4);
-  assign tab_factor_wr = win_wr_valid & (win_wr_sel == WIN_SEL_FACTOR) &
+  assign tab_win_trial_seed = tab_win_addr[DM_W-1:0];
+  assign tab_win_trial_factor = tab_win_addr[DM_W+3:4];
+  assign tab_win_width = tab_win_addr[3:0];
+  assign tab_seed_wr = tab_win_valid & (tab_win_sel == WIN_SEL_SEED) &
+      (tab_win_addr[15:DM_W] == {(16 - DM_W) {1'b0}});
+  assign tab_factor_top = tab_win_addr >> (DM_W + 4);
+  assign tab_factor_wr = tab_win_valid & (tab_win_sel == WIN_SEL_FACTOR) &
       (tab_win_width < WIDTH_COUNT) & (tab_factor_top == 16'd0);
 
   // ==========================================================================
@@ -123,14 +151,14 @@ module ovf_mf_tables #(
       reg [MF_VAR_W-1:0] tab_seed_wdata;
 
       assign tab_seed_rd_hit[copy] = seed_rd_valid & (tab_bank == copy);
-      assign tab_seed_wr_hit[copy] = tab_seed_wr & (win_wr_bank == copy);
+      assign tab_seed_wr_hit[copy] = tab_seed_wr & (tab_win_bank == copy);
 
       always @(posedge clk) begin
         if (tab_seed_rd_hit[copy] | tab_seed_wr_hit[copy]) begin
           tab_seed_addr <= tab_seed_wr_hit[copy] ? tab_win_trial_seed : seed_rd_trial;
         end
         if (tab_seed_wr_hit[copy]) begin
-          tab_seed_wdata <= win_wr_data[MF_VAR_W-1:0];
+          tab_seed_wdata <= tab_win_data[MF_VAR_W-1:0];
         end
       end
 
@@ -155,7 +183,7 @@ module ovf_mf_tables #(
         reg [MF_FACT_W-1:0] tab_factor_wdata;
 
         assign tab_factor_rd_hit[TABLE] = factor_rd_valid & (tab_bank == copy);
-        assign tab_factor_wr_hit[TABLE] = tab_factor_wr & (win_wr_bank == copy) &
+        assign tab_factor_wr_hit[TABLE] = tab_factor_wr & (tab_win_bank == copy) &
             (tab_win_width == width);
 
         always @(posedge clk) begin
@@ -163,7 +191,7 @@ module ovf_mf_tables #(
             tab_factor_addr <= tab_factor_wr_hit[TABLE] ? tab_win_trial_factor : factor_rd_trial;
           end
           if (tab_factor_wr_hit[TABLE]) begin
-            tab_factor_wdata <= win_wr_data[MF_FACT_W-1:0];
+            tab_factor_wdata <= tab_win_data[MF_FACT_W-1:0];
           end
         end
 

@@ -56,6 +56,34 @@ module ovf_dd_plan #(
   output wire [LEVELS*PLAN_ADDR_W-1:0] hdr_level_end;
 
   // ==========================================================================
+  // Window input register
+  // ==========================================================================
+  // The window bus is registered once on entry, because it fans out to every
+  // table copy of the unit and arrives from the register block.
+  reg        pl_win_valid;
+  reg [ 2:0] pl_win_sel;
+  reg [15:0] pl_win_addr;
+  reg [31:0] pl_win_data;
+  reg        pl_win_bank;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pl_win_valid <= 1'b0;
+    end else begin
+      pl_win_valid <= win_wr_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (win_wr_valid) begin
+      pl_win_sel  <= win_wr_sel;
+      pl_win_addr <= win_wr_addr;
+      pl_win_data <= win_wr_data;
+      pl_win_bank <= win_wr_bank;
+    end
+  end
+
+  // ==========================================================================
   // Signals
   // ==========================================================================
   wire                              pl_entry_wr;
@@ -79,13 +107,12 @@ module ovf_dd_plan #(
   // ==========================================================================
   // Window decode
   // ==========================================================================
-  assign pl_entry_wr    = win_wr_valid && (win_wr_sel == SEL_ENTRIES) &&
-      ({17'd0, win_wr_addr[15:1]} < PLAN_DEPTH);
-  assign pl_entry_idx = {1'b0, win_wr_addr[15:1]};
-  assign pl_entry_half = win_wr_addr[0];
+  assign pl_entry_wr = pl_win_valid && (pl_win_sel == SEL_ENTRIES) && ({17'd0, pl_win_addr[15:1]} < PLAN_DEPTH);
+  assign pl_entry_idx = {1'b0, pl_win_addr[15:1]};
+  assign pl_entry_half = pl_win_addr[0];
   assign pl_entry_way = pl_entry_idx[WAY_W-1:0];
   assign pl_entry_group = pl_entry_idx[PLAN_ADDR_W-1:WAY_W];
-  assign pl_hdr_wr = win_wr_valid && (win_wr_sel == SEL_HEADER);
+  assign pl_hdr_wr = pl_win_valid && (pl_win_sel == SEL_HEADER);
 
   // ==========================================================================
   // Entry RAMs
@@ -102,7 +129,7 @@ module ovf_dd_plan #(
           wire pl_wr_hit;
           wire pl_rd_hit;
 
-          assign pl_wr_hit = pl_entry_wr && (win_wr_bank == copy_g) &&
+          assign pl_wr_hit = pl_entry_wr && (pl_win_bank == copy_g) &&
               (pl_entry_way == way_g) && (pl_entry_half == half_g);
           assign pl_rd_hit = fetch_valid && (act_bank == copy_g);
 
@@ -115,7 +142,7 @@ module ovf_dd_plan #(
               .ce   (pl_wr_hit | pl_rd_hit),
               .we   (pl_wr_hit),
               .addr (pl_wr_hit ? pl_entry_group : fetch_group),
-              .wdata(win_wr_data),
+              .wdata(pl_win_data),
               .rdata(pl_rdata[((copy_g*WAYS+way_g)*2+half_g)*HALF_W+:HALF_W])
           );
         end
@@ -146,13 +173,13 @@ module ovf_dd_plan #(
       pl_level_end[0] <= {(LEVELS * PLAN_ADDR_W) {1'b0}};
       pl_level_end[1] <= {(LEVELS * PLAN_ADDR_W) {1'b0}};
     end else if (pl_hdr_wr) begin
-      if (win_wr_addr == 16'd0) begin
-        pl_loaded[win_wr_bank] <= 1'b1;
-        pl_warmup[win_wr_bank] <= win_wr_data[WARMUP_W-1:0];
+      if (pl_win_addr == 16'd0) begin
+        pl_loaded[pl_win_bank] <= 1'b1;
+        pl_warmup[pl_win_bank] <= pl_win_data[WARMUP_W-1:0];
       end
       for (level = 0; level < LEVELS; level = level + 1) begin
-        if ({16'd0, win_wr_addr} == level + 1) begin
-          pl_level_end[win_wr_bank][level*PLAN_ADDR_W+:PLAN_ADDR_W] <= win_wr_data[PLAN_ADDR_W-1:0];
+        if ({16'd0, pl_win_addr} == level + 1) begin
+          pl_level_end[pl_win_bank][level*PLAN_ADDR_W+:PLAN_ADDR_W] <= pl_win_data[PLAN_ADDR_W-1:0];
         end
       end
     end
