@@ -47,6 +47,7 @@ module ovf_cluster #(
 
   `include "ovf_params.vh"
   `include "ovf_regs.vh"
+  `include "ovf_box_width.vh"
 
   // ==========================================================================
   // Sizes
@@ -156,75 +157,56 @@ module ovf_cluster #(
   // ==========================================================================
   // Item register and control state
   // ==========================================================================
-  reg  [        3:0] clu_state;
-  reg  [ BEAM_W-1:0] it_beam;
-  reg  [  RES_W-1:0] it_res;
-  reg  [  BOX_W-1:0] it_box;
-  reg  [   SN_W-1:0] it_snr;
-  reg  [  RND_W-1:0] it_rnd;
-  reg  [  TAG_W-1:0] it_tag;
-  reg  [EPOCH_W-1:0] it_epoch;
-  reg                it_gap;
-  reg  [   DM_W-1:0] it_trial;
-  reg  [   DM_W-1:0] it_run_lo;
-  reg  [   DM_W-1:0] it_run_hi;
-  reg  [CLU_REACH_W-1:0] it_reach;
+  reg  [             3:0] clu_state;
+  reg  [      BEAM_W-1:0] it_beam;
+  reg  [       RES_W-1:0] it_res;
+  reg  [       BOX_W-1:0] it_box;
+  reg  [        SN_W-1:0] it_snr;
+  reg  [       RND_W-1:0] it_rnd;
+  reg  [       TAG_W-1:0] it_tag;
+  reg  [     EPOCH_W-1:0] it_epoch;
+  reg                     it_gap;
+  reg  [        DM_W-1:0] it_trial;
+  reg  [        DM_W-1:0] it_run_lo;
+  reg  [        DM_W-1:0] it_run_hi;
+  reg  [ CLU_REACH_W-1:0] it_reach;
   reg  [CLU_EXTENT_W-1:0] it_extent;
-  reg  [CLU_DELAY_W-1:0] it_delay;
-  reg  [  CLU_DELAY_W:0] it_delay_hi;
-  reg  [  CLU_DELAY_W:0] it_delay_lo;
-  reg  [      RND_W-1:0] it_rnd_floor;
-  reg                clu_pop_slot;
-  wire               f_mark;
-  wire [ BEAM_W-1:0] f_beam;
-  wire [  RES_W-1:0] f_res;
-  wire [   DM_W-1:0] f_trial;
-  wire [  BOX_W-1:0] f_box;
-  wire [   SN_W-1:0] f_snr;
-  wire [  RND_W-1:0] f_rnd;
-  wire [  TAG_W-1:0] f_tag;
-  wire [EPOCH_W-1:0] f_epoch;
-  wire               f_gap;
-  wire [   DM_W-1:0] f_run_lo;
-  wire [   DM_W-1:0] f_run_hi;
+  reg  [ CLU_DELAY_W-1:0] it_delay;
+  reg  [   CLU_DELAY_W:0] it_delay_hi;
+  reg  [   CLU_DELAY_W:0] it_delay_lo;
+  reg  [       RND_W-1:0] it_rnd_floor;
+  reg                     clu_pop_slot;
+  wire                    f_mark;
+  wire [      BEAM_W-1:0] f_beam;
+  wire [       RES_W-1:0] f_res;
+  wire [        DM_W-1:0] f_trial;
+  wire [       BOX_W-1:0] f_box;
+  wire [        SN_W-1:0] f_snr;
+  wire [       RND_W-1:0] f_rnd;
+  wire [       TAG_W-1:0] f_tag;
+  wire [     EPOCH_W-1:0] f_epoch;
+  wire                    f_gap;
+  wire [        DM_W-1:0] f_run_lo;
+  wire [        DM_W-1:0] f_run_hi;
 
   assign {f_mark, f_beam, f_res, f_trial, f_box, f_snr, f_rnd, f_tag, f_epoch, f_gap, f_run_lo,
       f_run_hi} = clu_fifo_item;
   assign clu_pop = clu_pop_slot & clu_fifo_valid;
 
-  // box width less one, in samples
-  function [4:0] width_less_one;
-    input [BOX_W-1:0] box;
-    begin
-      case (box)
-        4'd0:    width_less_one = 5'd0;
-        4'd1:    width_less_one = 5'd1;
-        4'd2:    width_less_one = 5'd2;
-        4'd3:    width_less_one = 5'd3;
-        4'd4:    width_less_one = 5'd5;
-        4'd5:    width_less_one = 5'd7;
-        4'd6:    width_less_one = 5'd11;
-        4'd7:    width_less_one = 5'd15;
-        4'd8:    width_less_one = 5'd23;
-        default: width_less_one = 5'd31;
-      endcase
-    end
-  endfunction
-
   // Box reach and extent in base rounds. The box starts reach rounds before
   // the point's round, and extent adds the point's delay. Both are
   // (x << res) | (2^res - 1), so only the extent needs an adder.
-  wire [       4:0] f_width_less_one;
-  wire [       3:0] f_low_ones;
-  wire [    DM_W:0] f_extent_samples;
-  wire [CLU_REACH_W-1:0] f_reach;
+  wire [     WIDTH_W-1:0] f_width_less_one;
+  wire [             3:0] f_low_ones;
+  wire [          DM_W:0] f_extent_samples;
+  wire [ CLU_REACH_W-1:0] f_reach;
   wire [CLU_EXTENT_W-1:0] f_extent;
-  wire [CLU_DELAY_W-1:0] f_delay;
+  wire [ CLU_DELAY_W-1:0] f_delay;
 
-  assign f_width_less_one = width_less_one(f_box);
+  assign f_width_less_one = box_width_less_one(f_box);
   assign f_low_ones = ~(4'hF << f_res);
-  assign f_extent_samples = {1'b0, f_trial} + {{(DM_W - 4) {1'b0}}, f_width_less_one};
-  assign f_reach = ({{(CLU_REACH_W - 5) {1'b0}}, f_width_less_one} << f_res) |
+  assign f_extent_samples = {1'b0, f_trial} + {{(DM_W + 1 - WIDTH_W) {1'b0}}, f_width_less_one};
+  assign f_reach = ({{(CLU_REACH_W - WIDTH_W) {1'b0}}, f_width_less_one} << f_res) |
       {{(CLU_REACH_W - 4) {1'b0}}, f_low_ones};
   assign f_extent = ({{(CLU_EXTENT_W - DM_W - 1) {1'b0}}, f_extent_samples} << f_res) |
       {{(CLU_EXTENT_W - 4) {1'b0}}, f_low_ones};

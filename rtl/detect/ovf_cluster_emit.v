@@ -30,6 +30,7 @@ module ovf_cluster_emit #(
 );
 
   `include "ovf_params.vh"
+  `include "ovf_box_width.vh"
 
   // ==========================================================================
   // Sizes
@@ -58,25 +59,6 @@ module ovf_cluster_emit #(
   output [RECORD_W-1:0] em_rec_data;
   output em_evt_closed;
   output em_evt_early;
-
-  // box width in samples
-  function [WIDTH_W-1:0] box_width;
-    input [BOX_W-1:0] box;
-    begin
-      case (box)
-        4'd0:    box_width = 6'd1;
-        4'd1:    box_width = 6'd2;
-        4'd2:    box_width = 6'd3;
-        4'd3:    box_width = 6'd4;
-        4'd4:    box_width = 6'd6;
-        4'd5:    box_width = 6'd8;
-        4'd6:    box_width = 6'd12;
-        4'd7:    box_width = 6'd16;
-        4'd8:    box_width = 6'd24;
-        default: box_width = 6'd32;
-      endcase
-    end
-  endfunction
 
   // round difference clamped to 16 bits
   function [15:0] sat16;

@@ -41,6 +41,7 @@ module ovf_peak #(
 
   `include "ovf_params.vh"
   `include "ovf_regs.vh"
+  `include "ovf_box_width.vh"
 
   // ==========================================================================
   // Sizes
@@ -87,25 +88,6 @@ module ovf_peak #(
   output pk_gap;
   output [DM_W-1:0] pk_run_lo;
   output [DM_W-1:0] pk_run_hi;
-
-  // box width in samples, less one
-  function [5:0] width_less_one;
-    input [BOX_W-1:0] box;
-    begin
-      case (box)
-        4'd0:    width_less_one = 6'd0;
-        4'd1:    width_less_one = 6'd1;
-        4'd2:    width_less_one = 6'd2;
-        4'd3:    width_less_one = 6'd3;
-        4'd4:    width_less_one = 6'd5;
-        4'd5:    width_less_one = 6'd7;
-        4'd6:    width_less_one = 6'd11;
-        4'd7:    width_less_one = 6'd15;
-        4'd8:    width_less_one = 6'd23;
-        default: width_less_one = 6'd31;
-      endcase
-    end
-  endfunction
 
   // leading ones of a run test, nearest trial first
   function [REACH_W-1:0] run_length;
@@ -158,7 +140,7 @@ module ovf_peak #(
 
   assign pk_in_snr = mf_live ? mf_snr : {SN_W{1'b0}};
   assign pk_in_above = mf_live & (mf_snr >= pk_cand_now);
-  assign pk_in_span = {{(SPAN_W - DM_W) {1'b0}}, mf_trial} + {{(SPAN_W - 6) {1'b0}}, width_less_one(
+  assign pk_in_span = {{(SPAN_W - DM_W) {1'b0}}, mf_trial} + {{(SPAN_W - WIDTH_W) {1'b0}}, box_width_less_one(
       mf_box
   )};
   assign pk_in_gap = ({1'b0, mf_since_gap} <= pk_in_span);
