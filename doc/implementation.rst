@@ -88,6 +88,66 @@ ovf_mf         ovf_mf_ram, ovf_mf_tables, ovf_mf_box, ovf_mf_stats, ovf_mf_snr
 
 Every module's ports are timed with the port delays of the SDC, as a unit's are. The logic of the unit's own top module between these modules (its job and row FIFOs and glue registers) is not laid out.
 
+Wide operators
+==============
+
+Every multiplier, reciprocal, adder tree and wide compare of the datapath units was reviewed for area that a common factor, a monotone transform, a shared operand or a narrower width would save while every value of the interface specification (section Processing) stays the same bit for bit. The matched filter already uses the common factor of its widths. It picks the best width on the ten products num_w x F_w and applies the reciprocal sigma, which is positive and common to the widths of a trial, once to the winner (microarchitecture document, section Matched filter). None of the other findings is built in this release.
+
+The table below gives each operator with its width and its count at the chip size, the cells that the change would save and whether it keeps the specified arithmetic exactly. The savings are estimates. For the reciprocal square root, the squarers, the clip limits, the region check, the numerators and the adder tree, the present and the proposed form were each synthesized alone with registered inputs and outputs, with the flow's Yosys and ABC mapping onto the ASAP7 slow-corner cells at 1,667 ps, and the saving is the difference. For the spectrum statistics, the zero-DM mean and the round order only the present operators were synthesized, and the cells of the replacement are estimated. The bounds were checked exhaustively with the specification's arithmetic, over every normalized M for the reciprocal square root, over every 24-bit variance for the sigma of the normalizer, and over every 32-bit variance that the relative error of the reciprocal (3.5 x 10^-4) lets reach the bound for the sigma of the spectrum clip and of the matched filter.
+
+=================  ==================================  ==================  =======  ======  =====  ==============================================================
+Unit               Operator                            Bits                Count    Saving  Exact  Finding
+=================  ==================================  ==================  =======  ======  =====  ==============================================================
+ovf_rsqrt          M x y0^2 and y0 x t                 16x30, 16x16        3        1,270   yes    t lies within 497 of 2^14, so a table of i x 2^10 x y0^2 less
+                                                                                                   2^44 for each index i leaves the ten low bits of M times y0^2
+                                                                                                   (10x30) and y0 times the signed 10-bit t less 2^14 (16x10)
+ovf_norm_stats     D x y (z)                           17x16               1                       the clamp to 12 bits needs every product bit above the shift
+ovf_norm_stats     v x y (sigma)                       24x16               1                       the low bits of v carry into sigma
+ovf_norm_stats     CLIP x sigma and limit              29x8                1        620     yes    sigma is below 2^16 for every 24-bit variance, so a 16x8
+                                                                                                   product and a 20-bit limit compare
+ovf_norm_stats     D' x D'                             17x17               1        870     yes    square of the 16-bit magnitude, each symmetric partial product
+                                                                                                   taken once
+ovf_norm_requant   S x RECIP[n] (m0)                   22x17               1        1,800   yes    runs once per spectrum, but the mean is ready four cycles
+                                                                                                   after the spectrum ends, just before its first sample needs
+                                                                                                   it, so a serial multiplier would hold back every spectrum by
+                                                                                                   about 17 cycles or need a third bank
+ovf_norm_requant   (z - m0) x G                        15x16               1                       a threshold form needs thresholds divided by G at every epoch
+ovf_rfi_front      channel clip compare                12                  1                       already narrow
+ovf_rfi_spec       rsqrt, V x y, THR x sigma, D' x D'  32x16, 8x27, 25x25  1        9,000   yes    each runs once per spectrum, so one 16x16 multiplier and a
+                                                                                                   sequencer can take them in turn between channel 16 and the
+                                                                                                   next spectrum (48 cycles at the test size), and sigma below
+                                                                                                   2^24 makes THR x sigma 8x24
+ovf_rfi_sk         x^2 and S1^2                        8x8, 12x12          1        480     yes    squarers with each symmetric partial product taken once
+ovf_rfi_sk         SK x S1^2, n x S2, bound compares   16x24, 5x20, 40     2, 1, 2                 S1^2 is already shared, the bounds are configuration values,
+                                                                                                   and synthesis drops the twelve zero bits of n x S2 x 4096
+ovf_decimator      A_r x G_r, rounding, clamp          5 to 8              4                       G_r is the constant 181 or 128, which reduces to shifts and
+                                                                                                   adds
+ovf_dd_lane        FDMT add                            14                  4                       the specified width
+ovf_dd_lane        ring address adds                   21                  16                      STREAM_WORDS is not a power of two, so the resolution offset
+                                                                                                   needs its add
+ovf_dd_lane        ring region check                   21                  8        1,200   yes    depends on the plan entry alone, so it can be formed once when
+                                                                                                   the entry is written and kept in the entry's zero bits 63 and
+                                                                                                   62
+ovf_mf_box         box-sum adder tree                  19                  35                      synthesis already narrows the sign-extended levels, and a tree
+                                                                                                   graded from 15 to 19 bits gave no fewer cells
+ovf_mf_stats       V x y (sigma)                       32x16               1                       the low bits of V carry into sigma
+ovf_mf_stats       CLIP x sigma                        21x8                1        40      yes    sigma is below 2^20 for every 32-bit variance
+ovf_mf_stats       D' x D'                             23x23               1        1,140   yes    square of the registered magnitude, each symmetric partial
+                                                                                                   product taken once
+ovf_mf_snr         num_w x F_w                         27x16               10       1,000   yes    num_w is below w x 2^22, so the ten widths need numerators of
+                                                                                                   22 to 27 bits
+ovf_mf_snr         P_b x y (S/N)                       43x16               1                       applied once per trial since this release
+ovf_mf_snr         best-width compares                 43                  10                      the products can differ in every bit
+ovf_peak           maximum, run and time compares      16                  27                      the run floor moves with the centre trial
+ovf_cluster_merge  link and box-start margins          24                  32                      each compares a slot with the point
+ovf_cluster_merge  pairwise peak-round order           24                  28       4,000   note   point rounds never decrease, so order bits written with each
+                                                                                                   peak could replace the 28 subtractions, but they add state
+                                                                                                   that every merge must copy and differ from the subtraction
+                                                                                                   where two peaks of a beam lie 2^23 or more rounds apart
+=================  ==================================  ==================  =======  ======  =====  ==============================================================
+
+The exact changes that add no state (the reciprocal square root, the squarers, the narrower clip limits, the region check and the numerators) save about 9,200 cells, of which 2,760 are in ovf_norm_stats (12% of the unit), 1,750 in ovf_rfi (4.5%), 1,200 in ovf_dd_engine (1.4%) and 3,450 in ovf_mf (1%). One shared multiplier for the spectrum statistics would save about 9,000 cells more in ovf_rfi, nearly a quarter of the unit, at the cost of a sequencer and its verification. The serial zero-DM mean and the order bits of the clusterer change the latency or the state of their unit for a few percent of its cells and are not recommended.
+
 Sign-off checks
 ===============
 
