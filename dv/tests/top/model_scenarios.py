@@ -5,19 +5,17 @@
 """Print the reported point and accuracy verdict of every scenario pulse.
 
 Each pulse scenario of test_top.py and test_top_detect.py is fed to the
-reference model with the same packets, drops, sequence numbers, commits and
-model seed as its bench, without the RTL. Because the records and triggers
-of the block equal the model's in every scenario, the verdicts are those of
-the top-level test. For each judged pulse the script prints the reported
-point (resolution, trial, time and S/N), its DM error in trials and time
-error in samples, the ratio of its S/N to the float64 optimum over the
-scenario's resolutions, and the first model trigger that matches the pulse
-with the input round at which the model raised it. Give scenario names to
-run only some (test_ prefix optional), -j for parallel runs, and --points
-to list the points near every pulse that is off.
-
-The stimulus recipes are copies of the scenario bodies, so a change to a
-scenario's stimulus must be repeated here.
+reference model from the recipe its bench runs (ovf_top_scenarios.py), with
+the same packets, drops, sequence numbers, commits and model seed, without
+the RTL. Because the records and triggers of the block equal the model's in
+every scenario, the verdicts are those of the top-level test. For each
+judged pulse the script prints the reported point (resolution, trial, time
+and S/N), its DM error in trials and time error in samples, the ratio of
+its S/N to the float64 optimum over the scenario's resolutions, and the
+first model trigger that matches the pulse with the input round at which
+the model raised it. Give scenario names to run only some (test_ prefix
+optional), -j for parallel runs, and --points to list the points near every
+pulse that is off.
 """
 import argparse
 import sys
@@ -33,21 +31,15 @@ for path in (HERE, HERE.parents[1] / "model", HERE.parents[1] / "bfm"):
 import numpy as np                                                       # noqa: E402
 
 import ovf_detect_scenarios as scenarios                                 # noqa: E402
-from ovf_top_bench import (LINK_DELAY, Bench, boundary_scenario,       # noqa: E402
-                           burst_scenario, completing_round, config_for, event_near,
-                           live_round, next_arrivals, noise_rounds, pulse_matches,
-                           pulse_scenario, reported_point)
+import ovf_top_scenarios as recipes                                      # noqa: E402
+from ovf_top_bench import (LINK_DELAY, Bench, completing_round,        # noqa: E402
+                           event_near, pulse_matches, reported_point)
 from ovfmodel import search                                              # noqa: E402
-from ovfmodel.consts import R, TEST_SIZE                                 # noqa: E402
+from ovfmodel.consts import TEST_SIZE                                    # noqa: E402
 from ovfmodel.frontend import Config                                     # noqa: E402
-from ovfmodel.plan import compile_plan                                   # noqa: E402
-from ovfmodel.stimulus import Pulse                                      # noqa: E402
 from ovfmodel.top import TopModel                                        # noqa: E402
 
 N_BEAM = TEST_SIZE.n_beam
-N_DM = TEST_SIZE.n_dm
-FULL_SCALE = 1.0
-SHORT_SCALE = 31 / (N_DM - 1)
 TRIGGER_BOUND_ROUNDS = 64
 
 
@@ -81,150 +73,20 @@ class ModelFeed:
 # Scenarios
 # ============================================================================
 class Scenario:
-    """A finished model run with what its test judges."""
+    """A finished model run of one recipe."""
 
-    def __init__(self, feed, plan, data, pulses, trial_scale, resolutions, slack=48,
-                 grid=False, until=None):
-        self.feed = feed
-        self.plan = plan
-        self.data = data
-        self.pulses = pulses
-        self.trial_scale = trial_scale
-        self.resolutions = resolutions
-        self.slack = slack
-        self.grid = grid
-        self.until = until or {}
-
-
-def pulses_full_rate():
-    feed = ModelFeed(11)
-    plan, pulses, data = pulse_scenario(seed=1)
-    feed.commit(config_for(plan, resolutions=0x1F))
-    feed.send(data)
-    return Scenario(feed, plan, data, pulses, FULL_SCALE, 0x1F)
-
-
-def dm0_burst_on_pulse():
-    feed = ModelFeed(51)
-    plan, pulses, _, data = burst_scenario()
-    rfi = (0x060 << R["RFI_CHAN_THR_LSB"]) | 0x3 | (3 << R["RFI_SK_M_LSB"])
-    feed.commit(config_for(plan, resolutions=0x1, rfi_ctrl=rfi))
-    feed.send(data)
-    return Scenario(feed, plan, data, pulses, FULL_SCALE, 0x1)
-
-
-def decimation_boundary():
-    feed = ModelFeed(41)
-    plan, pulses, _, data = boundary_scenario()
-    feed.commit(config_for(plan, resolutions=0x7))
-    feed.send(data)
-    return Scenario(feed, plan, data, pulses, SHORT_SCALE, 0x7,
-                    until=next_arrivals(pulses, data.shape[0]))
-
-
-def dma_ring_and_errors():
-    feed = ModelFeed(71)
-    plan = compile_plan(max_delay=31)
-    pulses = [Pulse(beam, 20.0, 2.0, t_end + 0.5, 15.0) for t_end in range(120, 340, 45)
-              for beam in range(N_BEAM)]
-    data = noise_rounds(360, plan.freqs, pulses, seed=71)
-    feed.commit(config_for(plan, resolutions=0x1, cand=7.0, trig=7.0))
-    feed.send(data)
-    return Scenario(feed, plan, data, pulses, SHORT_SCALE, 0x1, slack=20)
-
-
-def gaps_and_restart():
-    feed = ModelFeed(5)
-    plan, pulses, data = pulse_scenario(seed=2, n_rounds=1100, max_delay=31, start=400)
-    feed.commit(config_for(plan, resolutions=0x3))
-    silent = {(r, 3) for r in range(300, 380)}
-    lost = {(820, 1)}
-    feed.send(data, rounds=range(0, 900), drop=silent | lost)
-    feed.send(data, rounds=range(900, 1100), seq_of=lambda index: index - 900)
-    back = 380 + live_round(plan, 0) + 31
-    judged = [p for p in pulses if p.last_round < 880
-              and not (p.beam == 3 and 300 <= p.last_round < back)]
-    return Scenario(feed, plan, data, judged, SHORT_SCALE, 0x3)
-
-
-def plan_change_in_flight():
-    feed = ModelFeed(7)
-    plan, pulses, data = pulse_scenario(seed=3, n_rounds=700, max_delay=31, start=420,
-                                        spacing=150)
-    feed.commit(config_for(plan, resolutions=0x3))
-    feed.send(data, rounds=range(0, 350))
-    other = compile_plan(max_delay=23)
-    feed.commit(config_for(other, resolutions=0x3))
-    feed.send(data, rounds=range(350, 700))
-    live = 350 + live_round(other, 1) + 23
-    judged = [p for p in pulses if p.last_round >= live and p.dm_delay <= 22.0]
-    return Scenario(feed, other, data, judged, 23 / (N_DM - 1), 0x3)
-
-
-def beam_sleep_and_wake():
-    feed = ModelFeed(9)
-    plan, pulses, data = pulse_scenario(seed=4, n_rounds=900, start=700, spacing=100)
-    config = config_for(plan, resolutions=0x1)
-    feed.commit(config)
-    feed.send(data, rounds=range(0, 200))
-    asleep = config.copy(plan_swap=False)
-    asleep.regs["BEAM_EN"] = 0xB
-    feed.commit(asleep)
-    feed.send(data, rounds=range(200, 400))
-    feed.commit(config.copy(plan_swap=False))
-    feed.send(data, rounds=range(400, 900))
-    return Scenario(feed, plan, data, pulses, FULL_SCALE, 0x1)
-
-
-REPEAT_GAP = 96
-REPEAT_SHAPES = ((30.0, 2.0), (60.0, 8.0), (90.0, 4.0), (110.0, 16.0))
-
-
-def repeat_pulse():
-    feed = ModelFeed(91)
-    plan = compile_plan()
-    pulses = []
-    for beam, (delay, width) in enumerate(REPEAT_SHAPES):
-        first_end = 430.3 + 9 * beam
-        pulses.append(Pulse(beam, delay, width, first_end, 20.0))
-        pulses.append(Pulse(beam, delay, width, first_end + REPEAT_GAP + width, 20.0))
-    data = noise_rounds(640, plan.freqs, pulses, seed=91)
-    feed.commit(config_for(plan, resolutions=0x1))
-    feed.send(data)
-    return Scenario(feed, plan, data, pulses, FULL_SCALE, 0x1)
-
-
-def _grid(order_seed=None):
-    feed = ModelFeed(31)
-    plan, pulses, _, data = scenarios.grid_scenario(order_seed=order_seed)
-    feed.commit(config_for(plan, resolutions=scenarios.GRID_RESOLUTIONS))
-    feed.send(data)
-    trial_scale = plan.trial_delay[-1] / (N_DM - 1)
-    return Scenario(feed, plan, data, pulses, trial_scale, scenarios.GRID_RESOLUTIONS,
-                    grid=True)
-
-
-def sensitivity_grid():
-    return _grid()
-
-
-def sensitivity_grid_shuffled():
-    return _grid(scenarios.GRID_ORDER_SEED)
-
-
-SCENARIOS = {
-    "test_pulses_full_rate": pulses_full_rate,
-    "test_dm0_burst_on_pulse": dm0_burst_on_pulse,
-    "test_decimation_boundary": decimation_boundary,
-    "test_dma_ring_and_errors": dma_ring_and_errors,
-    "test_gaps_and_restart": gaps_and_restart,
-    "test_plan_change_in_flight": plan_change_in_flight,
-    "test_beam_sleep_and_wake": beam_sleep_and_wake,
-    "test_repeat_pulse": repeat_pulse,
-    "test_sensitivity_grid": sensitivity_grid,
-    "test_sensitivity_grid_shuffled": sensitivity_grid_shuffled,
-}
-LONG = {"test_sensitivity_grid", "test_sensitivity_grid_shuffled"}
+    def __init__(self, name):
+        self.recipe = recipe = recipes.RECIPES[name]()
+        self.feed = ModelFeed(recipe.seed)
+        recipes.feed(self.feed, recipe)
+        self.plan = recipe.plan
+        self.data = recipe.data
+        self.pulses = recipe.pulses
+        self.trial_scale = recipe.trial_scale
+        self.resolutions = recipe.resolutions
+        self.slack = recipe.slack
+        self.grid = name in recipes.GRIDS
+        self.until = recipe.until or {}
 
 
 # ============================================================================
@@ -283,7 +145,7 @@ def nearby_points(scenario, row):
 
 def run(name, points=False):
     start = time.time()
-    scenario = SCENARIOS[name]()
+    scenario = Scenario(name)
     rows = score(scenario)
     for row in rows:
         row["points"] = nearby_points(scenario, row) if points and row["off"] else []
@@ -342,10 +204,10 @@ def main(argv):
     args = parser.parse_args(argv)
     names = [n if n.startswith("test_") else "test_" + n for n in args.names]
     if not names:
-        names = [n for n in SCENARIOS if args.long or n not in LONG]
-    unknown = [n for n in names if n not in SCENARIOS]
+        names = [n for n in recipes.RECIPES if args.long or n not in recipes.GRIDS]
+    unknown = [n for n in names if n not in recipes.RECIPES]
     if unknown:
-        parser.error(f"unknown scenarios {unknown}, known {sorted(SCENARIOS)}")
+        parser.error(f"unknown scenarios {unknown}, known {sorted(recipes.RECIPES)}")
     with ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for result in pool.map(run, names, [args.points] * len(names)):
             report(*result)

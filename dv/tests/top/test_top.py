@@ -14,9 +14,9 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 from ovf_top_bench import (LIGHT_ROUND_CYCLES, RING_BASE, ROUND_CYCLES, Bench,  # noqa: E402
-                           DmaChecker, boundary_scenario, burst_scenario, config_for,
-                           counter, event_near, live_round, next_arrivals, noise_rounds,
-                           pulse_matches, pulse_scenario, q88, reg)
+                           DmaChecker, config_for, counter, event_near, live_round,
+                           noise_rounds, pulse_matches, pulse_scenario, q88, reg)
+import ovf_top_scenarios as recipes                                          # noqa: E402
 from ovf_bfm_util import CLOCK_PS, cycle, value, wait_cycles                           # noqa: E402
 from ovfmodel import search                                                  # noqa: E402
 from ovfmodel.consts import R, TEST_SIZE                                     # noqa: E402
@@ -25,8 +25,6 @@ from ovfmodel.plan import compile_plan                                       # n
 from ovfmodel.stimulus import Pulse                                          # noqa: E402
 from ovfmodel.top import TopModel, spectrum_beats                            # noqa: E402
 
-FULL_SCALE = 1.0
-SHORT_SCALE = 31 / (TEST_SIZE.n_dm - 1)
 MID_ROUND_CYCLES = 1600
 
 
@@ -165,13 +163,12 @@ async def test_pulses_full_rate(dut):
     """Four beams at full rate with random DMA backpressure; the three invariants."""
     start = time.time()
     axi = {"aw_rate": 0.4, "w_rate": 0.5, "b_rate": 0.5, "b_delay": (0, 20)}
-    bench = Bench(dut, seed=11, axi=axi)
+    recipe = recipes.pulses_full_rate()
+    pulses = recipe.pulses
+    bench = Bench(dut, seed=recipe.seed, axi=axi)
     await bench.start()
-    plan, pulses, data = pulse_scenario(seed=1)
     await bench.setup_dma()
-    await bench.commit(config_for(plan, resolutions=0x1F))
-    bench.watch_trials(live_round(plan, 1), 24)
-    await bench.send(data, period=ROUND_CYCLES)
+    await recipes.play(bench, recipe)
     await bench.drain()
     jobs = bench.check_jobs()
     compared = bench.check_trials()
@@ -182,11 +179,11 @@ async def test_pulses_full_rate(dut):
     dropped = await bench.read_counter("CNT_DROPPED")
     lost = {name: await bench.read_counter(name)
             for name in ("CNT_STALL", "CNT_LATE", "CNT_BAD_PACKET", "CNT_GAP_FILLED")}
-    misses = bench.check_pulses(pulses, FULL_SCALE)
+    misses = bench.check_pulses(pulses, recipe.trial_scale)
     log_misses(dut, misses)
-    wrong = bench.check_accuracy(pulses, FULL_SCALE)
+    wrong = bench.check_accuracy(pulses, recipe.trial_scale)
     log_accuracy(dut, wrong)
-    false = bench.unmatched_triggers(pulses, FULL_SCALE)
+    false = bench.unmatched_triggers(pulses, recipe.trial_scale)
     for event in false:
         dut._log.warning("trigger matching no pulse %s", event)
     dut._log.info("%d jobs, %d trial blocks compared, %d records, longest TREADY stall %d "
@@ -209,24 +206,23 @@ async def test_pulses_full_rate(dut):
 async def test_dm0_burst_on_pulse(dut):
     """Broadband bursts at DM 0 inside the sweeps of real pulses."""
     start = time.time()
-    bench = Bench(dut, seed=51)
+    recipe = recipes.dm0_burst_on_pulse()
+    pulses = recipe.pulses
+    bench = Bench(dut, seed=recipe.seed)
     await bench.start()
-    plan, pulses, bursts, data = burst_scenario()
-    rfi = (0x060 << R["RFI_CHAN_THR_LSB"]) | 0x3 | (3 << R["RFI_SK_M_LSB"])
     await bench.setup_dma()
-    await bench.commit(config_for(plan, resolutions=0x1, rfi_ctrl=rfi))
-    await bench.send(data, period=LIGHT_ROUND_CYCLES)
+    await recipes.play(bench, recipe)
     await bench.drain()
     bench.check_jobs()
     bench.check_triggers()
     bench.check_records()
-    misses = bench.check_pulses(pulses, FULL_SCALE)
+    misses = bench.check_pulses(pulses, recipe.trial_scale)
     log_misses(dut, misses)
-    false = bench.unmatched_triggers(pulses, FULL_SCALE)
+    false = bench.unmatched_triggers(pulses, recipe.trial_scale)
     low_dm = [r for r in bench.model.records if r.delay_min < 4]
     dut._log.info("%d bursts, %d records at delay below 4, spectra clipped %d",
-                  len(bursts), len(low_dm), await bench.read_counter("CNT_SPEC_CLIP"))
-    wrong = bench.check_accuracy(pulses, FULL_SCALE)
+                  len(recipe.bursts), len(low_dm), await bench.read_counter("CNT_SPEC_CLIP"))
+    wrong = bench.check_accuracy(pulses, recipe.trial_scale)
     log_accuracy(dut, wrong)
     log_time(dut, "DM 0 bursts", start)
     assert not false, f"triggers matching no pulse: {false}"
@@ -239,26 +235,21 @@ async def test_dm0_burst_on_pulse(dut):
 async def test_decimation_boundary(dut):
     """Pulses whose edges fall in the middle of x2 and x4 samples."""
     start = time.time()
-    bench = Bench(dut, seed=41)
+    recipe = recipes.decimation_boundary()
+    plan, pulses, data, until = recipe.plan, recipe.pulses, recipe.data, recipe.until
+    bench = Bench(dut, seed=recipe.seed)
     await bench.start()
-    plan, pulses, placed, data = boundary_scenario()
     await bench.setup_dma()
-    await bench.commit(config_for(plan, resolutions=0x7))
-    bench.watch_trials(live_round(plan, 2), 8)
-    await bench.send(data, period=ROUND_CYCLES)
+    await recipes.play(bench, recipe)
     await bench.drain()
     bench.check_jobs()
     compared = bench.check_trials()
     bench.check_triggers()
     bench.check_records()
-    misses = bench.check_pulses(pulses, SHORT_SCALE)
+    misses = bench.check_pulses(pulses, recipe.trial_scale)
     log_misses(dut, misses)
-
-    # Each pulse is judged on the input and the records before the next pulse of its beam
-    # arrives, because the window of a width-96 pulse reaches the next one.
-    until = next_arrivals(pulses, data.shape[0])
     weak, wrong_res = [], []
-    for pulse, res in zip(pulses, placed):
+    for pulse, res in zip(pulses, recipe.placed):
         found = [r for r in bench.model.records
                  if event_near(r, pulse, slack=64) and r.time < until[id(pulse)]]
         best = max(found, key=lambda r: r.snr, default=None)
@@ -274,7 +265,7 @@ async def test_decimation_boundary(dut):
             weak.append((pulse.dm_delay, pulse.width, round(ratio, 2)))
         if pulse.dm_delay > 31 * (1 << (res - 1)) and (best is None or best.res < res):
             wrong_res.append((pulse.dm_delay, pulse.width))
-    wrong = bench.check_accuracy(pulses, SHORT_SCALE, until=until)
+    wrong = bench.check_accuracy(pulses, recipe.trial_scale, until=until)
     log_accuracy(dut, wrong)
     dut._log.info("%d trial blocks compared", compared)
     log_time(dut, "decimation boundary", start)
@@ -344,18 +335,14 @@ async def test_dma_ring_and_errors(dut):
     start = time.time()
     axi = {"aw_rate": 0.6, "w_rate": 0.5, "b_rate": 0.2, "b_delay": DMA_RESPONSE_DELAY,
            "error_for": lambda index: 2 if index == DMA_ERROR_BURST else 0}
-    bench = Bench(dut, seed=71, axi=axi)
+    recipe = recipes.dma_ring_and_errors()
+    pulses = recipe.pulses
+    commit, send = recipe.steps
+    bench = Bench(dut, seed=recipe.seed, axi=axi)
     await bench.start()
-    plan = compile_plan(max_delay=31)
-
-    # The pulses of every beam end together, so that a group of records closes within a few
-    # rounds while the slave holds its responses for thousands of cycles.
-    pulses = [Pulse(beam, 20.0, 2.0, t_end + 0.5, 15.0) for t_end in range(120, 340, 45)
-              for beam in range(TEST_SIZE.n_beam)]
-    data = noise_rounds(360, plan.freqs, pulses, seed=71)
     await bench.setup_dma(log2=DMA_LOG2)
-    await bench.commit(config_for(plan, resolutions=0x1, cand=7.0, trig=7.0))
-    sending = cocotb.start_soon(bench.send(data, period=LIGHT_ROUND_CYCLES))
+    await recipes.play(bench, recipe, [commit])
+    sending = cocotb.start_soon(recipes.play(bench, recipe, [send]))
 
     # Software frees the whole ring often, so that a group of eight records finds it empty
     # and leaves back to back while the slave holds its responses. It stays away for a
@@ -384,7 +371,7 @@ async def test_dma_ring_and_errors(dut):
 
     bench.check_triggers()
     bench.check_records(allow_drops=True)
-    wrong = bench.check_accuracy(pulses, SHORT_SCALE, slack=20)
+    wrong = bench.check_accuracy(pulses, recipe.trial_scale, slack=recipe.slack)
     log_accuracy(dut, wrong)
     words = [burst_words for _, burst_words, _ in bench.axi.bursts]
     checker = DmaChecker(RING_BASE, DMA_LOG2, words)
@@ -427,30 +414,21 @@ async def test_dma_ring_and_errors(dut):
 async def test_gaps_and_restart(dut):
     """Lost packet, long-silent beam, sequence restart at 0, gap flags in records."""
     start = time.time()
-    bench = Bench(dut, seed=5, source_gaps=0.05)
+    recipe = recipes.gaps_and_restart()
+    judged = recipe.pulses
+    bench = Bench(dut, seed=recipe.seed, source_gaps=0.05)
     await bench.start()
-    plan, pulses, data = pulse_scenario(seed=2, n_rounds=1100, max_delay=31, start=400)
     await bench.setup_dma()
-    await bench.commit(config_for(plan, resolutions=0x3))
-    silent = {(r, 3) for r in range(300, 380)}
-    lost = {(820, 1)}
-    await bench.send(data, rounds=range(0, 900), drop=silent | lost)
-    await bench.send(data, rounds=range(900, 1100), seq_of=lambda index: index - 900)
+    await recipes.play(bench, recipe)
     await bench.drain()
     bench.check_jobs()
     bench.check_triggers()
     bench.check_records()
     resyncs = await bench.read_counter("CNT_RESYNC")
     lost_count = await bench.read_counter("CNT_LOST")
-
-    # pulses that a live stream can find: not after the restart, and not in beam 3's sweep
-    # while it is silent or warming up again
-    back = 380 + live_round(plan, 0) + 31
-    judged = [p for p in pulses if p.last_round < 880
-              and not (p.beam == 3 and 300 <= p.last_round < back)]
-    misses = bench.check_pulses(judged, SHORT_SCALE)
+    misses = bench.check_pulses(judged, recipe.trial_scale)
     log_misses(dut, misses)
-    wrong = bench.check_accuracy(judged, SHORT_SCALE)
+    wrong = bench.check_accuracy(judged, recipe.trial_scale)
     log_accuracy(dut, wrong)
     log_time(dut, "gaps and restart", start)
     assert resyncs >= 1
@@ -464,29 +442,20 @@ async def test_gaps_and_restart(dut):
 async def test_plan_change_in_flight(dut):
     """A plan swap while sweeps are in flight: no trigger from mixed sums."""
     start = time.time()
-    bench = Bench(dut, seed=7)
+    recipe = recipes.plan_change_in_flight()
+    judged = recipe.pulses
+    bench = Bench(dut, seed=recipe.seed)
     await bench.start()
-    plan, pulses, data = pulse_scenario(seed=3, n_rounds=700, max_delay=31, start=420,
-                                        spacing=150)
-    await bench.commit(config_for(plan, resolutions=0x3))
-    await bench.send(data, rounds=range(0, 350))
-    other = compile_plan(max_delay=23)
-    await bench.commit(config_for(other, resolutions=0x3), wait=False)
-    bench.watch_trials(360, 8)
-    await bench.send(data, rounds=range(350, 700))
+    await recipes.play(bench, recipe)
     await bench.drain()
     bench.check_jobs()
     bench.check_trials()
     bench.check_triggers()
-
-    # pulses inside the new plan's range once its streams are live again
-    live = 350 + live_round(other, 1) + 23
-    judged = [p for p in pulses if p.last_round >= live and p.dm_delay <= 22.0]
-    misses = bench.check_pulses(judged, 23 / (TEST_SIZE.n_dm - 1))
+    misses = bench.check_pulses(judged, recipe.trial_scale)
     log_misses(dut, misses)
-    wrong = bench.check_accuracy(judged, 23 / (TEST_SIZE.n_dm - 1))
+    wrong = bench.check_accuracy(judged, recipe.trial_scale)
     log_accuracy(dut, wrong)
-    dut._log.info("%d of %d pulses judged after the swap", len(judged), len(pulses))
+    dut._log.info("%d of %d pulses judged after the swap", len(judged), len(recipe.injected))
     log_time(dut, "plan change", start)
     assert judged, "no pulse after the new plan's streams are live"
     assert not misses, f"{len(misses)} of {len(judged)} pulses missed"
@@ -497,27 +466,18 @@ async def test_plan_change_in_flight(dut):
 async def test_beam_sleep_and_wake(dut):
     """Beam 2 disabled (clock-gated, asleep) and enabled again."""
     start = time.time()
-    bench = Bench(dut, seed=9)
+    recipe = recipes.beam_sleep_and_wake()
+    pulses = recipe.pulses
+    bench = Bench(dut, seed=recipe.seed)
     await bench.start()
-    plan, pulses, data = pulse_scenario(seed=4, n_rounds=900, start=700, spacing=100)
-    config = config_for(plan, resolutions=0x1)
-    await bench.commit(config)
-    await bench.send(data, rounds=range(0, 200))
-    asleep = config.copy(plan_swap=False)
-    asleep.regs["BEAM_EN"] = 0xB
-    await bench.commit(asleep)
-    await bench.send(data, rounds=range(200, 400))
-    awake = config.copy(plan_swap=False)
-    await bench.commit(awake)
-    bench.watch_trials(400 + plan.warmup - 30, 60)
-    await bench.send(data, rounds=range(400, 900))
+    await recipes.play(bench, recipe)
     await bench.drain()
     bench.check_jobs()
     bench.check_trials()
     bench.check_triggers()
-    misses = bench.check_pulses(pulses, FULL_SCALE)
+    misses = bench.check_pulses(pulses, recipe.trial_scale)
     log_misses(dut, misses)
-    wrong = bench.check_accuracy(pulses, FULL_SCALE)
+    wrong = bench.check_accuracy(pulses, recipe.trial_scale)
     log_accuracy(dut, wrong)
     log_time(dut, "sleep and wake", start)
     assert not misses, f"{len(misses)} of {len(pulses)} pulses missed, " \
@@ -528,38 +488,23 @@ async def test_beam_sleep_and_wake(dut):
 # ============================================================================
 # Repeated pulse
 # ============================================================================
-# A pulse of S/N 20 crosses a candidate threshold of 7 at most trials, from about 25
-# spectra before its end to about 45 after it. Pulses 64 spectra apart leave crossings
-# within LINK_T of each other and merge into one cluster, so the second pulse ends 96
-# spectra after the first. That is still well inside the 2^MF_SHIFT steps over which the
-# first pulse would raise the trial variance without the hold-off.
-REPEAT_GAP = 96
-REPEAT_SHAPES = ((30.0, 2.0), (60.0, 8.0), (90.0, 4.0), (110.0, 16.0))
-
-
 @cocotb.test(**watchdog("test_repeat_pulse"))
 async def test_repeat_pulse(dut):
     """Two pulses at one DM in every beam, the second 96 spectra after the first ends."""
     start = time.time()
-    bench = Bench(dut, seed=91)
+    recipe = recipes.repeat_pulse()
+    plan, pulses, data = recipe.plan, recipe.pulses, recipe.data
+    bench = Bench(dut, seed=recipe.seed)
     await bench.start()
-    plan = compile_plan()
-    pulses = []
-    for beam, (delay, width) in enumerate(REPEAT_SHAPES):
-        first_end = 430.3 + 9 * beam
-        pulses.append(Pulse(beam, delay, width, first_end, 20.0))
-        pulses.append(Pulse(beam, delay, width, first_end + REPEAT_GAP + width, 20.0))
-    data = noise_rounds(640, plan.freqs, pulses, seed=91)
     await bench.setup_dma()
-    await bench.commit(config_for(plan, resolutions=0x1))
-    await bench.send(data, period=LIGHT_ROUND_CYCLES)
+    await recipes.play(bench, recipe)
     await bench.drain()
     bench.check_jobs()
     bench.check_triggers()
     bench.check_records()
-    misses = bench.check_pulses(pulses, FULL_SCALE)
+    misses = bench.check_pulses(pulses, recipe.trial_scale)
     log_misses(dut, misses)
-    wrong = bench.check_accuracy(pulses, FULL_SCALE)
+    wrong = bench.check_accuracy(pulses, recipe.trial_scale)
     log_accuracy(dut, wrong)
     weak = []
     for index, pulse in enumerate(pulses):
@@ -626,7 +571,7 @@ async def test_beams_without_plan(dut):
                      feed_model=False)
     await bench.drain(80)
     later = pulses[TEST_SIZE.n_beam:]
-    misses = bench.check_pulses(later, FULL_SCALE)
+    misses = bench.check_pulses(later, recipes.FULL_SCALE)
     log_misses(dut, misses)
     log_time(dut, "beams without a plan", start)
     assert not misses, f"{len(misses)} of {len(later)} pulses missed after the plan swap"

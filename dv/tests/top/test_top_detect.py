@@ -11,6 +11,7 @@ import cocotb
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 from ovf_top_bench import Bench, config_for, noise_rounds, q88               # noqa: E402
 import ovf_detect_scenarios as scenarios                                     # noqa: E402
+import ovf_top_scenarios as recipes                                          # noqa: E402
 from ovfmodel import search                                                  # noqa: E402
 from ovfmodel.consts import TEST_SIZE                                        # noqa: E402
 from ovfmodel.detect import Record                                           # noqa: E402
@@ -30,17 +31,15 @@ def written_records(bench):
 # ============================================================================
 # Sensitivity
 # ============================================================================
-async def run_grid(dut, name, order_seed=None):
-    """Run the grid in the given pulse order and check the detection targets."""
+async def run_grid(dut, name, recipe):
+    """Run the grid recipe and check the detection targets."""
     start = time.time()
-    bench = Bench(dut, seed=31)
+    plan, pulses, kinds, data = recipe.plan, recipe.pulses, recipe.kinds, recipe.data
+    resolutions, trial_scale = recipe.resolutions, recipe.trial_scale
+    bench = Bench(dut, seed=recipe.seed)
     await bench.start()
-    plan, pulses, kinds, data = scenarios.grid_scenario(order_seed=order_seed)
-    resolutions = scenarios.GRID_RESOLUTIONS
-    trial_scale = plan.trial_delay[-1] / (TEST_SIZE.n_dm - 1)
     await bench.setup_dma()
-    await bench.commit(config_for(plan, resolutions=resolutions))
-    await bench.send(data, period=scenarios.GRID_ROUND_CYCLES)
+    await recipes.play(bench, recipe)
     await bench.drain()
 
     # figures from the records the block wrote
@@ -76,13 +75,13 @@ async def run_grid(dut, name, order_seed=None):
 @cocotb.test()
 async def test_sensitivity_grid(dut):
     """Reported S/N against the float64 optimum over DM, width and phase, narrow pulses first."""
-    await run_grid(dut, "sensitivity grid")
+    await run_grid(dut, "sensitivity grid", recipes.sensitivity_grid())
 
 
 @cocotb.test()
 async def test_sensitivity_grid_shuffled(dut):
     """The same grid with the pulse order shuffled, so that wide pulses also come first."""
-    await run_grid(dut, "shuffled sensitivity grid", order_seed=scenarios.GRID_ORDER_SEED)
+    await run_grid(dut, "shuffled sensitivity grid", recipes.sensitivity_grid_shuffled())
 
 
 # ============================================================================
