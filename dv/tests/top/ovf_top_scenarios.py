@@ -4,9 +4,9 @@
 from dataclasses import dataclass
 
 import ovf_detect_scenarios as detect
-from ovf_top_bench import (LIGHT_ROUND_CYCLES, N_BEAM, N_DM, ROUND_CYCLES, boundary_scenario,
-                           burst_scenario, config_for, live_round, next_arrivals, noise_rounds,
-                           pulse_scenario)
+from ovf_top_bench import (LIGHT_ROUND_CYCLES, N_BEAM, N_DM, ROUND_CYCLES, Bench,
+                           boundary_scenario, burst_scenario, config_for, live_round,
+                           next_arrivals, noise_rounds, pulse_scenario)
 from ovfmodel.consts import R
 from ovfmodel.plan import compile_plan
 from ovfmodel.stimulus import Pulse
@@ -80,6 +80,17 @@ async def play(bench, recipe, steps=None):
     """Run the steps on the bench, which feeds its own model as it sends."""
     for step in recipe.steps if steps is None else steps:
         await step.play(bench, recipe)
+
+
+async def run(dut, recipe, dma=True, **options):
+    """A started bench of the recipe's seed that has played the recipe and drained."""
+    bench = Bench(dut, seed=recipe.seed, **options)
+    await bench.start()
+    if dma:
+        await bench.setup_dma()
+    await play(bench, recipe)
+    await bench.drain()
+    return bench
 
 
 def feed(target, recipe):

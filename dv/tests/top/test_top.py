@@ -71,6 +71,15 @@ def log_accuracy(dut, wrong):
     for pulse, reason in wrong:
         dut._log.warning("reported point off for %s: %s", pulse, reason)
 
+
+def judge(dut, bench, recipe, **options):
+    """Judged pulses without a trigger in time, and those reported off, both logged."""
+    misses = bench.check_pulses(recipe.pulses, recipe.trial_scale)
+    log_misses(dut, misses)
+    wrong = bench.check_accuracy(recipe.pulses, recipe.trial_scale, **options)
+    log_accuracy(dut, wrong)
+    return misses, wrong
+
 # ============================================================================
 # Registers
 # ============================================================================
@@ -165,11 +174,7 @@ async def test_pulses_full_rate(dut):
     axi = {"aw_rate": 0.4, "w_rate": 0.5, "b_rate": 0.5, "b_delay": (0, 20)}
     recipe = recipes.pulses_full_rate()
     pulses = recipe.pulses
-    bench = Bench(dut, seed=recipe.seed, axi=axi)
-    await bench.start()
-    await bench.setup_dma()
-    await recipes.play(bench, recipe)
-    await bench.drain()
+    bench = await recipes.run(dut, recipe, axi=axi)
     jobs = bench.check_jobs()
     compared = bench.check_trials()
     assert compared > 0, "no warm trial block was compared"
@@ -179,10 +184,7 @@ async def test_pulses_full_rate(dut):
     dropped = await bench.read_counter("CNT_DROPPED")
     lost = {name: await bench.read_counter(name)
             for name in ("CNT_STALL", "CNT_LATE", "CNT_BAD_PACKET", "CNT_GAP_FILLED")}
-    misses = bench.check_pulses(pulses, recipe.trial_scale)
-    log_misses(dut, misses)
-    wrong = bench.check_accuracy(pulses, recipe.trial_scale)
-    log_accuracy(dut, wrong)
+    misses, wrong = judge(dut, bench, recipe)
     false = bench.unmatched_triggers(pulses, recipe.trial_scale)
     for event in false:
         dut._log.warning("trigger matching no pulse %s", event)
@@ -208,22 +210,15 @@ async def test_dm0_burst_on_pulse(dut):
     start = time.time()
     recipe = recipes.dm0_burst_on_pulse()
     pulses = recipe.pulses
-    bench = Bench(dut, seed=recipe.seed)
-    await bench.start()
-    await bench.setup_dma()
-    await recipes.play(bench, recipe)
-    await bench.drain()
+    bench = await recipes.run(dut, recipe)
     bench.check_jobs()
     bench.check_triggers()
     bench.check_records()
-    misses = bench.check_pulses(pulses, recipe.trial_scale)
-    log_misses(dut, misses)
+    misses, wrong = judge(dut, bench, recipe)
     false = bench.unmatched_triggers(pulses, recipe.trial_scale)
     low_dm = [r for r in bench.model.records if r.delay_min < 4]
     dut._log.info("%d bursts, %d records at delay below 4, spectra clipped %d",
                   len(recipe.bursts), len(low_dm), await bench.read_counter("CNT_SPEC_CLIP"))
-    wrong = bench.check_accuracy(pulses, recipe.trial_scale)
-    log_accuracy(dut, wrong)
     log_time(dut, "DM 0 bursts", start)
     assert not false, f"triggers matching no pulse: {false}"
     assert not low_dm, f"{len(low_dm)} records at DM 0"
@@ -237,17 +232,12 @@ async def test_decimation_boundary(dut):
     start = time.time()
     recipe = recipes.decimation_boundary()
     plan, pulses, data, until = recipe.plan, recipe.pulses, recipe.data, recipe.until
-    bench = Bench(dut, seed=recipe.seed)
-    await bench.start()
-    await bench.setup_dma()
-    await recipes.play(bench, recipe)
-    await bench.drain()
+    bench = await recipes.run(dut, recipe)
     bench.check_jobs()
     compared = bench.check_trials()
     bench.check_triggers()
     bench.check_records()
-    misses = bench.check_pulses(pulses, recipe.trial_scale)
-    log_misses(dut, misses)
+    misses, wrong = judge(dut, bench, recipe, until=until)
     weak, wrong_res = [], []
     for pulse, res in zip(pulses, recipe.placed):
         found = [r for r in bench.model.records
@@ -265,8 +255,6 @@ async def test_decimation_boundary(dut):
             weak.append((pulse.dm_delay, pulse.width, round(ratio, 2)))
         if pulse.dm_delay > 31 * (1 << (res - 1)) and (best is None or best.res < res):
             wrong_res.append((pulse.dm_delay, pulse.width))
-    wrong = bench.check_accuracy(pulses, recipe.trial_scale, until=until)
-    log_accuracy(dut, wrong)
     dut._log.info("%d trial blocks compared", compared)
     log_time(dut, "decimation boundary", start)
     assert compared > 0, "no warm trial block was compared"
@@ -416,20 +404,13 @@ async def test_gaps_and_restart(dut):
     start = time.time()
     recipe = recipes.gaps_and_restart()
     judged = recipe.pulses
-    bench = Bench(dut, seed=recipe.seed, source_gaps=0.05)
-    await bench.start()
-    await bench.setup_dma()
-    await recipes.play(bench, recipe)
-    await bench.drain()
+    bench = await recipes.run(dut, recipe, source_gaps=0.05)
     bench.check_jobs()
     bench.check_triggers()
     bench.check_records()
     resyncs = await bench.read_counter("CNT_RESYNC")
     lost_count = await bench.read_counter("CNT_LOST")
-    misses = bench.check_pulses(judged, recipe.trial_scale)
-    log_misses(dut, misses)
-    wrong = bench.check_accuracy(judged, recipe.trial_scale)
-    log_accuracy(dut, wrong)
+    misses, wrong = judge(dut, bench, recipe)
     log_time(dut, "gaps and restart", start)
     assert resyncs >= 1
     assert lost_count >= 1
@@ -444,17 +425,11 @@ async def test_plan_change_in_flight(dut):
     start = time.time()
     recipe = recipes.plan_change_in_flight()
     judged = recipe.pulses
-    bench = Bench(dut, seed=recipe.seed)
-    await bench.start()
-    await recipes.play(bench, recipe)
-    await bench.drain()
+    bench = await recipes.run(dut, recipe, dma=False)
     bench.check_jobs()
     bench.check_trials()
     bench.check_triggers()
-    misses = bench.check_pulses(judged, recipe.trial_scale)
-    log_misses(dut, misses)
-    wrong = bench.check_accuracy(judged, recipe.trial_scale)
-    log_accuracy(dut, wrong)
+    misses, wrong = judge(dut, bench, recipe)
     dut._log.info("%d of %d pulses judged after the swap", len(judged), len(recipe.injected))
     log_time(dut, "plan change", start)
     assert judged, "no pulse after the new plan's streams are live"
@@ -468,17 +443,11 @@ async def test_beam_sleep_and_wake(dut):
     start = time.time()
     recipe = recipes.beam_sleep_and_wake()
     pulses = recipe.pulses
-    bench = Bench(dut, seed=recipe.seed)
-    await bench.start()
-    await recipes.play(bench, recipe)
-    await bench.drain()
+    bench = await recipes.run(dut, recipe, dma=False)
     bench.check_jobs()
     bench.check_trials()
     bench.check_triggers()
-    misses = bench.check_pulses(pulses, recipe.trial_scale)
-    log_misses(dut, misses)
-    wrong = bench.check_accuracy(pulses, recipe.trial_scale)
-    log_accuracy(dut, wrong)
+    misses, wrong = judge(dut, bench, recipe)
     log_time(dut, "sleep and wake", start)
     assert not misses, f"{len(misses)} of {len(pulses)} pulses missed, " \
                        f"{sum(p.beam == 2 for p in misses)} of them in beam 2"
@@ -494,18 +463,11 @@ async def test_repeat_pulse(dut):
     start = time.time()
     recipe = recipes.repeat_pulse()
     plan, pulses, data = recipe.plan, recipe.pulses, recipe.data
-    bench = Bench(dut, seed=recipe.seed)
-    await bench.start()
-    await bench.setup_dma()
-    await recipes.play(bench, recipe)
-    await bench.drain()
+    bench = await recipes.run(dut, recipe)
     bench.check_jobs()
     bench.check_triggers()
     bench.check_records()
-    misses = bench.check_pulses(pulses, recipe.trial_scale)
-    log_misses(dut, misses)
-    wrong = bench.check_accuracy(pulses, recipe.trial_scale)
-    log_accuracy(dut, wrong)
+    misses, wrong = judge(dut, bench, recipe)
     weak = []
     for index, pulse in enumerate(pulses):
         found = [r for r in bench.model.records if event_near(r, pulse, slack=32)]

@@ -36,11 +36,7 @@ async def run_grid(dut, name, recipe):
     start = time.time()
     plan, pulses, kinds, data = recipe.plan, recipe.pulses, recipe.kinds, recipe.data
     resolutions, trial_scale = recipe.resolutions, recipe.trial_scale
-    bench = Bench(dut, seed=recipe.seed)
-    await bench.start()
-    await bench.setup_dma()
-    await recipes.play(bench, recipe)
-    await bench.drain()
+    bench = await recipes.run(dut, recipe)
 
     # figures from the records the block wrote
     rows = scenarios.score_pulses(written_records(bench), data, plan, pulses, resolutions)
