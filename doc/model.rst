@@ -85,7 +85,7 @@ The peak finder takes each point's run ends and centre trial from the S/N of the
 Scenario runs on the model
 --------------------------
 
-Because the block's triggers and records equal the model's, the detection figures of a top-level scenario can be measured on the model alone. ``dv/tests/top/model_scenarios.py`` feeds every pulse scenario's packets, drops, sequence numbers and commits to the model with the bench's model seed, and prints for each judged pulse the reported point, its DM and time errors, its ratio to the float64 optimum, the first matching trigger and the scenario's verdict. It takes about a minute for the short scenarios with two processes and two minutes for the two sensitivity grids. The stimulus of each scenario is copied from its test, so a change to a scenario's stimulus must be made in both.
+Because the block's triggers and records equal the model's, the detection figures of a top-level scenario can be measured on the model alone. ``dv/tests/top/model_scenarios.py`` feeds every pulse scenario's packets, drops, sequence numbers and commits to the model with the bench's model seed, and prints for each judged pulse the reported point, its DM and time errors, its ratio to the float64 optimum, the first matching trigger and the scenario's verdict. It takes about a minute for the short scenarios with two processes and two minutes for the two sensitivity grids. The script and the tests take each scenario's stimulus from the same recipes (``dv/tests/top/ovf_top_scenarios.py``).
 
 Sensitivity model
 =================
