@@ -14,8 +14,8 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 from ovf_top_bench import (LIGHT_ROUND_CYCLES, RING_BASE, ROUND_CYCLES, Bench,  # noqa: E402
-                           DmaChecker, config_for, counter, event_near, live_round,
-                           noise_rounds, pulse_matches, pulse_scenario, q88, reg)
+                           DmaChecker, config_for, event_near, live_round, noise_rounds,
+                           pulse_scenario, q88, reg)
 import ovf_top_scenarios as recipes                                          # noqa: E402
 from ovf_bfm_util import CLOCK_PS, cycle, value, wait_cycles                           # noqa: E402
 from ovfmodel import search                                                  # noqa: E402
