@@ -110,20 +110,20 @@ Every figure below names the make target or test that measured it. Targets are t
 | gate-level test from X | control outputs known after reset, one top-level test on the netlist | X check passed in Icarus: started from X, every control output (trig_valid, irq, pready, pslverr, s_axis_tready, m_axi_awvalid, m_axi_wvalid, m_axi_bready) was known after reset, on the test-size netlist of the RTL before this release's peak finder and clustering changes (synthesis 3 h 14 min); the register accesses and spectra of the same test were still running in Icarus when this release was cut (known issue 13) | `make gls` |
 | macro memory at the chip size | reported | 278.4 Mbit in 3,809 fakeram macros, of which 3,321 fakeram7_2048x39 | `make synth` |
 
-Unit synthesis at the chip size gave the following (`make synth TOP=<unit> FILELIST=<its file list>`, before placement, slow corner, data pins only, macros included in the area), every unit on the RTL of this release. In ovf_dd_engine the issue queue's worst register path has 368 ps of slack over 24 gates (157 ps over 30 gates before its head window), and the unit's worst path (117 ps, 52 ps before the registered ring-write head) runs from the level FIFO's read index through the plan-error drop to the error event. In ovf_cluster no select or strobe decoded from the state drives the slots any more; the widest nets left are the beam view and the emission select read from the slots (235 to 313 loads). ovf_mf picks its best width on ten numerator-by-factor products and multiplies once by the reciprocal sigma, which took it from 347,021 cells (123 ps) to 328,579 (136 ps) and from 94 to 78 multiplier slices at the test size. With the window bus registered on entry to its tables it has 113 ps, on a path from the factor tables' copy select (one flop driving the copy multiplexers of all ten widths) to the first partial-product register of width 0's multiplier. ovf_peak holds the previous step's S/N of every stream and trial in two RAMs (10 macros at the chip size), and its window grew from 17 to 25 trials for the run of 12 trials on each side (4,728 cells and 427 ps before). ovf_cluster grew from 55,283 cells (286 ps) for the joining rules and the ridge ends of each slot. The other wide operators of the datapath were reviewed for the same kind of saving (doc/implementation.rst, Wide operators). Narrower products, folded squarers, a table-assisted reciprocal square root and a region check formed at plan write would keep the specified arithmetic and save about 9,200 cells at the chip size, 2,760 of them in ovf_norm_stats. None of them was made in this release.
+Unit synthesis at the chip size gave the following (`make synth TOP=<unit> FILELIST=<its file list>`, before placement, slow corner, data pins only, macros included in the area), every unit on the RTL of this release. In ovf_dd_engine the issue queue's worst register path has 368 ps of slack over 24 gates (157 ps over 30 gates before its head window), and the unit's worst path (117 ps, 52 ps before the registered ring-write head) runs from the level FIFO's read index through the plan-error drop to the error event. In ovf_cluster no select or strobe decoded from the state drives the slots any more; the widest nets left are the beam view and the emission select read from the slots (235 to 313 loads). ovf_mf picks its best width on ten numerator-by-factor products and multiplies once by the reciprocal sigma, which took it from 347,021 cells (123 ps) to 328,579 (136 ps) and from 94 to 78 multiplier slices at the test size. With the window bus registered on entry to its tables it has 113 ps, on a path from the factor tables' copy select (one flop driving the copy multiplexers of all ten widths) to the first partial-product register of width 0's multiplier. ovf_peak holds the previous step's S/N of every stream and trial in two RAMs (10 macros at the chip size), and its window grew from 17 to 25 trials for the run of 12 trials on each side (4,728 cells and 427 ps before). ovf_cluster grew from 55,283 cells (286 ps) for the joining rules and the ridge ends of each slot. The ovf_ingest, ovf_rfi and ovf_cluster rows were measured again on this release's final RTL (215, 158 and 261 ps in the earlier runs). The other wide operators of the datapath were reviewed for the same kind of saving (doc/implementation.rst, Wide operators). Narrower products, folded squarers, a table-assisted reciprocal square root and a region check formed at plan write would keep the specified arithmetic and save about 9,200 cells at the chip size, 2,760 of them in ovf_norm_stats. None of them was made in this release.
 
 | Unit | Cells | Area (um^2) | Macros | Worst slack (ps) |
 |---|---|---|---|---|
-| ovf_ingest | 8,909 | 3,930 | 8 | 215 |
+| ovf_ingest | 8,723 | 3,910 | 8 | 172 |
 | ovf_norm_stats | 23,487 | 16,606 | 4 | 86 |
 | ovf_norm_requant | 10,519 | 4,100 | 8 | 281 |
-| ovf_rfi | 38,993 | 70,930 | 25 | 158 |
+| ovf_rfi | 38,739 | 70,908 | 25 | 166 |
 | ovf_decimator | 20,007 | 9,508 | 2 | 68 |
 | ovf_dd_engine | 84,805 | 140,029 | 96 | 117 |
 | ovf_state_mem | 331,805 | 10,990,266 | 3,264 | 46 |
 | ovf_mf | 328,188 | 570,110 | 408 | 113 |
 | ovf_peak | 5,779 | 34,393 | 10 | 389 |
-| ovf_cluster | 65,867 | 10,863 | 0 | 261 |
+| ovf_cluster | 66,072 | 10,903 | 0 | 287 |
 | ovf_trigger | 432 | 64 | 0 | 887 |
 | ovf_dma | 8,123 | 1,875 | 10 | 374 |
 | ovf_regs | 8,725 | 1,250 | 0 | 424 |
