@@ -22,7 +22,7 @@ minimum input and output delay            40 ps         shortest path in the nei
 port clock ``clk_io`` source latency      60 ps         insertion delay of the neighbouring unit's tree
 ========================================  ============  ====================================================
 
-The ports of a unit face flops of a neighbouring unit, and those flops sit behind a clock tree like this unit's own. The port delays are therefore given against a virtual clock ``clk_io`` of the same period, whose source latency stands for that tree. Source latency is used because network latency on a virtual clock is dropped once the flow propagates the clocks after clock tree synthesis. The trees of the units reach their flops between about 40 and 130 ps at the slow corner, and 60 ps lies between the fast-corner and slow-corner insertion delay of a small unit. ``OVF_IO_LATENCY`` in the environment moves the value for a unit whose tree differs much from it.
+The ports of a unit face flops of a neighbouring unit, and those flops sit behind a clock tree like this unit's own. The port delays are therefore given against a virtual clock ``clk_io`` of the same period, whose source latency stands for that tree. Source latency is used because network latency on a virtual clock is dropped once the flow propagates the clocks after clock tree synthesis. The trees of the units reach their flops between about 40 and 130 ps at the slow corner, and 60 ps lies between the fast-corner and slow-corner insertion delay of a small unit. ``OVF_IO_LATENCY`` moves the value for a unit whose tree differs much from it. ovf_state_mem uses 600 ps, because clock tree synthesis balances its flops against the clock pins of its macro row, 536 to 674 ps from the port. At 60 ps its inputs needed chains of hold buffers (4,171 in all), and the recovery check of ``rst_n`` kept 1.57 ps of slack after clock tree synthesis.
 
 Three timing exceptions are stated, each with its reason in the SDC:
 
