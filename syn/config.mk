@@ -100,6 +100,10 @@ export CORE_ASPECT_RATIO = 0.5
 # of recovery slack on rst_n. The flops at the other end of each port sit on the same
 # balanced chip tree, so clk_io gets this unit's own insertion delay.
 export OVF_IO_LATENCY    = 600
+
+# The macro placer turned most macros upside down, so their clock and
+# address pins ended 165 um below the cells. The row is placed by hand.
+export MACRO_PLACEMENT_TCL = $(OVF_ROOT)/syn/state_mem_macros.tcl
 endif
 
 # The fakeram Liberty gives every macro input a hold time of 50 ps at both
