@@ -22,7 +22,7 @@ minimum input and output delay            40 ps         shortest path in the nei
 port clock ``clk_io`` source latency      60 ps         insertion delay of the neighbouring unit's tree
 ========================================  ============  ====================================================
 
-The ports of a unit face flops of a neighbouring unit, and those flops sit behind a clock tree like this unit's own. The port delays are therefore given against a virtual clock ``clk_io`` of the same period, whose source latency stands for that tree. Source latency is used because network latency on a virtual clock is dropped once the flow propagates the clocks after clock tree synthesis. The trees of the units reach their flops between about 40 and 130 ps at the slow corner, and 60 ps lies between the fast-corner and slow-corner insertion delay of a small unit. ``OVF_IO_LATENCY`` moves the value for a unit whose tree differs much from it. ovf_state_mem uses 600 ps, because clock tree synthesis balances its flops against the clock pins of its macro row, 536 to 674 ps from the port. At 60 ps its inputs needed chains of hold buffers (4,171 in all), and the recovery check of ``rst_n`` kept 1.57 ps of slack after clock tree synthesis.
+The ports of a unit face flops of a neighbouring unit, and those flops sit behind a clock tree like this unit's own. The port delays are therefore given against a virtual clock ``clk_io`` of the same period, whose source latency stands for that tree. Source latency is used because network latency on a virtual clock is dropped once the flow propagates the clocks after clock tree synthesis. The trees of the units reach their flops between about 40 and 130 ps at the slow corner, and 60 ps lies between the fast-corner and slow-corner insertion delay of a small unit. ``OVF_IO_LATENCY`` moves the value for a unit whose tree differs much from it. ovf_state_mem uses 600 ps, because clock tree synthesis balances its flops against the clock pins of its macro row. Its tree reaches the sinks 668 to 847 ps from the port at the slow corner and 462 to 614 ps at the fast corner, and at 60 ps its inputs needed chains of hold buffers (4,171 in all). One value must serve both corners, and 600 ps lies below the slow-corner span and near the top of the fast-corner one. The port checks were repeated after clock tree synthesis with the latency moved from 450 to 700 ps, and port slack follows the latency one for one. A neighbouring flop anywhere on the slow-corner span leaves the inputs at least 55 ps of setup slack and the outputs at least 82 ps of hold slack. At the fast corner, a neighbouring flop on this tree's earliest sink would leave the inputs about 2 ps short of hold, so that case is not covered by the sign-off figures.
 
 Three timing exceptions are stated, each with its reason in the SDC:
 
@@ -49,11 +49,12 @@ macro halo                2 um by 2 um
 hold repair margin        20 ps (``HOLD_SLACK_MARGIN``)
 hold buffer allowance     100% of the instance count on ovf_dma, 20% elsewhere
 state memory core         55% utilization, aspect ratio 0.5 (height to width)
+state memory macros       one row placed by hand (``syn/state_mem_macros.tcl``)
 flop-memory units         30% utilization, placement density 0.45, one site of padding
                           on each side of every cell (ovf_ingest, ovf_norm_stats)
 ========================  =============================================================
 
-The state memory's 16 fakeram7_2048x39 macros are 166.6 um high, so on a square core two rows of them need about 341 um of height and the core grows to about 141,000 um^2. Its flat core of about 455 um by 228 um (102,754 um^2) takes them in one row and leaves a band for the cells.
+The state memory's 16 fakeram7_2048x39 macros are 166.6 um high, so on a square core two rows of them need about 341 um of height and the core grows to about 141,000 um^2. Its flat core of about 455 um by 228 um (102,754 um^2) takes them in one row and leaves a band for the cells. The row lies on the bottom edge of the core, banks 0 and 1 left of a channel of cells in the middle and banks 2 and 3 right of it. Every macro stands upright or mirrored left to right, so that its clock, enable and address pins, which sit at the top of its pin edge, face the cells. The macro placer had turned 12 of the 16 upside down to bring the read data pins up, which left their clock pins 165 um from the nearest cell row. A leaf buffer then drove four macros through those wires, with 909 ps of slew at the fast corner, and hold at 575 address pins failed by up to 255 ps. Hold repair stopped after 89 buffers with 231 ps still missing. Placed by hand, the row needed 451 hold buffers after clock tree synthesis and no setup repair.
 
 The fakeram Liberty gives every macro input a hold time of 50 ps at both corners, and that figure is kept. The flow calls ``repair_timing`` without a buffer limit of its own, so hold repair stops once it has inserted buffers for 20% of the instances. On ovf_dma the data pins of the ten record RAMs need more than that. For the units in ``OVF_HOLD_BUFFER_UNITS`` the configuration therefore sets ``OVF_MAX_BUFFER_PERCENT``, and ``syn/repair_buffers.tcl``, sourced through the flow's ``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL`` hooks, passes it to every timing repair of those two steps as ``-max_buffer_percent``.
 

@@ -93,12 +93,11 @@ ifeq ($(OVF_TOP),ovf_state_mem)
 export CORE_UTILIZATION  = 55
 export CORE_ASPECT_RATIO = 0.5
 
-# Clock tree synthesis balances the flops against the clock pins of the
-# macro row, 536 to 674 ps from the clock port (820 ps at the macros).
-# Against the default 60 ps of clk_io, hold repair then chained buffers on
-# the inputs (about 20 in series on rst_n, 4,171 in all), which left 1.57 ps
-# of recovery slack on rst_n. The flops at the other end of each port sit on the same
-# balanced chip tree, so clk_io gets this unit's own insertion delay.
+# Clock tree synthesis balances the flops against the macro row, so the tree
+# reaches its sinks 668 to 847 ps from the port at the slow corner and 462 to
+# 614 ps at the fast one. The flops at the other end of each port sit on the
+# same balanced chip tree, so clk_io gets about this insertion delay. At the
+# default 60 ps, hold repair chained 4,171 buffers on the inputs.
 export OVF_IO_LATENCY    = 600
 
 # The macro placer turned most macros upside down, so their clock and
