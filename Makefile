@@ -186,6 +186,7 @@ SUB_BLOCKS_ovf_mf        := ovf_mf_ram ovf_mf_tables ovf_mf_box ovf_mf_stats ovf
 define SUB_BLOCK
 UNIT_LIST_$(1)  := $$(UNIT_LIST_$(2))
 PNR_PARAMS_$(1) := $$(PNR_PARAMS_$(2))
+PNR_CORES_$(1)  := 2
 endef
 $(foreach unit,$(PNR_SPLIT_UNITS),$(foreach block,$(SUB_BLOCKS_$(unit)),$(eval $(call SUB_BLOCK,$(block),$(unit)))))
 
@@ -199,9 +200,18 @@ PNR_BLOCKS = $(filter-out $(PNR_SPLIT_UNITS),$(PNR_UNITS)) \
 
 # The detailed router needed about 0.38 MB a cell at one thread on ovf_regs
 # and 8% more at two, so the units past 40,000 cells run on one thread to
-# stay within the machine's memory.
+# stay within the machine's memory. The modules of split units run on two
+# threads, and on one where two would need more than 5 GB.
 PNR_CORES_ovf_rfi          := 1
 PNR_CORES_ovf_cluster      := 1
+PNR_CORES_ovf_dd_jobbuf    := 1
+PNR_CORES_ovf_dd_issue     := 1
+PNR_CORES_ovf_dd_bank_fifo := 1
+PNR_CORES_ovf_dd_trial_out := 1
+PNR_CORES_ovf_mf_ram       := 1
+PNR_CORES_ovf_mf_tables    := 1
+PNR_CORES_ovf_mf_stats     := 1
+PNR_CORES_ovf_mf_snr       := 1
 
 PNR_HOME = $(CURDIR)/$(BUILD)/pnr
 UNIT_FLOW = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk OVF_TOP=$* \
