@@ -72,25 +72,34 @@ Threads  Peak after first pass   Peak after second pass  Per cell        First p
 8        4,872 MB                5,472 MB                0.59 MB         18 min
 =======  ======================  ======================  ==============  ================
 
-The per-cell figure divides the highest peak by the cells after synthesis. Each thread past the first adds about 0.3 GB on this unit. The four-thread run was stopped during its second pass to free memory for other jobs, so its second figure is the peak up to that point. ovf_rfi (45,236 cells) and ovf_cluster (43,149 cells at its layout size) therefore need about 17 GB at one thread. Both run the router on one thread (``PNR_CORES_<unit>`` in the Makefile), and each needs the machine nearly to itself. Their own top modules hold about a third of their cells (ovf_rfi also 9 of its 10 macros) outside any submodule, so they are laid out whole rather than as sub-blocks.
+The per-cell figure divides the highest peak by the cells after synthesis. Each thread past the first adds about 0.3 GB on this unit. The four-thread run was stopped during its second pass to free memory for other jobs, so its second figure is the peak up to that point. ovf_rfi (45,236 cells) and ovf_cluster (48,805 cells at its layout size) therefore need about 17 and 19 GB at one thread. Both run the router on one thread (``PNR_CORES_<unit>`` in the Makefile), and each needs the machine nearly to itself. They are laid out whole rather than as sub-blocks, because their own top modules hold much of their logic (section Sub-blocks).
 
 Sub-blocks
 ==========
 
-ovf_dd_engine and ovf_mf are past the router's memory on this machine at every parameter set that the RTL accepts. They are laid out as the modules of their own hierarchy instead, each module alone with the unit's file list, layout parameters, configuration and SDC. ``make pnr-sub-<unit>`` lays out the modules of one unit, and ``make pnr`` lays out the modules in place of the unit. A module instantiated more than once (the four engine lanes) is laid out once. The modules are listed below.
+ovf_dd_engine and ovf_mf are past the router's memory on this machine at every parameter set that the RTL accepts. They are laid out as the modules of their own hierarchy instead, each module alone with the unit's file list, layout parameters, configuration and SDC. ``make pnr-sub-<unit>`` lays out the modules of one unit, and ``make pnr`` lays out the modules in place of the unit. A module instantiated more than once (the four engine lanes) is laid out once. Each module runs the router on two threads, or on one where two threads would need more than 5 GB at the figures of section Router memory (``PNR_CORES_<module>`` in the Makefile).
 
-=============  ================================================================================
-Unit           Modules laid out alone
-=============  ================================================================================
-ovf_dd_engine  ovf_dd_jobbuf, ovf_dd_plan, ovf_dd_seq, ovf_dd_issue, ovf_dd_lane,
-               ovf_dd_bank_fifo (the level FIFO), ovf_dd_trial_out
-ovf_mf         ovf_mf_ram, ovf_mf_tables, ovf_mf_box, ovf_mf_stats, ovf_mf_snr
-=============  ================================================================================
+The modules are listed below with their cells after synthesis at the unit's layout parameters (``make pnr-synth-<module>``).
+
+=============  =================================  =========  ======  ======  =======
+Unit           Module                             Instances  Cells   Macros  Threads
+=============  =================================  =========  ======  ======  =======
+ovf_dd_engine  ovf_dd_jobbuf                      1          12,238  0       1
+               ovf_dd_plan                        1          1,968   16      2
+               ovf_dd_seq                         1          3,092   0       2
+               ovf_dd_issue                       1          19,527  0       1
+               ovf_dd_lane                        4          2,254   0       2
+               ovf_dd_bank_fifo (the level FIFO)  1          17,931  0       1
+               ovf_dd_trial_out                   1          21,042  0       1
+ovf_mf         ovf_mf_ram                         1          16,597  24      1
+               ovf_mf_tables                      1          70,459  0       1
+               ovf_mf_box                         1          2,325   0       2
+               ovf_mf_stats                       1          13,696  0       1
+               ovf_mf_snr                         1          26,269  0       1
+=============  =================================  =========  ======  ======  =======
 
 Every module's ports are timed with the port delays of the SDC, as a unit's are. The logic of the unit's own top module between these modules (its job and row FIFOs and glue registers) is not laid out.
 
-Wide operators
-==============
 
 Every multiplier, reciprocal, adder tree and wide compare of the datapath units was reviewed for area that a common factor, a monotone transform, a shared operand or a narrower width would save while every value of the interface specification (section Processing) stays the same bit for bit. The matched filter already uses the common factor of its widths. It picks the best width on the ten products num_w x F_w and applies the reciprocal sigma, which is positive and common to the widths of a trial, once to the winner (microarchitecture document, section Matched filter). None of the other findings is built in this release.
 
@@ -148,7 +157,20 @@ ovf_cluster_merge  pairwise peak-round order           24                  28   
 =================  ==================================  ==================  =======  ======  =====  ==============================================================
 
 The exact changes that add no state (the reciprocal square root, the squarers, the narrower clip limits, the region check and the numerators) save about 9,200 cells, of which 2,760 are in ovf_norm_stats (12% of the unit), 1,750 in ovf_rfi (4.5%), 1,200 in ovf_dd_engine (1.4%) and 3,450 in ovf_mf (1%). One shared multiplier for the spectrum statistics would save about 9,000 cells more in ovf_rfi, nearly a quarter of the unit, at the cost of a sequencer and its verification. The serial zero-DM mean and the order bits of the clusterer change the latency or the state of their unit for a few percent of its cells and are not recommended.
+=======
+ovf_rfi and ovf_cluster are laid out whole, because a split along their hierarchy would leave much of their logic outside layout. The table below compares the synthesis of each unit with those of the modules it could be split into, at the unit's layout parameters. For ovf_rfi these are ovf_rfi_sk and ovf_rfi_spec, which sit in ovf_rfi_front, and for ovf_cluster the two instances of ovf_cluster_slots, ovf_cluster_order, ovf_cluster_merge and ovf_cluster_emit. The scan pick in ovf_cluster (an ovf_oldest) holds no flop and is counted with the top module.
 
+===========  ======  ================  =============  ==============  ==============
+Unit         Cells   Cells in modules  Cells outside  Flops outside   Macros outside
+===========  ======  ================  =============  ==============  ==============
+ovf_rfi      45,236  24,960            20,276 (45%)   3,953 of 5,879  9 of 10
+ovf_cluster  48,805  34,910            13,895 (28%)   1,735 of 8,131  0 of 0
+===========  ======  ================  =============  ==============  ==============
+
+The part of ovf_rfi outside its modules contains the sample buffer (9 macros), the flag RAMs, the descriptor and output FIFOs and the mask RAMs of ovf_rfi_front. That of ovf_cluster contains the point FIFO, the slot selection and the close scan.
+
+Wide operators
+=======
 Sign-off checks
 ===============
 
