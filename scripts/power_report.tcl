@@ -46,10 +46,14 @@ proc annotate {pin name inverted} {
 # Register outputs
 # Synthesis names a flop after its RTL bit with the cell type appended
 # (u_emit.em_seq[3]$_DFFE_PN0P_), and a QN output carries the inverse.
+# all_registers also returns the macros, which are counted below.
 set flops 0
 set flops_from_dump 0
 foreach pin [all_registers -output_pins] {
   set cell [get_cells -of_objects $pin]
+  if {[get_property $cell is_memory]} {
+    continue
+  }
   incr flops
   if {[regexp {^(.*)\$_[A-Z0-9_]+_$} [get_full_name $cell] -> name]} {
     set inverted [string match "*N" [get_property $pin lib_pin_name]]
