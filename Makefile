@@ -274,14 +274,41 @@ pnr-synth-%:
 # ============================================================================
 # The full-rate pulse test runs with a SAIF dump of its first POWER_CYCLES,
 # about 700 rounds, so that the first pulses reach the trigger and the DMA.
-# Each unit of POWER_UNITS then reads its own instance of the dump on its
+# Each block of POWER_UNITS then reads its own instance of the dump on its
 # layout in POWER_PNR_HOME, which may be another checkout's layout folder.
 # Nothing is written there, because the flow's work folders are moved to
 # POWER_HOME.
 POWER_HOME     = $(CURDIR)/$(BUILD)/power
 POWER_CYCLES  ?= 1620000
-POWER_UNITS   ?= $(PNR_UNITS)
+POWER_UNITS   ?= $(PNR_BLOCKS)
 POWER_PNR_HOME ?= $(PNR_HOME)
+
+# A module laid out alone reads the instances of it inside its unit, given
+# as paths from ovf_top joined by '.', and each instance gets a report of its
+# own (<module>@<instance>), because every instance sees other traffic.
+POWER_INSTANCES_ovf_dd_jobbuf    := u_dd_engine.u_jobbuf
+POWER_INSTANCES_ovf_dd_plan      := u_dd_engine.u_plan
+POWER_INSTANCES_ovf_dd_seq       := u_dd_engine.u_seq
+POWER_INSTANCES_ovf_dd_issue     := u_dd_engine.u_issue
+POWER_INSTANCES_ovf_dd_lane      := $(foreach lane,0 1 2 3,u_dd_engine.g_lane[$(lane)].u_lane)
+POWER_INSTANCES_ovf_dd_bank_fifo := u_dd_engine.u_level_fifo
+POWER_INSTANCES_ovf_dd_trial_out := u_dd_engine.u_trial_out
+POWER_INSTANCES_ovf_mf_ram       := u_mf.u_ram
+POWER_INSTANCES_ovf_mf_tables    := u_mf.u_tables
+POWER_INSTANCES_ovf_mf_box       := u_mf.u_box
+POWER_INSTANCES_ovf_mf_stats     := u_mf.u_stats
+POWER_INSTANCES_ovf_mf_snr       := u_mf.u_snr
+POWER_INSTANCES_ovf_rfi_front    := u_rfi.u_front
+POWER_INSTANCES_ovf_rfi_sk       := u_rfi.u_front.u_sk
+POWER_INSTANCES_ovf_rfi_spec     := u_rfi.u_front.u_spec
+POWER_INSTANCES_ovf_cluster_slots := $(foreach beam,0 1 2 3,u_cluster.g_beam[$(beam)].u_slots)
+POWER_INSTANCES_ovf_cluster_order := u_cluster.u_order
+POWER_INSTANCES_ovf_cluster_merge := u_cluster.u_merge
+POWER_INSTANCES_ovf_cluster_emit  := u_cluster.u_emit
+
+power_instances = $(or $(POWER_INSTANCES_$(1)),u_$(patsubst ovf_%,%,$(1)))
+power_reports   = $(if $(POWER_INSTANCES_$(1)),$(addprefix $(1)@,$(POWER_INSTANCES_$(1))),$(1))
+POWER_REPORTS   = $(foreach unit,$(POWER_UNITS),$(call power_reports,$(unit)))
 
 .PHONY: power-activity power-summary
 
@@ -290,7 +317,8 @@ power: power-activity
 	for unit in $(POWER_UNITS); do \
 	  $(MAKE) power-$$unit || failed="$$failed $$unit"; \
 	done; \
-	$(PYTHON) scripts/power.py summary $(POWER_HOME) $(POWER_UNITS) || failed="$$failed summary"; \
+	$(PYTHON) scripts/power.py summary $(POWER_HOME) $(foreach name,$(POWER_REPORTS),'$(name)') || \
+	  failed="$$failed summary"; \
 	if [ -n "$$failed" ]; then echo "power: FAIL ($$failed )"; exit 1; fi
 	@echo "power: passed ($(POWER_UNITS))"
 
@@ -298,22 +326,26 @@ power-activity:
 	$(PYTHON) scripts/power.py activity $(POWER_HOME) $(POWER_CYCLES)
 
 power-summary:
-	$(PYTHON) scripts/power.py summary $(POWER_HOME) $(POWER_UNITS)
+	$(PYTHON) scripts/power.py summary $(POWER_HOME) $(foreach name,$(POWER_REPORTS),'$(name)')
 
+# The instance path is quoted, because generate scopes carry brackets.
 power-%:
 	@test -n "$(UNIT_LIST_$*)" || { echo "error: no file list for unit $*"; exit 1; }
 	@test -f $(POWER_PNR_HOME)/results/asap7/$*_test/base/6_final.odb || \
 	  { echo "error: $* has no layout in $(POWER_PNR_HOME)"; exit 1; }
-	@test -f $(POWER_HOME)/top/u_$(*:ovf_%=%).act || \
-	  { echo "error: no activity of u_$(*:ovf_%=%), run make power-activity"; exit 1; }
-	rm -f $(POWER_HOME)/$*.rpt $(POWER_HOME)/$*.rpt.json
-	OVF_SAIF=$(POWER_HOME)/top/activity.saif OVF_SCOPE=ovf_top/u_$(*:ovf_%=%) \
-	  OVF_ACTIVITY=$(POWER_HOME)/top/u_$(*:ovf_%=%).act OVF_POWER_REPORT=$(POWER_HOME)/$*.rpt \
-	  $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk OVF_TOP=$* \
-	  OVF_FILELIST=$(UNIT_LIST_$*) OVF_SIZE=test OVF_PARAMS="$(PNR_PARAMS_$*)" \
-	  WORK_HOME=$(POWER_HOME)/flow \
-	  RESULTS_DIR=$(POWER_PNR_HOME)/results/asap7/$*_test/base \
-	  run RUN_SCRIPT=$(CURDIR)/scripts/power_report.tcl
+	@for instance in $(foreach name,$(call power_instances,$*),'$(name)'); do \
+	  report=$(POWER_HOME)/$*$(if $(POWER_INSTANCES_$*),@$$instance); \
+	  $(PYTHON) scripts/power.py scope $(POWER_HOME) "$$instance" || exit 1; \
+	  rm -f "$$report.rpt" "$$report.rpt.json"; \
+	  echo "power-$*: $$instance"; \
+	  OVF_SAIF=$(POWER_HOME)/top/activity.saif OVF_SCOPE="ovf_top/$$(echo "$$instance" | tr . /)" \
+	    OVF_ACTIVITY="$(POWER_HOME)/top/$$instance.act" OVF_POWER_REPORT="$$report.rpt" \
+	    $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk OVF_TOP=$* \
+	    OVF_FILELIST=$(UNIT_LIST_$*) OVF_SIZE=test OVF_PARAMS="$(PNR_PARAMS_$*)" \
+	    WORK_HOME=$(POWER_HOME)/flow \
+	    RESULTS_DIR=$(POWER_PNR_HOME)/results/asap7/$*_test/base \
+	    run RUN_SCRIPT=$(CURDIR)/scripts/power_report.tcl || exit 1; \
+	done
 
 # ============================================================================
 # Gate-level test

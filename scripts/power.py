@@ -3,12 +3,15 @@
 # power.py: activity dump and per-unit power summary
 # ----------------------------------------------------------------------------
 """Usage: power.py activity POWER_HOME CYCLES
-       power.py summary POWER_HOME UNIT...
+       power.py scope POWER_HOME INSTANCE
+       power.py summary POWER_HOME REPORT...
 
 activity runs the full-rate pulse test with a SAIF dump of its first CYCLES
 clock cycles and writes the toggle counts of each unit instance to
-POWER_HOME/top/<instance>.act. summary reads each unit's report_power output
-(WC) and fails on a missing report or a line it cannot read.
+POWER_HOME/top/<instance>.act. scope writes those of an instance inside a
+unit (u_mf.u_stats), with names relative to it, from its unit's file.
+summary reads each report_power output (WC), named by unit or by
+unit@instance, and fails on a missing report or a line it cannot read.
 """
 import json
 import os
@@ -206,6 +209,30 @@ def activity(power_home, cycles):
 
 
 # ============================================================================
+# Instances inside a unit
+# ============================================================================
+def scope(power_home, instance):
+    """Write POWER_HOME/top/<instance>.act from the file of its unit instance."""
+    top = power_home / "top"
+    unit, _, rest = instance.partition(".")
+    source = top / f"{unit}.act"
+    if not source.is_file():
+        print(f"power: {source} missing, run the activity step first")
+        return 1
+    if not rest:
+        return 0
+    prefix = rest + "."
+    lines = [line[len(prefix):] for line in source.read_text().splitlines()
+             if line.startswith(prefix)]
+    if not lines:
+        print(f"power: {source.name} holds no net of {instance}")
+        return 1
+    (top / f"{instance}.act").write_text("\n".join(lines) + "\n")
+    print(f"power: {len(lines)} nets of {instance}")
+    return 0
+
+
+# ============================================================================
 # Summary
 # ============================================================================
 OUTPUTS = re.compile(r"^(flops|macro_outputs) (\d+) from_dump (\d+)$")
@@ -214,15 +241,17 @@ DRIVERS = re.compile(r"^drivers (\w+) (\d+)$")
 ORIGINS = ("dump", "propagated", "clock", "constant", "other")
 
 
-def unit_power(power_home, unit):
-    """Power in W (internal, switching, leakage, total) and the unit's activity counts."""
-    path, text = power_home / f"{unit}.rpt.json", power_home / f"{unit}.rpt"
+def unit_power(power_home, name):
+    """Power in W (internal, switching, leakage, total, macros) and the activity counts."""
+    path, text = power_home / f"{name}.rpt.json", power_home / f"{name}.rpt"
     for report in (path, text):
         if not report.is_file():
             raise ValueError(f"{report.name} missing")
     try:
-        total = json.loads(path.read_text())["Total"]
-        values = [float(total[key]) for key in ("internal", "switching", "leakage", "total")]
+        groups = json.loads(path.read_text())
+        values = [float(groups["Total"][key])
+                  for key in ("internal", "switching", "leakage", "total")]
+        values.append(float(groups["Macro"]["total"]))
     except (json.JSONDecodeError, KeyError, TypeError, ValueError) as error:
         raise ValueError(f"{path.name} not understood: {error}") from error
     counts = activity_counts(text)
@@ -264,26 +293,27 @@ def activity_counts(report):
     return counts
 
 
-def summary(power_home, units):
+def summary(power_home, names):
     info = power_home / "top" / "activity.txt"
     if not info.is_file():
         print(f"power: {info} missing, run the activity step first")
         return 1
     fields = dict(line.split(" ", 1) for line in info.read_text().splitlines())
     start, end = fields["window_us"].split()
+    label = max(18, *(len(name) for name in names))
     print(f"Activity of {fields['test']} from {start} to {end} us, WC corner")
-    print(f"{'':<18} {'power, mW':^42} {'drivers by origin of activity':^38}"
+    print(f"{'':<{label}} {'power, mW':^42} {'macros':>7} {'drivers by origin of activity':^38}"
           f" {'in dump':^14}")
-    print(f"{'unit':<18} {'internal':>9} {'switching':>10} {'leakage':>9} {'total':>9}"
-          f" {'dump':>6} {'propagated':>11} {'clock':>6} {'tie':>5} {'other':>6}"
+    print(f"{'unit':<{label}} {'internal':>9} {'switching':>10} {'leakage':>9} {'total':>9}"
+          f" {'share':>7} {'dump':>6} {'propagated':>11} {'clock':>6} {'tie':>5} {'other':>6}"
           f" {'flops':>6} {'macros':>7}")
-    sums = [0.0] * 4
+    sums = [0.0] * 5
     failed = 0
-    for unit in units:
+    for name in names:
         try:
-            values, counts = unit_power(power_home, unit)
+            values, counts = unit_power(power_home, name)
         except ValueError as error:
-            print(f"{unit:<18} FAIL, {error}")
+            print(f"{name:<{label}} FAIL, {error}")
             failed += 1
             continue
         sums = [a + b for a, b in zip(sums, values)]
@@ -292,12 +322,14 @@ def summary(power_home, units):
         flops = counts["flops_from_dump"] / counts["flops"] if counts["flops"] else 1.0
         macros = (counts["macro_outputs_from_dump"] / counts["macro_outputs"]
                   if counts["macro_outputs"] else None)
-        print(f"{unit:<18} " + " ".join(f"{value * 1e3:>{width}.3f}" for value, width
-                                        in zip(values, (9, 10, 9, 9)))
+        print(f"{name:<{label}} " + " ".join(f"{value * 1e3:>{width}.3f}" for value, width
+                                           in zip(values, (9, 10, 9, 9)))
+              + f" {values[4] / values[3]:>7.1%}"
               + "".join(f" {share:>{width}.0%}" for share, width in zip(shares, (6, 11, 6, 5, 6)))
               + f" {flops:>6.0%}" + (f" {macros:>7.0%}" if macros is not None else f" {'-':>7}"))
-    print(f"{'sum of units':<18} " + " ".join(f"{value * 1e3:>{width}.3f}" for value, width
-                                              in zip(sums, (9, 10, 9, 9))))
+    print(f"{'sum':<{label}} " + " ".join(f"{value * 1e3:>{width}.3f}" for value, width
+                                        in zip(sums, (9, 10, 9, 9)))
+          + (f" {sums[4] / sums[3]:>7.1%}" if sums[3] else ""))
     return 1 if failed else 0
 
 
@@ -305,6 +337,8 @@ def main():
     args = sys.argv[1:]
     if len(args) == 3 and args[0] == "activity":
         return activity(Path(args[1]), int(args[2]))
+    if len(args) == 3 and args[0] == "scope":
+        return scope(Path(args[1]), args[2])
     if len(args) >= 3 and args[0] == "summary":
         return summary(Path(args[1]), args[2:])
     raise SystemExit(__doc__.strip())
