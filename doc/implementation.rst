@@ -191,6 +191,10 @@ Power
 
 Each laid-out unit reads its own instance of the dump (for example ``ovf_top/u_dd_engine``) with its routed parasitics, and ``report_power`` runs at the slow corner. Synthesis flattens each unit, so ``read_saif`` finds only its ports. Register outputs are therefore annotated from the dump by flop instance name, macro outputs from the read data of their wrapper, and nets that keep an RTL name at their driver. ``report_power`` propagates activity to the rest. The RAM wrappers are simulated with the macro mapping used in synthesis (``OVF_SRAM_MACROS``), so their names match. ``POWER_PNR_HOME`` names the layout folder and ``POWER_UNITS`` the units. The top-level glue outside the units (the reset synchronizer and the round-time queue) is not counted.
 
+A module laid out alone, as a sub-block of a split unit, reads each of its instances inside its unit (for example ``ovf_top/u_dd_engine/g_lane[2]/u_lane``), listed in ``POWER_INSTANCES_<module>``, and every instance gets a report of its own. A layout at a reduced size holds fewer flops and macros than its instance in the test-size dump, or more where a parameter grew (ovf_decimator at N_CHAN = 128), and only the part that both have takes its activity from the dump. The summary therefore gives for every row the share of drivers, flops and macro outputs annotated from the dump, and the macros' share of the row's power.
+
+The fakeram Liberty models charge 1.345 pJ on every edge of the macro clock, whatever the chip enable, which is 1.61 mW a macro at 1,667 ps. The macros' power therefore follows their number and the clock rather than the unit's traffic.
+
 Gate-level test
 ===============
 
