@@ -10,9 +10,11 @@ cell output therefore becomes a user-defined primitive whose table is the
 four-state behaviour of the cell's own gate network, and the primitives of
 every sequential cell are placed in the netlist without its timing checks.
 
-With --two-state the models suit Verilator: each combinational output is a
-module holding the cell's own gates, the platform's flop and latch tables
-are replaced by clocked processes, and flop outputs get no delay, because
+With --two-state the netlist suits Verilator, which inlines every cell
+model and slows down on a module of hundreds of thousands of instances.
+Each combinational output becomes a continuous assignment of the cell's own
+gate network, and each flop or latch table a process on a register of its
+own, so that no cell instance is left. Flop outputs get no delay, because
 Verilator evaluates gated clocks before it updates any flop.
 """
 import itertools
@@ -27,76 +29,43 @@ SEQUENCE_STEPS = 40000
 PREFIX = "ovf_gls_"
 FANOUT = 32
 
-# Two-state stand-ins for the platform's flop and latch tables, with the same
-# ports in the same order. The notifier and clock-check inputs only produce
-# X, so they are ignored, and the check primitives drive 0. A flop with set
-# and reset both asserted takes the other one's value when one is released,
-# as the tables do, hence the second process.
-TWO_STATE_SEQUENTIAL = """
-module {prefix}altos_dff (q, v, clk, d, xcr);
-  output reg q;
-  input v, clk, d, xcr;
-  always @(posedge clk) q <= d;
-endmodule
-
-module {prefix}altos_dff_r (q, v, clk, d, r, xcr);
-  output reg q;
-  input v, clk, d, r, xcr;
-  always @(posedge clk or posedge r) q <= r ? 1'b0 : d;
-endmodule
-
-module {prefix}altos_dff_s (q, v, clk, d, s, xcr);
-  output reg q;
-  input v, clk, d, s, xcr;
-  always @(posedge clk or posedge s) q <= s ? 1'b1 : d;
-endmodule
-
-module {prefix}altos_dff_sr_0 (q, v, clk, d, s, r, xcr);
-  output reg q;
-  input v, clk, d, s, r, xcr;
-  always @(posedge clk or posedge s or posedge r) q <= r ? 1'b0 : (s ? 1'b1 : d);
-  always @(negedge r) if (s) q <= 1'b1;
-endmodule
-
-module {prefix}altos_dff_sr_1 (q, v, clk, d, s, r, xcr);
-  output reg q;
-  input v, clk, d, s, r, xcr;
-  always @(posedge clk or posedge s or posedge r) q <= s ? 1'b1 : (r ? 1'b0 : d);
-  always @(negedge s) if (r) q <= 1'b0;
-endmodule
-
-module {prefix}altos_latch (q, v, clk, d);
-  output reg q;
-  input v, clk, d;
-  always @(clk or d) if (clk) q <= d;
-endmodule
-
-module {prefix}altos_latch_r (q, v, clk, d, r);
-  output reg q;
-  input v, clk, d, r;
-  always @(clk or d or r) if (r) q <= 1'b0; else if (clk) q <= d;
-endmodule
-
-module {prefix}altos_latch_s (q, v, clk, d, s);
-  output reg q;
-  input v, clk, d, s;
-  always @(clk or d or s) if (s) q <= 1'b1; else if (clk) q <= d;
-endmodule
-
-module {prefix}altos_latch_sr_0 (q, v, clk, d, s, r);
-  output reg q;
-  input v, clk, d, s, r;
-  always @(clk or d or s or r) if (r) q <= 1'b0; else if (s) q <= 1'b1; else if (clk) q <= d;
-endmodule
-
-module {prefix}altos_latch_sr_1 (q, v, clk, d, s, r);
-  output reg q;
-  input v, clk, d, s, r;
-  always @(clk or d or s or r) if (s) q <= 1'b1; else if (r) q <= 1'b0; else if (clk) q <= d;
-endmodule
-"""
-TWO_STATE_CHECKS = {"altos_dff_err": 3, "altos_dff_r_err": 4, "altos_dff_s_err": 4,
-                    "altos_dff_sr_err": 5}
+# Two-state stand-ins for the platform's flop and latch tables, written into
+# the netlist as processes, keyed by the tables' ports in order. The notifier
+# and clock-check inputs only produce X, so they are ignored, and the check
+# primitives are left out. A flop with set and reset both asserted takes the
+# other one's value when one is released, as the tables do, hence the second
+# process.
+TWO_STATE_PROCESSES = {
+    "altos_dff": ("q v clk d xcr",
+                  ["always @(posedge {clk}) {q} <= {d};"]),
+    "altos_dff_r": ("q v clk d r xcr",
+                    ["always @(posedge {clk} or posedge {r}) {q} <= {r} ? 1'b0 : {d};"]),
+    "altos_dff_s": ("q v clk d s xcr",
+                    ["always @(posedge {clk} or posedge {s}) {q} <= {s} ? 1'b1 : {d};"]),
+    "altos_dff_sr_0": ("q v clk d s r xcr",
+                       ["always @(posedge {clk} or posedge {s} or posedge {r}) "
+                        "{q} <= {r} ? 1'b0 : ({s} ? 1'b1 : {d});",
+                        "always @(negedge {r}) if ({s}) {q} <= 1'b1;"]),
+    "altos_dff_sr_1": ("q v clk d s r xcr",
+                       ["always @(posedge {clk} or posedge {s} or posedge {r}) "
+                        "{q} <= {s} ? 1'b1 : ({r} ? 1'b0 : {d});",
+                        "always @(negedge {s}) if ({r}) {q} <= 1'b0;"]),
+    "altos_latch": ("q v clk d",
+                    ["always @({clk} or {d}) if ({clk}) {q} <= {d};"]),
+    "altos_latch_r": ("q v clk d r",
+                      ["always @({clk} or {d} or {r}) if ({r}) {q} <= 1'b0; "
+                       "else if ({clk}) {q} <= {d};"]),
+    "altos_latch_s": ("q v clk d s",
+                      ["always @({clk} or {d} or {s}) if ({s}) {q} <= 1'b1; "
+                       "else if ({clk}) {q} <= {d};"]),
+    "altos_latch_sr_0": ("q v clk d s r",
+                         ["always @({clk} or {d} or {s} or {r}) if ({r}) {q} <= 1'b0; "
+                          "else if ({s}) {q} <= 1'b1; else if ({clk}) {q} <= {d};"]),
+    "altos_latch_sr_1": ("q v clk d s r",
+                         ["always @({clk} or {d} or {s} or {r}) if ({s}) {q} <= 1'b1; "
+                          "else if ({r}) {q} <= 1'b0; else if ({clk}) {q} <= {d};"]),
+}
+TWO_STATE_CHECKS = ("altos_dff_err", "altos_dff_r_err", "altos_dff_s_err", "altos_dff_sr_err")
 
 
 # ============================================================================
@@ -116,6 +85,28 @@ class Cell:
     @property
     def combinational(self):
         return bool(self.inputs) and all(kind in GATES for kind, _ in self.primitives)
+
+    def expression(self, output):
+        """The output as one expression, with @n@ standing for input n."""
+        drivers = {args[0]: (kind, args[1:]) for kind, args in self.primitives}
+
+        def term(net):
+            if net in self.inputs:
+                return f"@{self.inputs.index(net)}@"
+            if net.startswith("1'b"):
+                return net
+            kind, args = drivers[net]
+            operands = [term(arg) for arg in args]
+            if kind == "buf":
+                return operands[0]
+            if kind == "not":
+                return f"~{operands[0]}"
+            operator = {"and": " & ", "nand": " & ", "or": " | ", "nor": " | ",
+                        "xor": " ^ ", "xnor": " ^ "}[kind]
+            joined = f"({operator.join(operands)})"
+            return f"~{joined}" if kind in ("nand", "nor", "xnor") else joined
+
+        return term(output)
 
 
 def split_names(text):
@@ -253,6 +244,8 @@ class Rewriter:
         self.counts = {"primitive": 0, "inlined": 0, "buffer": 0}
         self.used = set()
         self.primitives = []
+        self.expressions = {}
+        self.registers = set()
 
     def net(self, pins, name):
         if name.startswith("1'b"):
@@ -270,16 +263,21 @@ class Rewriter:
             for output in cell.outputs:
                 if output in pins:
                     args = [self.net(pins, output)] + [self.net(pins, n) for n in cell.inputs]
-                    self.primitives.append(
-                        [udp_name(cell, output), suffixed(instance, "__" + output), args])
+                    kind = udp_name(cell, output)
+                    if self.two_state and kind not in self.expressions:
+                        self.expressions[kind] = cell.expression(output)
+                    self.primitives.append([kind, suffixed(instance, "__" + output), args])
             return
         self.counts["inlined"] += 1
         # Flop and latch outputs change 1 ps after the clock, so that no
         # capture depends on the order of delta cycles between the gated and
         # ungated clock branches or the macro models.
         for number, (kind, args) in enumerate(cell.primitives):
-            if self.two_state and kind.startswith("altos_"):
-                kind = PREFIX + kind
+            if self.two_state and kind in TWO_STATE_CHECKS:
+                pins[args[0]] = "1'b0"
+                continue
+            if self.two_state and kind in TWO_STATE_PROCESSES:
+                self.registers.add(self.net(pins, args[0]).strip())
             elif cell.sequential and kind == "buf" and args[0] in cell.outputs and not self.two_state:
                 kind = "buf #1"
             self.primitives.append(
@@ -310,10 +308,27 @@ class Rewriter:
                     loads.setdefault(expression, []).append((primitive, position))
         extra = []
         for expression, users in loads.items():
-            if len(users) > FANOUT:
+            if len(users) > FANOUT and not self.two_state:
                 extra.extend(self.buffer_tree(expression, users))
+        if self.two_state:
+            # Generated nets are declared, because a continuous assignment
+            # can read a net before the gate that drives it.
+            generated = sorted({arg.strip() for _, _, args in self.primitives
+                                for arg in args if arg.startswith(PREFIX)})
+            writer.writelines(f"  {'reg' if net in self.registers else 'wire'} {net};\n"
+                              for net in generated)
+            self.registers.clear()
         for kind, name, args in self.primitives + extra:
-            writer.write(f"  {kind} {name} ({', '.join(args)});\n")
+            if kind in self.expressions:
+                value = re.sub(r"@(\d+)@", lambda match: args[int(match.group(1)) + 1],
+                               self.expressions[kind])
+                writer.write(f"  assign {args[0]} = {value};\n")
+            elif kind in TWO_STATE_PROCESSES and self.two_state:
+                ports, processes = TWO_STATE_PROCESSES[kind]
+                nets = dict(zip(ports.split(), args))
+                writer.writelines(f"  {process.format(**nets)}\n" for process in processes)
+            else:
+                writer.write(f"  {kind} {name} ({', '.join(args)});\n")
         self.primitives = []
 
     def rewrite(self, source, target):
@@ -362,9 +377,7 @@ def write_bench(cells, udps, folder, two_state=False):
     vector, one input changing per step, then on random single-input steps.
     The two-state models are compared on 0 and 1 only."""
     trits = (0, 1) if two_state else (0, 1, 2)
-    if two_state:
-        write_two_state_models(cells, cells, Path(folder, "eq_cells.v"))
-    else:
+    if not two_state:
         write_models(cells, udps, cells, Path(folder, "eq_cells.v"))
     width = max(len(cell.inputs) for cell in cells.values())
     combinational = [c for c in cells.values() if c.combinational]
@@ -447,30 +460,6 @@ def write_models(cells, udps, used, path):
                 write_udps(cells[name], handle)
 
 
-def write_two_state_models(cells, used, path):
-    with open(path, "w") as handle:
-        handle.write("`timescale 1ns/10ps\n")
-        for name in sorted(used):
-            cell = cells[name]
-            if not cell.combinational:
-                continue
-            nets = {arg for _, args in cell.primitives for arg in args}
-            for output in cell.outputs:
-                internal = sorted(nets - set(cell.inputs) - {output, "1'b0", "1'b1"})
-                handle.write(f"module {udp_name(cell, output)} ({output}, {', '.join(cell.inputs)});\n"
-                             f"  output {output};\n  input {', '.join(cell.inputs)};\n")
-                if internal:
-                    handle.write(f"  wire {', '.join(internal)};\n")
-                for number, (kind, args) in enumerate(cell.primitives):
-                    handle.write(f"  {kind} g{number} ({', '.join(args)});\n")
-                handle.write("endmodule\n\n")
-        handle.write(TWO_STATE_SEQUENTIAL.format(prefix=PREFIX))
-        for name, ports in TWO_STATE_CHECKS.items():
-            inputs = [f"i{number}" for number in range(1, ports)]
-            handle.write(f"\nmodule {PREFIX}{name} (q, {', '.join(inputs)});\n  output q;\n"
-                         f"  input {', '.join(inputs)};\n  assign q = 1'b0;\nendmodule\n")
-
-
 # ============================================================================
 # Main
 # ============================================================================
@@ -480,9 +469,7 @@ def main(cell_dir, netlist, out_dir, two_state=False):
     cells, udps = read_cells(cell_dir)
     rewriter = Rewriter(cells, two_state)
     rewriter.rewrite(netlist, out_dir / "netlist.v")
-    if two_state:
-        write_two_state_models(cells, rewriter.used, out_dir / "cells.v")
-    else:
+    if not two_state:
         write_models(cells, udps, rewriter.used, out_dir / "cells.v")
     counts = rewriter.counts
     print(f"gls_netlist: {counts['primitive']} cells as primitives, "

@@ -81,8 +81,9 @@ def check_models(cell_dir, folder, two_state=False):
     cells, udps = gls_netlist.read_cells(cell_dir)
     gls_netlist.write_bench(cells, udps, folder, two_state)
     originals = sorted(Path(cell_dir).glob("*_RVT_*.v"))
-    sources = [str(p) for p in originals] + ["eq_cells.v", "eq_ref.v", "eq_new_rewritten.v",
-                                             "eq_bench.v"]
+    models = [] if two_state else ["eq_cells.v"]
+    sources = [str(p) for p in originals] + models + ["eq_ref.v", "eq_new_rewritten.v",
+                                                      "eq_bench.v"]
     commands = [["iverilog", "-o", "eq.vvp", "-s", "ovf_gls_eq_bench"] + sources,
                 ["vvp", "-n", "eq.vvp"]]
     for command in commands:
@@ -297,7 +298,7 @@ def main(netlist, cell_dir, build_dir, verilator=False):
             raise SystemExit("run_gls: the two-state cell models differ from the platform models")
         gls_netlist.main(cell_dir, netlist, two_state, two_state=True)
         runs.append(("verilator", "all", build_dir / "verilator",
-                     [two_state / "netlist.v", two_state / "cells.v", macros]))
+                     [two_state / "netlist.v", macros]))
 
     failures = 0
     for simulator, part, folder, sources in runs:
