@@ -111,12 +111,15 @@ async def test_gate_level(dut):
     assert await apb.read(reg("THRESH")) == R["RST_THRESH"]
     await apb.write(reg("ID"), 0xFFFFFFFF, expect_error=True)
     await apb.read(0x004C, expect_error=True)
+    dut._log.info("register accesses done at cycle %d", cycle())
 
     # Plan and configuration
     plan = compile_plan(max_delay=31)
     config = Config(plan=plan, plan_swap=True)
     config.regs.update({"BEAM_EN": 0xF, "RES_EN": 0x1})
-    await apb.write_list(plan.apb_writes())
+    writes = plan.apb_writes()
+    await apb.write_list(writes)
+    dut._log.info("plan of %d words written by cycle %d", len(writes), cycle())
     for name in SHADOWED:
         await apb.write(reg(name), config.regs[name])
     await apb.write(reg("COMMIT"), (1 << R["COMMIT_GO"]) | (1 << R["COMMIT_PLAN_SWAP"]))
@@ -126,6 +129,7 @@ async def test_gate_level(dut):
         await wait_cycles(ROUND_CYCLES // 8)
     else:
         raise AssertionError("commit not taken")
+    dut._log.info("commit taken by cycle %d", cycle())
 
     # A few rounds of spectra
     rng = np.random.default_rng(1)
@@ -135,6 +139,7 @@ async def test_gate_level(dut):
         await wait_until_cycle(start + index * ROUND_CYCLES)
         for beam in range(TEST_SIZE.n_beam):
             await send_packet(dut, spectrum_beats(beam, index, data[index, beam]))
+        dut._log.info("round %d of %d sent by cycle %d", index + 1, ROUNDS, cycle())
     await wait_cycles(ROUND_CYCLES)
 
     spectra = await apb.read(R["REG_CNT_BASE"] + 4 * R["CNT_SPECTRA"])
