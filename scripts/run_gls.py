@@ -162,6 +162,9 @@ def split_modules(netlist, folder):
     for name, lines in bodies.items():
         plain, kids, count = names[name], [], 0
         for index, line in enumerate(lines):
+            if line.startswith(("  assign ", "  always ")):
+                count += 1
+                continue
             match = MODULE.match(line) if index == 0 else INSTANCE.match(line)
             if not match:
                 continue
