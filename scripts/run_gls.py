@@ -6,12 +6,13 @@
 
 Icarus runs dv/gls/test_gls.py from X. With --verilator, Icarus stops after
 the check at reset, and Verilator runs the whole test on the same netlist
-from random initial state, with the two-state cell models of gls_netlist.py.
-Every module of more than LIBRARY_PRIMITIVES primitives, counted with its
-submodules, is then Verilated alone into a library, and its parent sees
-only the library's wrapper.
+from random initial state, with the two-state netlist of gls_netlist.py.
+Every module of more than LIBRARY_PRIMITIVES primitives (gates, assignments
+and processes), counted with its submodules, is then Verilated alone into a
+library, and its parent sees only the library's wrapper.
 """
 import argparse
+import hashlib
 import logging
 import multiprocessing
 import re
@@ -20,6 +21,7 @@ import subprocess
 import sys
 import time
 from pathlib import Path
+from queue import Empty
 
 from cocotb_tools.runner import get_results, get_runner
 
@@ -36,12 +38,13 @@ from ovf_build import _public_control, _Verilator  # noqa: E402
 VERILATOR_ARGS = ["--x-assign", "unique", "--x-initial", "unique",
                   "-Wno-fatal", "-Wno-lint", "-Wno-style"]
 
-# Verilator needs about 12 kB for every primitive of the rewritten netlist
-# (20 kB a cell), so the flat test-size top would take about 20 GB in one
-# run. Modules past this size are built one at a time as libraries instead,
-# each run holding only its own module and the small modules below it.
+# Verilator needs about 6 kB for every statement of the rewritten netlist,
+# so the flat test-size top would take about 7 GB in one run. Modules past
+# this size are built as libraries instead, each run holding only its own
+# module and the small modules below it. Libraries whose children are built
+# go in parallel, up to BUILD_JOBS at a time, each compiled on one core.
 LIBRARY_PRIMITIVES = 100000
-LIBRARY_JOBS = 2
+BUILD_JOBS = 2
 
 # The C++ of the netlist is compiled without optimization. On an 8,000-cell
 # unit -O0 took 81 s of CPU against 371 s at the default -Os, and the test
@@ -52,26 +55,54 @@ MODULE = re.compile(r"^module\s+(\\\S+|\w+)\s*\(")
 INSTANCE = re.compile(r"^\s+(\\\S+|\w+)\s+(?:#\S+\s+)?(\\\S+\s|\w+)\s*\(")
 
 
+class Measured:
+    """One step run in a child process, reporting its time and peak memory."""
+
+    def __init__(self, step, *args, label=""):
+        self.name = step.__name__ + (f" {label}" if label else "")
+        self.queue = multiprocessing.Queue()
+
+        def child():
+            result = step(*args)
+            self.queue.put((result, resource.getrusage(resource.RUSAGE_CHILDREN).ru_maxrss))
+
+        self.start = time.monotonic()
+        self.process = multiprocessing.Process(target=child)
+        self.process.start()
+
+    def finished(self):
+        return not self.process.is_alive() or not self.queue.empty()
+
+    def result(self):
+        # A child that dies puts nothing on the queue
+        while self.process.is_alive() or not self.queue.empty():
+            try:
+                result, peak_kb = self.queue.get(timeout=5)
+                break
+            except Empty:
+                continue
+        self.process.join()
+        if self.process.exitcode != 0:
+            raise SystemExit(f"run_gls: {self.name} failed (exit code {self.process.exitcode})")
+        print(f"gls: {self.name} took {time.monotonic() - self.start:.0f} s, "
+              f"peak simulator memory {peak_kb / 1e6:.2f} GB")
+        return result
+
+
 def measured(step, *args):
-    """Run one step in a child process and report its time and peak memory."""
-    queue = multiprocessing.Queue()
+    return Measured(step, *args).result()
 
-    def child():
-        result = step(*args)
-        queue.put((result, resource.getrusage(resource.RUSAGE_CHILDREN).ru_maxrss))
 
-    start = time.monotonic()
-    process = multiprocessing.Process(target=child)
-    process.start()
-    try:
-        result, peak_kb = queue.get()
-    finally:
-        process.join()
-    if process.exitcode != 0:
-        raise SystemExit(f"run_gls: {step.__name__} failed (exit code {process.exitcode})")
-    print(f"gls: {step.__name__} took {time.monotonic() - start:.0f} s, "
-          f"peak simulator memory {peak_kb / 1e6:.2f} GB")
-    return result
+def digest(files, *options):
+    """Hash of the files' contents, the options and the tool versions."""
+    text = hashlib.sha256()
+    for command in (["iverilog", "-V"], ["verilator", "--version"]):
+        text.update(subprocess.run(command, capture_output=True, text=True).stdout.encode())
+    for option in options:
+        text.update(str(option).encode() + b"\0")
+    for path in files:
+        text.update(Path(path).read_bytes() + b"\0")
+    return text.hexdigest()
 
 
 # ============================================================================
@@ -84,6 +115,15 @@ def check_models(cell_dir, folder, two_state=False):
     models = [] if two_state else ["eq_cells.v"]
     sources = [str(p) for p in originals] + models + ["eq_ref.v", "eq_new_rewritten.v",
                                                       "eq_bench.v"]
+
+    # A bench that passed is not run again on the same models and stimulus
+    stamp = Path(folder, "eq_passed.sha256")
+    key = digest([Path(folder, source) for source in sources + ["eq_stim.mem"]])
+    if stamp.exists() and stamp.read_text().split("\n")[0] == key:
+        print("gls:", stamp.read_text().split("\n")[1], "(same bench as the last run)")
+        return True
+    stamp.unlink(missing_ok=True)
+
     commands = [["iverilog", "-o", "eq.vvp", "-s", "ovf_gls_eq_bench"] + sources,
                 ["vvp", "-n", "eq.vvp"]]
     for command in commands:
@@ -93,7 +133,10 @@ def check_models(cell_dir, folder, two_state=False):
             raise SystemExit(f"run_gls: {command[0]} failed\n{result.stdout}{result.stderr}")
     summary = [line for line in result.stdout.splitlines() if line.startswith("equivalence:")]
     print("gls:", summary[0] if summary else "no equivalence summary")
-    return bool(summary) and summary[0].endswith(" 0 mismatches")
+    passed = bool(summary) and summary[0].endswith(" 0 mismatches")
+    if passed:
+        stamp.write_text(f"{key}\n{summary[0]}\n")
+    return passed
 
 
 def build(sources, build_dir):
@@ -116,6 +159,7 @@ class _LinkedVerilator(_Verilator):
     def _build_command(self):
         commands = super()._build_command()
         commands[0] += [str(archive) for archive in self.archives]
+        commands[1][commands[1].index("-j") + 1] = str(BUILD_JOBS)
         commands[1] += COMPILE_OPTIONS
         return commands
 
@@ -140,7 +184,9 @@ def build_verilator(sources, build_dir, archives=()):
 def split_modules(netlist, folder):
     """Write every module of the netlist to a file of its own.
 
-    Modules get plain names, because a library is named after its module.
+    Modules get plain names made from their hierarchical ones, because a
+    library is named after its module and is kept from one netlist to the
+    next while its sources stay the same.
     Returns the files, the submodules and the primitives of each module.
     """
     bodies, current = {}, None
@@ -154,8 +200,10 @@ def split_modules(netlist, folder):
         if line.startswith("endmodule"):
             current = None
     names = {}
-    for number, name in enumerate(bodies):
-        plain = name if re.fullmatch(r"\w+", name) else f"ovf_gls_module{number}"
+    for name in bodies:
+        plain = re.sub(r"\W+", "_", name.lstrip("\\")).strip("_")
+        while plain in names.values():
+            plain += "_"
         names[name] = plain
     files, children, primitives = {}, {}, {}
     folder.mkdir(parents=True, exist_ok=True)
@@ -221,16 +269,23 @@ def library_sources(module, files, children, libraries, folder):
 
 def build_library(module, sources, folder):
     build_dir = folder / module
+    stamp = build_dir / "sources.sha256"
+    key = digest(sources, *VERILATOR_ARGS, *COMPILE_OPTIONS)
+    if (build_dir / f"lib{module}.a").exists() and stamp.exists() and stamp.read_text() == key:
+        print(f"gls: library {module} unchanged since the last run")
+        return True
+    stamp.unlink(missing_ok=True)
     commands = [["verilator", "--cc", "--lib-create", module, "--top-module", module,
                  "--prefix", f"V{module}", "-Mdir", str(build_dir), *VERILATOR_ARGS,
                  "--timescale", "1ps/1ps", *map(str, sources)],
-                ["make", "-j", str(LIBRARY_JOBS), "-C", str(build_dir), "-f", f"V{module}.mk",
+                ["make", "-C", str(build_dir), "-f", f"V{module}.mk",
                  *COMPILE_OPTIONS]]
     for command in commands:
         result = subprocess.run(command, capture_output=True, text=True)
         if result.returncode != 0:
             raise SystemExit(f"run_gls: {command[0]} failed for {module}\n"
                              f"{result.stdout[-4000:]}{result.stderr[-4000:]}")
+    stamp.write_text(key)
     return True
 
 
@@ -242,11 +297,29 @@ def build_verilator_libraries(netlist, common, build_dir):
     libraries = plan_libraries(TOP, children, primitives)
     folder = build_dir / "libraries"
     folder.mkdir(parents=True, exist_ok=True)
-    for module in libraries:
-        sources = library_sources(module, files, children, libraries, folder)
-        size = sum(primitives[source.stem] for source in sources if source.suffix == ".v")
-        print(f"gls: library {module}, {size} primitives")
-        measured(build_library, module, sources + common, folder)
+    sources = {module: library_sources(module, files, children, libraries, folder)
+               for module in libraries}
+    waiting = {module: {source.stem for source in sources[module] if source.suffix == ".sv"}
+               for module in libraries}
+    done, running = set(), {}
+    while len(done) < len(libraries):
+        for module in libraries:
+            if module in done or module in running.values() or len(running) == BUILD_JOBS:
+                continue
+            if waiting[module] <= done:
+                size = sum(primitives[source.stem] for source in sources[module]
+                           if source.suffix == ".v")
+                print(f"gls: library {module}, {size} primitives")
+                job = Measured(build_library, module, sources[module] + common, folder,
+                               label=module)
+                running[job] = module
+        if not running:
+            raise SystemExit("run_gls: libraries wait on each other")
+        while not any(job.finished() for job in running):
+            time.sleep(2)
+        for job in [job for job in running if job.finished()]:
+            job.result()
+            done.add(running.pop(job))
     # Static libraries are linked parents first, because a parent calls its
     # children's wrapper functions.
     archives = [folder / module / f"lib{module}.a" for module in reversed(libraries)]
