@@ -241,7 +241,7 @@ class Rewriter:
         self.two_state = two_state
         self.nets = 0
         self.trees = 0
-        self.counts = {"primitive": 0, "inlined": 0, "buffer": 0}
+        self.counts = {"primitive": 0, "inlined": 0, "buffer": 0, "net": 0}
         self.used = set()
         self.primitives = []
         self.expressions = {}
@@ -252,6 +252,7 @@ class Rewriter:
             return name
         if not pins.get(name):
             self.nets += 1
+            self.counts["net"] += 1
             pins[name] = f"{PREFIX}net{self.nets}"
         return pins[name] + " " if "\\" in pins[name] else pins[name]
 
@@ -329,7 +330,11 @@ class Rewriter:
                 writer.writelines(f"  {process.format(**nets)}\n" for process in processes)
             else:
                 writer.write(f"  {kind} {name} ({', '.join(args)});\n")
+        # Generated names are numbered within each module, so that a module
+        # reads the same whatever the modules ahead of it hold.
         self.primitives = []
+        self.nets = 0
+        self.trees = 0
 
     def rewrite(self, source, target):
         start = re.compile(r"^\s*(\w+)\s+(\\\S+\s|\w+)\s*\(")
@@ -473,7 +478,7 @@ def main(cell_dir, netlist, out_dir, two_state=False):
         write_models(cells, udps, rewriter.used, out_dir / "cells.v")
     counts = rewriter.counts
     print(f"gls_netlist: {counts['primitive']} cells as primitives, "
-          f"{counts['inlined']} sequential cells inlined, {rewriter.nets} internal nets, "
+          f"{counts['inlined']} sequential cells inlined, {counts['net']} internal nets, "
           f"{counts['buffer']} fanout buffers")
     return cells
 
