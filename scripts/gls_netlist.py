@@ -230,9 +230,9 @@ class Rewriter:
 
     Icarus walks the whole connection ring of a net each time it looks up
     the net, so a net that drives tens of thousands of primitives directly
-    (clock, reset, a memory's write enable) costs quadratic time. Every net
-    with more than FANOUT primitive loads is therefore given a tree of
-    buffers. The zero-delay buffers add delta cycles only, and flop outputs
+    (clock, reset, a memory's write enable) costs quadratic time. In the
+    four-state netlist every net with more than FANOUT primitive loads is
+    therefore given a tree of buffers. The zero-delay buffers add delta cycles only, and flop outputs
     change 1 ps after the clock, so the tree cannot move a capture.
     """
 
