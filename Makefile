@@ -298,13 +298,6 @@ POWER_INSTANCES_ovf_mf_tables    := u_mf.u_tables
 POWER_INSTANCES_ovf_mf_box       := u_mf.u_box
 POWER_INSTANCES_ovf_mf_stats     := u_mf.u_stats
 POWER_INSTANCES_ovf_mf_snr       := u_mf.u_snr
-POWER_INSTANCES_ovf_rfi_front    := u_rfi.u_front
-POWER_INSTANCES_ovf_rfi_sk       := u_rfi.u_front.u_sk
-POWER_INSTANCES_ovf_rfi_spec     := u_rfi.u_front.u_spec
-POWER_INSTANCES_ovf_cluster_slots := $(foreach beam,0 1 2 3,u_cluster.g_beam[$(beam)].u_slots)
-POWER_INSTANCES_ovf_cluster_order := u_cluster.u_order
-POWER_INSTANCES_ovf_cluster_merge := u_cluster.u_merge
-POWER_INSTANCES_ovf_cluster_emit  := u_cluster.u_emit
 
 power_instances = $(or $(POWER_INSTANCES_$(1)),u_$(patsubst ovf_%,%,$(1)))
 power_reports   = $(if $(POWER_INSTANCES_$(1)),$(addprefix $(1)@,$(POWER_INSTANCES_$(1))),$(1))
