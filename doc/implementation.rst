@@ -148,7 +148,7 @@ ovf_mf_stats       D' x D'                             23x23               1    
                                                                                                    product taken once
 ovf_mf_snr         num_w x F_w                         27x16               10       1,000   yes    num_w is below w x 2^22, so the ten widths need numerators of
                                                                                                    22 to 27 bits
-ovf_mf_snr         P_b x y (S/N)                       43x16               1                       applied once per trial since this release
+ovf_mf_snr         P_b x y (S/N)                       43x16               1                       applied once per trial
 ovf_mf_snr         best-width compares                 43                  10                      the products can differ in every bit
 ovf_peak           maximum, run and time compares      16                  27                      the run floor moves with the centre trial
 ovf_cluster_merge  link and box-start margins          24                  32                      each compares a slot with the point

@@ -74,7 +74,7 @@ Trigger latency
 
 ``Bench.check_pulses`` measures the latency of each pulse from the round that completes the pulse at the resolution of its trigger to the first trigger that matches the pulse in beam, DM and time. It logs the largest value in spectra, so every scenario that checks pulses reports it. ``Bench.check_trigger_latency`` checks the third invariant on every trigger, including those of noise. The model gives each trigger the round of its cluster's peak point, which is the crossing of the trigger threshold that the trigger answers, and every block trigger, paired in order with the model trigger of equal payload, must come within 64 spectra of that round. Every cluster whose peak reaches the trigger threshold triggers in the model, and ``Bench.check_triggers`` requires the same triggers from the block. The grid and false-alarm scenarios run this check. The bound is taken from the peak and not from the first crossing, because a dispersed pulse already crosses the threshold at partial sweeps while it is still arriving, and a wide one does so for longer than the bound.
 
-The table below gives the figures of the grid runs. The first two rows were measured on the RTL that reported each point's own trial, and the next two on the RTL with the run-centre estimate, all with the matched-filter and normalizer settings at their reset values. The next two come from the reference model with the run-centre estimate, the deployed register values and the matched filter's S/N from the largest product. The next two were measured on the previous release's RTL (``make test-long``), which adds the peak finder's test over time and gives the same figures. The last two were measured on this release's RTL, with the sixteenth run floor, the ridge ends and the follower clusters. Model figures stand for the RTL's because the block's records equal the model's in every grid run, but the latency needs the RTL.
+The table below gives the figures of the grid runs. The first two rows were measured on the RTL that reported each point's own trial, and the next two on the RTL with the run-centre estimate, all with the matched-filter and normalizer settings at their reset values. The next two come from the reference model with the run-centre estimate, the deployed register values and the matched filter's S/N from the largest product. The next two were measured on the RTL two releases ago (``make test-long``), which adds the peak finder's test over time and gives the same figures. The last two were measured on the previous release's RTL, with the sixteenth run floor, the ridge ends and the follower clusters, and were not run again in this release, whose RTL changes only add register stages and leave every short scenario unchanged. Model figures stand for the RTL's because the block's records equal the model's in every grid run, but the latency needs the RTL.
 
 =========================  ============  =====  ======  ==========  ===  ==========  =======  ==============================
 Configuration              Order         Mean   Lowest  Below 0.75  Off  No trigger  Latency  Source
@@ -181,8 +181,9 @@ the integer transform equals the model's                   Bench.check_trials in
 a trigger follows each crossing within its bound           Bench.check_triggers and check_pulses, and            triggers equal
                                                            check_trigger_latency in test_sensitivity_grid,       the model's in
                                                            test_sensitivity_grid_shuffled and                    every scenario.
-                                                           test_false_alarm_rate                                 On this release's
-                                                                                                                 RTL, latency after
+                                                           test_false_alarm_rate                                 On the previous
+                                                                                                                 release's RTL,
+                                                                                                                 latency after
                                                                                                                  the peak at most
                                                                                                                  35.5 spectra (both
                                                                                                                  grids) and 20.3
@@ -279,7 +280,7 @@ SR-6   unit test of the DMA                                        outside this 
 Findings of the model runs
 ==========================
 
-The runs of this section were made before the matched filter's S/N change of this release and were not repeated since. The grid figures are given under Trigger latency and the state of every target in the Checks table. The plan tests (``test_plan.py``, ``make test``) give a largest path delay error of 0.99 samples and a mean of 0.28 samples at the test size.
+The runs of this section were made before the matched filter's S/N change of an earlier release and were not repeated since. The grid figures are given under Trigger latency and the state of every target in the Checks table. The plan tests (``test_plan.py``, ``make test``) give a largest path delay error of 0.99 samples and a mean of 0.28 samples at the test size.
 
 Sensitivity
 -----------
@@ -323,7 +324,7 @@ A gain of 2.0 instead of 1.5 lowers the rounding noise against the signal. In th
 
 A rounding-error carry along the channels in both requantizers, with a Q7.8 zero-DM mean, answers the three roundings in the loss chain. With ``carry=True`` and an exact zero-DM mean, at a gain of 2.0, the thirteen pulses reach a mean of 0.968 and a lowest of 0.87 with true box spreads (0.825 and 0.56 without them). The carry was built in the RTL and the bit-exact model, with SEED and FACTOR counting the carried roundings, and then withdrawn. With it the straddling pulses of ``test_decimation_boundary`` reached 0.88 to 1.05 of the optimum on the RTL, but the rounding noise of low-DM trials cancelled almost completely, and in ``test_dma_ring_and_errors``, which passes without the carry, the reported DM of a width-2 pulse at a delay of 20 samples fell to trial 16 of the 31-sample plan, with a second pulse 5 trials off. A carry that leaves low-DM trials a noise floor which SEED and the variance floor describe is open (README, known issues).
 
-A second carry was built and measured in this release and not taken. It rounds the carried errors with halves up, because rounding away from zero tied the error to the sign of the sample at the exact halves of x4 and x16 and raised the x4 noise variance by 38%. Its SEED and FACTOR count the Gaussian part at GAIN^2 plus the run edges of the carried rounding, and the box noise measured on the model was 0.98 to 1.03 of the tables. Only trials whose channels all share one path delay lose their noise, because their sums are exact, and they get FACTOR 0. The loss chain then reaches a mean of 0.922 and a lowest of 0.85 over the thirteen pulses, the straddling pulses of ``test_decimation_boundary`` reached 0.84 to 1.01 on the RTL, and the narrow-first grid reached a mean of 0.971 and a lowest of 0.886 with no pulse off on the model. It was not taken because ``test_beam_sleep_and_wake``, which passes without it, then reports a width-12 pulse 1.28 trials and 2 samples off on a ridge whose S/N is flat within 1% over five steps, and ``test_dm0_burst_on_pulse`` one pulse 1.64 trials off. The failures of ``test_dma_ring_and_errors`` that withdrew the first carry came from ``Bench.check_accuracy`` comparing delays in samples with DELAY_MIN and DELAY_MAX in trials, which is fixed. With the carry the leading edge of the width-48 boundary pulse crosses THRESH.TRIG 24 rounds before its trailing edge peaks, so that scenario also needs TRIG_HOLD 20.
+A second carry was built and measured in the previous release and not taken. It rounds the carried errors with halves up, because rounding away from zero tied the error to the sign of the sample at the exact halves of x4 and x16 and raised the x4 noise variance by 38%. Its SEED and FACTOR count the Gaussian part at GAIN^2 plus the run edges of the carried rounding, and the box noise measured on the model was 0.98 to 1.03 of the tables. Only trials whose channels all share one path delay lose their noise, because their sums are exact, and they get FACTOR 0. The loss chain then reaches a mean of 0.922 and a lowest of 0.85 over the thirteen pulses, the straddling pulses of ``test_decimation_boundary`` reached 0.84 to 1.01 on the RTL, and the narrow-first grid reached a mean of 0.971 and a lowest of 0.886 with no pulse off on the model. It was not taken because ``test_beam_sleep_and_wake``, which passes without it, then reports a width-12 pulse 1.28 trials and 2 samples off on a ridge whose S/N is flat within 1% over five steps, and ``test_dm0_burst_on_pulse`` one pulse 1.64 trials off. The failures of ``test_dma_ring_and_errors`` that withdrew the first carry came from ``Bench.check_accuracy`` comparing delays in samples with DELAY_MIN and DELAY_MAX in trials, which is fixed. With the carry the leading edge of the width-48 boundary pulse crosses THRESH.TRIG 24 rounds before its trailing edge peaks, so that scenario also needs TRIG_HOLD 20.
 
 Accuracy
 --------
@@ -350,15 +351,16 @@ Unit       Lines                    Branches
 =========  =======================  =========================
 common     100.0% (279 of 279)      84.4% (2,738 of 3,245)
 decim      100.0% (240 of 240)      100.0% (620 of 620)
-detect     99.8% (829 of 831)       99.1% (2,428 of 2,451)
-engine     98.8% (757 of 766)       96.9% (2,001 of 2,066)
+detect     99.8% (801 of 803)       99.0% (2,389 of 2,412)
+engine     98.9% (776 of 785)       96.9% (2,046 of 2,112)
+include    100.0% (16 of 16)        87.5% (84 of 96)
 ingest     100.0% (279 of 279)      97.2% (659 of 678)
 norm       96.6% (422 of 437)       93.0% (977 of 1,050)
 output     97.7% (84 of 86)         96.5% (191 of 198)
 regs       100.0% (121 of 121)      98.1% (314 of 320)
 rfi        100.0% (394 of 394)      99.5% (1,019 of 1,024)
 state_mem  100.0% (144 of 144)      100.0% (555 of 555)
-total      99.2% (3,549 of 3,577)   94.2% (11,502 of 12,207)
+total      99.2% (3,556 of 3,584)   94.2% (11,592 of 12,310)
 =========  =======================  =========================
 
 Exclusions

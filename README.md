@@ -40,11 +40,11 @@ The table below gives the layout sizes and the cells after synthesis (`make pnr-
 |---|---|---|---|---|
 | ovf_decimator | N_BEAM 4, N_CHAN 128, N_DM 128, STREAM_WORDS 6,144 | 48,248 | 19,958 | 2 |
 | ovf_state_mem | N_BEAM 4, N_CHAN 64, N_DM 64, STREAM_WORDS 1,536, SM_LANES 2, SM_BANKS 4 | 105,381 | 17,405 | 16 |
-| ovf_cluster | N_BEAM 2, N_CHAN 64, N_DM 128, STREAM_WORDS 6,144 | 78,446 | 43,149 | 0 |
+| ovf_cluster | N_BEAM 2, N_CHAN 64, N_DM 128, STREAM_WORDS 6,144 | 78,446 | 48,805 | 0 |
 | ovf_dd_engine | N_BEAM 2, N_CHAN 32, N_DM 64, STREAM_WORDS 1,536 | 200,054 | 93,535 | 16 |
 | ovf_mf | N_BEAM 2, N_CHAN 32, N_DM 32, STREAM_WORDS 512 | 368,042 | 143,539 | 24 |
 
-The ovf_cluster test-size and ovf_dd_engine figures are from the RTL before the registered slot strobes and the issue window (ovf_cluster's layout-size figure is of the RTL after them and before this release's joining rules and ridge ends), and the test-size figure of ovf_mf from before its S/N change (the layout-size figure is after it, 162,047 before). Smaller sets fail a parameter check of the RTL (ovf_cluster needs N_BEAM of at least 2, ovf_mf N_DM above 24, ovf_rfi N_CHAN of at least 64) or grow the unit, because memories then fall under 4,096 bits and become flop arrays (ovf_dd_engine below N_DM 64). ovf_rfi keeps the test size (45,479 cells), because its spectral-kurtosis and statistics logic is about 33,000 cells at every size.
+The ovf_cluster test-size and ovf_dd_engine figures are from the RTL before the registered slot strobes and the issue window (ovf_cluster's layout-size figure is of this release's RTL, 43,149 before the joining rules and ridge ends), and the test-size figure of ovf_mf from before its S/N change (the layout-size figure is after it, 162,047 before). Smaller sets fail a parameter check of the RTL (ovf_cluster needs N_BEAM of at least 2, ovf_mf N_DM above 24, ovf_rfi N_CHAN of at least 64) or grow the unit, because memories then fall under 4,096 bits and become flop arrays (ovf_dd_engine below N_DM 64). ovf_rfi keeps the test size (45,479 cells), because its spectral-kurtosis and statistics logic is about 33,000 cells at every size.
 
 ## Building and testing
 
@@ -59,7 +59,7 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Y
 | `make coverage` | merges the coverage data of the last `make test` and fails below 90% of the RTL's lines or branches, on a missed cover point (exclusions in `dv/coverage/exclusions.txt`), or when the data is missing or its tests failed or did not finish; it runs `make test` first only when no run has left data |
 | `make formal` | SymbiYosys proofs of the FIFO, the DMA host ring, the level FIFO, the level hazard scoreboard and the state memory, failing on any result other than a pass |
 | `make mutants` | the 30 drawn mutants of `dv/mutants/mutants.tsv` against their unit tests, after each distinct test command has passed on the unmutated tree (the targeted faults of `dv/mutants/targeted.tsv` run the same way with `scripts/run_mutants.py --table dv/mutants/targeted.tsv --all`, outside CI) |
-| `make synth` | chip-size synthesis with the stock OpenROAD flow (`TOP` and `FILELIST` select one unit) |
+| `make synth` | chip-size synthesis with the stock OpenROAD flow (`TOP` and `FILELIST` select one unit, `SYNTH_HIERARCHICAL=1` keeps the hierarchy) |
 | `make pnr` | unit-by-unit layout at the test size, or at the unit's reduced size past 40,000 cells, with ovf_dd_engine and ovf_mf laid out as the modules of their hierarchy (`make pnr-sub-<unit>`), failing when any unit or module fails |
 | `make power` | switching activity of test_pulses_full_rate and report_power of each laid-out unit |
 | `make gls` | test-size synthesis of `ovf_top` and the gate-level test from X in Icarus; with `GLS_ARGS=--verilator` Icarus stops after the X check at reset and the whole test runs in Verilator on the same netlist (`make gls-sim` runs on a netlist already built) |
@@ -88,13 +88,13 @@ Every figure below names the make target or test that measured it. Targets are t
 | elaboration | no unintended latch, loop, undriven or multiply driven net | 45 latches, all in clock gates, 0 problems | `make elab` |
 | tests | pass | 183 passed and 11 strict expected failures (three top-level scenarios, known issues 2 to 4, and eight review-finding model tests, known issue 5), 818 s on 8 cores shared with three layouts and two syntheses, coverage build | `make test` |
 | CI run time on 8 cores | about half an hour | 2,087 s, passed: tools 4, lint 34, test 818, elab 10, coverage 9 (merge only), formal 265, mutants 947, each test run once, on a machine shared with three layouts and three syntheses at a load of 15 to 25 | `.ci/run` on a fresh clone |
-| top-level simulation speed | 50,000 cycles per second (aim) | 19,400 cycles per CPU second at full rate in the previous release's plain build (4,650 with the runner's defaults), not measured again; `make test` now runs a coverage build, 3% to 35% slower | test_top.test_sim_speed |
+| top-level simulation speed | 50,000 cycles per second (aim) | 19,400 cycles per CPU second at full rate in an earlier release's plain build (4,650 with the runner's defaults), not measured again; `make test` now runs a coverage build, 3% to 35% slower | test_top.test_sim_speed |
 | spectra dropped, four beams at full rate, random AW, W and B backpressure | none | none (input stall, late, bad-packet and gap counters zero) | test_top.test_pulses_full_rate |
-| host ring under random AW, W and B stalls with software service over APB | every record once in ring order, ring full honoured, at most four outstanding | seeds 1 and 2 pass in `make test`, seeds 3 to 6 in `make test-long` | test_top_host.test_host_ring_stress |
-| trigger latency after the spectrum completing the pulse at its widest box | 64 spectra | largest 21.8 spectra in test_repeat_pulse, 20.9 in test_pulses_full_rate, 20.8 in test_dm0_burst_on_pulse, 20.7 in test_beams_without_plan, 19.9 in test_beam_sleep_and_wake, 18.9 in test_gaps_and_restart, 18.7 in test_plan_change_in_flight and 17.6 in test_decimation_boundary (one pulse below THRESH.TRIG without a trigger, known issue 3); 35.5 spectra in both grids, where every trigger came within 35.5 spectra of its cluster's peak and 2 pulses of each grid had no matching trigger (known issue 1) | every top-level scenario with pulses; `make test-long` |
-| sensitivity, 38 pulses over DM, width and phase | mean at least 0.90 of the float64 optimum, none below 0.75 | narrow first: mean 0.920, lowest 0.777, none below 0.75, 2 pulses outside one trial or one sample and without a matching trigger; shuffled: mean 0.914, lowest 0.792, none below 0.75, 2 off and without a matching trigger (known issue 1) | test_top_detect.test_sensitivity_grid and test_sensitivity_grid_shuffled (`make test-long`) |
-| ratio to the exact-template matched filter (information, not a target) |  | mean 0.881 narrow first, 0.872 shuffled | test_top_detect.test_sensitivity_grid |
-| false events on pure noise | within a factor of two of about 100 expected | 134 against 100 at a threshold of 3.696 (28, 34 and 72 against 20, 27 and 53 by DM range, each within a factor of two); every one of 166 triggers within 20.3 spectra of its cluster's peak | test_top_detect.test_false_alarm_rate (`make test-long`) |
+| host ring under random AW, W and B stalls with software service over APB | every record once in ring order, ring full honoured, at most four outstanding | seeds 1 and 2 pass in `make test`; seeds 3 to 6 passed in `make test-long` on the previous release's RTL and were not run in this release | test_top_host.test_host_ring_stress |
+| trigger latency after the spectrum completing the pulse at its widest box | 64 spectra | largest 21.8 spectra in test_repeat_pulse, 20.9 in test_pulses_full_rate, 20.8 in test_dm0_burst_on_pulse, 20.7 in test_beams_without_plan, 19.9 in test_beam_sleep_and_wake, 18.9 in test_gaps_and_restart, 18.7 in test_plan_change_in_flight and 17.6 in test_decimation_boundary (one pulse below THRESH.TRIG without a trigger, known issue 3); 35.5 spectra in both grids on the previous release's RTL, where every trigger came within 35.5 spectra of its cluster's peak and 2 pulses of each grid had no matching trigger (known issue 1) | every top-level scenario with pulses; `make test-long` |
+| sensitivity, 38 pulses over DM, width and phase | mean at least 0.90 of the float64 optimum, none below 0.75 | on the previous release's RTL, not run in this release: narrow first: mean 0.920, lowest 0.777, none below 0.75, 2 pulses outside one trial or one sample and without a matching trigger; shuffled: mean 0.914, lowest 0.792, none below 0.75, 2 off and without a matching trigger (known issue 1) | test_top_detect.test_sensitivity_grid and test_sensitivity_grid_shuffled (`make test-long`) |
+| ratio to the exact-template matched filter (information, not a target) |  | previous release's RTL: mean 0.881 narrow first, 0.872 shuffled | test_top_detect.test_sensitivity_grid |
+| false events on pure noise | within a factor of two of about 100 expected | on the previous release's RTL, not run in this release: 134 against 100 at a threshold of 3.696 (28, 34 and 72 against 20, 27 and 53 by DM range, each within a factor of two); every one of 166 triggers within 20.3 spectra of its cluster's peak | test_top_detect.test_false_alarm_rate (`make test-long`) |
 | DM within one trial and time within one sample at the reported resolution | every pulse | missed in two short scenarios: 2 of 16 pulses in test_pulses_full_rate and 2 of 8 in test_repeat_pulse (known issues 2 and 4); every pulse within the bound in test_dm0_burst_on_pulse, test_gaps_and_restart, test_decimation_boundary, test_dma_ring_and_errors, test_beam_sleep_and_wake and test_plan_change_in_flight, which now judges three pulses after its plan swap | every top-level scenario with pulses |
 | trials equal to the model | every warm trial | equal in every scenario run | test_engine; top-level observation point |
 | plan path-delay error, largest and mean | reduce from 1.35 samples | 0.99 and 0.28 samples at the test size, 1.49 and 0.35 at the chip size | dv/model/tests/test_plan.py |
@@ -102,15 +102,15 @@ Every figure below names the make target or test that measured it. Targets are t
 | coverage of the RTL | 90% of lines and of branches, every cover point hit | 99.2% of lines (3,549 of 3,577), 94.2% of branches (11,502 of 12,207), 15 of 15 cover points, 20 exclusions with reasons, from the data of the `make test` run | `make coverage` after `make test` |
 | formal proofs | pass, depth stated | 11 tasks pass: FIFO (4 depths), DMA ring and drop count, level FIFO count, and the state memory's flow (2 lanes), bank and return slots (4 lanes), each unbounded at read delay 10; level FIFO order and hazard scoreboard bounded at 8 cycles (265 s in CI; the state memory's flow, bank and slots tasks 251, 79 and 92 s) | `make formal` |
 | mutants | every mutant killed or proved equivalent | 27 killed, 1 proved equivalent by eqy, 2 waived with reasons (dv/mutants/waivers.tsv), every row's test first passing on the unmutated tree, 947 s | `make mutants` |
-| targeted faults in logic added after the mutant draw (information, outside the drawn 30) |  | T07 and T08 (clusterer) killed in this release; the other six were killed in the previous release and not run again | `scripts/run_mutants.py --table dv/mutants/targeted.tsv --id <row>` |
-| unit timing at 1,667 ps, slow corner, chip size | no negative slack | every unit meets, tightest ovf_state_mem with 46 ps (table below); ovf_peak and ovf_cluster measured again on this release's RTL | `make synth TOP=<unit> FILELIST=<its file list>` |
-| whole-chip synthesis | no negative slack | missed on the RTL before this release's peak finder and clustering changes: 930,489 cells, 11,853,236 um^2 with 3,835 macros, worst slack -329.82 ps, TNS -318,423 ps (minimum period 1,996.8 ps), worst path from u_mf.u_stats.u_rsqrt.out_mant[14] to the first partial-product register of u_mf.u_stats.u_sigma_mult, which ovf_mf's own synthesis meets; technology mapping of the flat top took 8,251 s (known issue 10) | `make synth` |
-| layout at the test size, or at a reduced size past 40,000 cells | every unit routed, clean | 6 of 13 units clean at WC and BC with 0 DRC (ovf_dma and ovf_trigger in this release, four in the previous one with their RTL unchanged); ovf_peak and ovf_decimator in detailed routing when this release was cut, ovf_state_mem killed in detailed routing for memory, ovf_rfi, ovf_cluster and the sub-blocks of ovf_dd_engine and ovf_mf not run (table below, known issue 11) | `make pnr-<unit>` |
-| power, WC, activity of test_pulses_full_rate from 0 to 2,700.5 us | reported | 45.995 mW over the eight units laid out (table below): ovf_dma 19.185 and ovf_trigger 0.086 mW from this release's dump and layouts, the others from the previous release's; the state memory and four other units have no layout (known issue 12) | `make power-activity`, `make power POWER_UNITS="<units>"` |
+| targeted faults in logic added after the mutant draw (information, outside the drawn 30) |  | T07 and T08 (clusterer) killed in the previous release, the other six in the release before; none run again in this release | `scripts/run_mutants.py --table dv/mutants/targeted.tsv --id <row>` |
+| unit timing at 1,667 ps, slow corner, chip size | no negative slack | every unit meets, tightest ovf_state_mem with 46 ps (table below); ovf_dd_engine, ovf_mf, ovf_ingest, ovf_rfi and ovf_cluster measured again on this release's RTL | `make synth TOP=<unit> FILELIST=<its file list>` |
+| whole-chip synthesis | no negative slack | missed on this release's final RTL, by 16.26 ps with the hierarchy kept and by 663.04 ps flat. With the hierarchy kept: 955,741 cells with 3,835 macros, 11,981,390 um^2, worst slack -16.26 ps, TNS -968.43 ps, minimum period 1,683.26 ps, worst path from u_cluster/clu_view[1] to u_cluster/u_merge/mg_rhi[2], and all 144 failing endpoints on that group. Flat: 943,832 cells with 3,835 macros, 11,855,378 um^2, worst slack -663.04 ps on the input path from s_axis_tvalid to u_ingest.u_parse.rnd_seq[47], TNS -73,602.88 ps, minimum period 1,966.19 ps between registers, 1,690 failing endpoints in nine units that each meet in their own synthesis (known issue 10) | `make synth SYNTH_HIERARCHICAL=1`, `make synth` |
+| layout at the test size, or at a reduced size past 40,000 cells | every unit routed, clean | 7 of 13 units clean at WC and BC with 0 DRC (ovf_peak in this release, ovf_dma and ovf_trigger in the previous one, ovf_regs, ovf_norm_requant, ovf_norm_stats and ovf_ingest earlier, RTL unchanged since), and 3 modules of the two split units (ovf_mf_stats, ovf_mf_box, ovf_dd_seq); ovf_state_mem clean through global routing and out of memory in detailed routing, ovf_decimator's third attempt stopped, ovf_rfi, ovf_cluster and eight modules of the split units not run (table below, known issue 11) | `make pnr-<unit>` |
+| power, WC, activity of test_pulses_full_rate from 0 to 2,700.5 us | reported | 44.907 mW over the five blocks with a clean layout at hand, from this release's dump of its final RTL (table below): ovf_dma 19.185, ovf_peak 19.056, ovf_mf_stats 6.111, ovf_dd_seq 0.469 and ovf_trigger 0.086 mW; the state memory and the other blocks have no layout (known issue 12) | `make power-activity`, `make power-<unit>`, `make power-summary` |
 | gate-level test from X | control outputs known after reset, one top-level test on the netlist | X check passed in Icarus: started from X, every control output (trig_valid, irq, pready, pslverr, s_axis_tready, m_axi_awvalid, m_axi_wvalid, m_axi_bready) was known after reset, on the test-size netlist of the RTL before this release's peak finder and clustering changes (synthesis 3 h 14 min); the register accesses and spectra of the same test were still running in Icarus when this release was cut (known issue 13) | `make gls` |
 | macro memory at the chip size | reported | 278.4 Mbit in 3,809 fakeram macros, of which 3,321 fakeram7_2048x39 | `make synth` |
 
-Unit synthesis at the chip size gave the following (`make synth TOP=<unit> FILELIST=<its file list>`, before placement, slow corner, data pins only, macros included in the area), every unit on the RTL of this release. In ovf_dd_engine the issue queue's worst register path has 368 ps of slack over 24 gates (157 ps over 30 gates before its head window), and the unit's worst path (117 ps, 52 ps before the registered ring-write head) runs from the level FIFO's read index through the plan-error drop to the error event. In ovf_cluster no select or strobe decoded from the state drives the slots any more; the widest nets left are the beam view and the emission select read from the slots (235 to 313 loads). ovf_mf picks its best width on ten numerator-by-factor products and multiplies once by the reciprocal sigma, which took it from 347,021 cells (123 ps) to 328,579 (136 ps) and from 94 to 78 multiplier slices at the test size. With the window bus registered on entry to its tables it has 113 ps, on a path from the factor tables' copy select (one flop driving the copy multiplexers of all ten widths) to the first partial-product register of width 0's multiplier. ovf_peak holds the previous step's S/N of every stream and trial in two RAMs (10 macros at the chip size), and its window grew from 17 to 25 trials for the run of 12 trials on each side (4,728 cells and 427 ps before). ovf_cluster grew from 55,283 cells (286 ps) for the joining rules and the ridge ends of each slot. The ovf_ingest, ovf_rfi and ovf_cluster rows were measured again on this release's final RTL (215, 158 and 261 ps in the earlier runs). The other wide operators of the datapath were reviewed for the same kind of saving (doc/implementation.rst, Wide operators). Narrower products, folded squarers, a table-assisted reciprocal square root and a region check formed at plan write would keep the specified arithmetic and save about 9,200 cells at the chip size, 2,760 of them in ovf_norm_stats. None of them was made in this release.
+Unit synthesis at the chip size gave the following (`make synth TOP=<unit> FILELIST=<its file list>`, before placement, slow corner, data pins only, macros included in the area), every row on RTL whose logic equals this release's (ovf_peak's before its box-width decode moved into an include file). In ovf_dd_engine the issue queue's worst register path has 368 ps of slack over 24 gates (157 ps over 30 gates before its head window), and the unit's worst path (117 ps, 52 ps before the registered ring-write head) runs from the level FIFO's read index through the plan-error drop to the error event. In ovf_cluster no select or strobe decoded from the state drives the slots any more; the widest nets left are the beam view and the emission select read from the slots (235 to 313 loads). ovf_mf picks its best width on ten numerator-by-factor products and multiplies once by the reciprocal sigma, which took it from 347,021 cells (123 ps) to 328,579 (136 ps) and from 94 to 78 multiplier slices at the test size. With the window bus registered on entry to its tables it has 113 ps, on a path from the factor tables' copy select (one flop driving the copy multiplexers of all ten widths) to the first partial-product register of width 0's multiplier. ovf_peak holds the previous step's S/N of every stream and trial in two RAMs (10 macros at the chip size), and its window grew from 17 to 25 trials for the run of 12 trials on each side (4,728 cells and 427 ps before). ovf_cluster grew from 55,283 cells (286 ps) for the joining rules and the ridge ends of each slot. The ovf_ingest, ovf_rfi and ovf_cluster rows were measured again on this release's final RTL (215, 158 and 261 ps in the earlier runs). The other wide operators of the datapath were reviewed for the same kind of saving (doc/implementation.rst, Wide operators). Narrower products, folded squarers, a table-assisted reciprocal square root and a region check formed at plan write would keep the specified arithmetic and save about 9,200 cells at the chip size, 2,760 of them in ovf_norm_stats. None of them was made in this release.
 
 | Unit | Cells | Area (um^2) | Macros | Worst slack (ps) |
 |---|---|---|---|---|
@@ -128,39 +128,41 @@ Unit synthesis at the chip size gave the following (`make synth TOP=<unit> FILEL
 | ovf_dma | 8,123 | 1,875 | 10 | 374 |
 | ovf_regs | 8,725 | 1,250 | 0 | 424 |
 
-Layout gave the following (`make pnr-<unit>`, 1,667 ps, slack in ps, cell counts after layout, or after synthesis where the layout did not finish), at the test size or at the unit's layout size of the table in the section on sizes. Each row gives the best attempt and the release whose run it is, and the last column its state. The rows of the previous release stand for this release where the unit's RTL and flow settings have not changed since (ovf_regs, ovf_norm_requant, ovf_norm_stats, ovf_ingest). In this release the machine was shared by two whole-chip syntheses, the gate-level synthesis, up to four layouts and up to twelve simulation jobs, at a load of 15 to 30 on eight cores.
+Layout gave the following (`make pnr-<unit>`, 1,667 ps, slack in ps, cell counts after layout, or after synthesis where the layout did not finish), at the test size or at the unit's layout size of the table in the section on sizes. Each row gives the best attempt and the release whose run it is, and the last column its state. The rows of earlier releases stand for this release where the unit's RTL and flow settings have not changed since (ovf_regs, ovf_norm_requant, ovf_norm_stats, ovf_ingest, ovf_dma, ovf_trigger). In this release the machine was shared by two whole-chip syntheses, the gate-level synthesis and its simulation, up to four layouts and up to six simulation jobs, at a load of 5 to 27 on eight cores.
 
 | Unit | Size | Cells | Cell area (um^2) | WC setup / hold | BC setup / hold | DRC | State |
 |---|---|---|---|---|---|---|---|
-| ovf_trigger | test | 813 | 87 | 730.6 / 37.4 | 924.8 / 38.2 | 0 | clean (this release) |
-| ovf_regs | test | 11,371 | 1,410 | 315.7 / 21.4 | 716.4 / 28.4 | 0 | clean (previous release) |
-| ovf_norm_requant | test | 15,788 | 2,313 | 225.9 / 35.0 | 537.3 / 29.8 | 0 | clean (previous release) |
-| ovf_norm_stats | test | 22,646 | 3,881 | 65.4 / 34.6 | 402.0 / 3.0 | 0 | clean (previous release) |
-| ovf_ingest | test | 27,195 | 4,146 | 210.4 / 71.4 | 470.0 / 26.8 | 0 | clean (previous release, third attempt, 11.7 GB) |
-| ovf_peak | test | 2,402 after synthesis (previous RTL) |  |  |  |  | this release's RTL (25-trial window, run ends) in detailed routing when this release was cut, 563 violations 80% into its first pass; the RTL before the previous release (1,129 cells) was clean |
-| ovf_decimator | layout | 20,390 | 3,663 | 34.8 / 57.7 | 327.5 / -4.8 | 0 | routed in the previous release with BC hold missed by 4.77 ps (TNS -102 ps); the third attempt, with a 20 ps hold margin and test_en held by case analysis, resumed at detailed routing (2,168 violations 80% into its first pass, 6.3 GB at two threads) when this release was cut |
-| ovf_dma | test | 11,200 | 2,261 | 319.2 / 47.1 | 737.9 / 20.9 | 0 | clean (this release, second attempt, with the hold buffers it needs; detailed routing 2.5 h at three threads, 4.1 GB) |
-| ovf_state_mem | layout | 17,405 after synthesis |  | -50.1 / 20.0 after global routing |  |  | second attempt on the denser core (102,754 um^2): 4,171 hold buffers after clock tree synthesis and 1,330 after global routing at the default port latency of 60 ps (insertion delays 536 to 820 ps), WC setup -50.1 ps (TNS -696.6 ps) after global routing; detailed routing was killed by the machine's out-of-memory handler at 7.3 GB, 12 minutes into its first pass, while the CI run and the gate-level compile ran beside it |
-| ovf_rfi | test | 45,236 after synthesis |  |  |  |  | not run: about 17 GB at one router thread from the thread series on ovf_regs |
-| ovf_cluster | layout | 43,149 after synthesis (RTL before the joining rules) |  |  |  |  | not run: about 17 GB at one router thread from the thread series on ovf_regs |
-| ovf_dd_engine | sub-blocks | 93,535 whole |  |  |  |  | laid out as the modules of its hierarchy (`make pnr-sub-ovf_dd_engine`); synthesized so far: ovf_dd_jobbuf 12,238, ovf_dd_bank_fifo 17,931, ovf_dd_plan 1,908 cells with 16 macros; none laid out |
-| ovf_mf | sub-blocks | 143,539 whole |  |  |  |  | laid out as the modules of its hierarchy (`make pnr-sub-ovf_mf`); none synthesized or laid out |
+| ovf_trigger | test | 813 | 87 | 730.6 / 37.4 | 924.8 / 38.2 | 0 | clean (previous release) |
+| ovf_regs | test | 11,371 | 1,410 | 315.7 / 21.4 | 716.4 / 28.4 | 0 | clean (release before the previous one) |
+| ovf_norm_requant | test | 15,788 | 2,313 | 225.9 / 35.0 | 537.3 / 29.8 | 0 | clean (release before the previous one) |
+| ovf_norm_stats | test | 22,646 | 3,881 | 65.4 / 34.6 | 402.0 / 3.0 | 0 | clean (release before the previous one) |
+| ovf_ingest | test | 27,195 | 4,146 | 210.4 / 71.4 | 470.0 / 26.8 | 0 | clean (release before the previous one, third attempt, 11.7 GB) |
+| ovf_peak | test | 6,694 | 4,436 | 296.7 / 63.0 | 466.9 / 15.8 | 0 | clean (this release, 10 macros, on the RTL before the box-width decode moved into an include file, which leaves its table unchanged) |
+| ovf_decimator | layout | 20,390 | 3,663 | 34.8 / 57.7 | 327.5 / -4.8 | 0 | routed two releases ago with BC hold missed by 4.77 ps (TNS -102 ps); the third attempt, with a 20 ps hold margin and test_en held by case analysis, was stopped in this release in the second pass of detailed routing (2,276 violations, 8.4 GB at eight threads) to free memory for the whole-chip runs |
+| ovf_dma | test | 11,200 | 2,261 | 319.2 / 47.1 | 737.9 / 20.9 | 0 | clean (previous release, second attempt, with the hold buffers it needs; detailed routing 2.5 h at three threads, 4.1 GB) |
+| ovf_state_mem | layout | 18,819 after global routing |  | 59.9 / 19.5 after global routing | 494.8 / 19.8 after global routing |  | third attempt, with its own port latency (600 ps) and a hand-placed macro row: clean at both corners through global routing (860 hold buffers, TNS 0), then detailed routing ran out of memory 10% into its first pass with 0 violations, at 10.3 GB on one thread and 8.2 GB on two |
+| ovf_rfi | test | 45,236 after synthesis |  |  |  |  | not run: about 17 GB at one router thread, which needs the machine alone for several hours |
+| ovf_cluster | layout | 48,805 after synthesis |  |  |  |  | not run: about 19 GB at one router thread, which needs the machine alone for several hours |
+| ovf_dd_engine | sub-blocks | 93,535 whole |  |  |  |  | laid out as the modules of its hierarchy (`make pnr-sub-ovf_dd_engine`); ovf_dd_seq clean (row below), ovf_dd_lane and ovf_dd_plan in layout when this release was cut; ovf_dd_jobbuf (12,238 cells), ovf_dd_bank_fifo (17,931), ovf_dd_issue (19,527) and ovf_dd_trial_out (21,042) not run, each 4.7 to 8.0 GB at one router thread and not able to finish in the time left; the unit's own top module (about 9% of its cells, from the modules' syntheses) stays outside layout |
+| ovf_dd_seq (module) | layout | 3,587 | 468 | 18.7 / 28.9 | 338.1 / 26.4 | 0 | clean (this release, 22.5 min, 1.96 GB at two threads) |
+| ovf_mf | sub-blocks | 143,539 whole |  |  |  |  | laid out as the modules of its hierarchy (`make pnr-sub-ovf_mf`); ovf_mf_stats and ovf_mf_box clean (rows below); ovf_mf_ram (16,597 cells, 24 macros), ovf_mf_snr (26,269) and ovf_mf_tables (70,459, because its tables fall under 4,096 bits at the layout size and become flops) not run, 6.3 to 27 GB at one router thread; the unit's own top module (about 10% of its cells, from the modules' syntheses) stays outside layout |
+| ovf_mf_stats (module) | layout | 14,630 | 2,212 | 17.7 / 49.2 | 587.5 / 18.2 | 0 | clean (this release, 1 h 47 min, 4.86 GB at one thread) |
+| ovf_mf_box (module) | layout | 2,808 | 412 | 289.2 / 28.5 | 707.3 / 21.7 | 0 | clean (this release) |
 
-The router's peak memory was measured against its thread count on ovf_regs (9,263 cells), with the flow's detailed routing alone at NUM_CORES = 1, 2, 4 and 8 from one global-routing result: 3.55, 3.85, 4.34 (stopped in its second pass) and 5.47 GB, or 0.38 to 0.59 MB per cell (doc/implementation.rst, Router memory). ovf_rfi (45,236 cells) and ovf_cluster (43,149 cells at its layout size) are therefore estimated at about 17 GB each on one thread, which fits the machine only when nothing else runs. Both are laid out whole on one thread (`PNR_CORES_<unit>` in the Makefile) rather than as sub-blocks, because their own top modules hold about a third of their cells.
+The router's peak memory was measured against its thread count on ovf_regs (9,263 cells), with the flow's detailed routing alone at NUM_CORES = 1, 2, 4 and 8 from one global-routing result: 3.55, 3.85, 4.34 (stopped in its second pass) and 5.47 GB, or 0.38 to 0.59 MB per cell (doc/implementation.rst, Router memory). ovf_rfi (45,236 cells) and ovf_cluster (43,149 cells at its layout size) are therefore estimated at about 17 GB each on one thread, which fits the machine only when nothing else runs. Both are laid out whole on one thread (`PNR_CORES_<unit>` in the Makefile) rather than as sub-blocks, because their own top modules hold 45% of ovf_rfi's cells with 9 of its 10 macros and 28% of ovf_cluster's (doc/implementation.rst, the comparison of each unit with its modules).
 
-Power at the slow corner is given below for the units laid out (`make power POWER_UNITS="<units>"`). The ovf_dma and ovf_trigger rows come from this release's dump of test_pulses_full_rate from 0 to 2,700.5 us on its final RTL (`make power-activity`, 1,523 s) and their layouts, whose RTL equals this release's. The other rows come from the previous release's layouts and dump of the same span, for units whose RTL has not changed since, and ovf_peak's row is of its RTL before the previous release. The last column gives the share of cell outputs and input ports that take their activity from the dump, the rest being propagated by report_power, clocks and tie cells. The fakeram macros give ovf_dma 17.4 of its 19.2 mW.
+Power at the slow corner is given below for every block with a clean layout at hand (`make power-<unit> POWER_PNR_HOME=<layout folder>`, sum by `make power-summary`), from this release's dump of test_pulses_full_rate from 0 to 2,700.5 us on its final RTL (`make power-activity`, 753 s). A module laid out alone reads the activity of its instance in the dump. The drivers column gives the share of cell outputs and input ports that take their activity from the dump, the rest being propagated by report_power, clocks and tie cells, and the flops column the share of flops annotated. ovf_mf_stats and ovf_dd_seq are laid out at their units' layout sizes while the dump is of the test size, so part of their flops find no name in it. The fakeram Liberty charges every macro 1.345 pJ on every clock edge whatever its enable (1.61 mW a macro), so macros give over 90% of ovf_peak's and ovf_dma's power whatever their traffic.
 
-| Unit | Internal (mW) | Switching (mW) | Leakage (mW) | Total (mW) | Drivers from the dump |
-|---|---|---|---|---|---|
-| ovf_dma (this release) | 17.485 | 0.384 | 1.316 | 19.185 | 20% (84% of flops, every macro output) |
-| ovf_trigger (this release) | 0.067 | 0.017 | 0.001 | 0.086 | 33% (every flop) |
-| ovf_ingest | 4.903 | 1.229 | 0.071 | 6.204 | 21% (every flop) |
-| ovf_decimator (layout size) | 6.899 | 0.938 | 0.308 | 8.145 | 20% (98% of flops, no macro) |
-| ovf_norm_stats | 6.239 | 0.918 | 0.311 | 7.468 | 14% (96% of flops, every macro) |
-| ovf_norm_requant | 2.310 | 0.624 | 0.039 | 2.973 | 17% (every flop) |
-| ovf_regs | 1.408 | 0.315 | 0.020 | 1.743 | 20% (every flop) |
-| ovf_peak (earlier RTL) | 0.147 | 0.042 | 0.003 | 0.191 | 28% (every flop) |
-| sum of the eight rows | 39.458 | 4.467 | 2.069 | 45.995 | |
+| Block (instance) | Internal (mW) | Switching (mW) | Leakage (mW) | Total (mW) | Macros' share | Drivers from the dump | Flops from the dump |
+|---|---|---|---|---|---|---|---|
+| ovf_dma | 17.485 | 0.384 | 1.316 | 19.185 | 90.8% | 20% | 100% |
+| ovf_peak | 17.321 | 0.429 | 1.306 | 19.056 | 91.6% | 22% | 100% |
+| ovf_mf_stats (u_mf.u_stats) | 4.199 | 1.877 | 0.035 | 6.111 | 0% | 9% | 39% |
+| ovf_dd_seq (u_dd_engine.u_seq) | 0.368 | 0.095 | 0.006 | 0.469 | 0% | 18% | 99% |
+| ovf_trigger | 0.067 | 0.017 | 0.001 | 0.086 | 0% | 33% | 100% |
+| sum of the five rows | 39.441 | 2.802 | 2.664 | 44.907 | 77.7% | | |
+
+Earlier releases gave, from their own dumps and layouts, ovf_ingest 6.204, ovf_norm_stats 7.468, ovf_norm_requant 2.973 and ovf_regs 1.743 mW (RTL unchanged since), and ovf_decimator 8.145 mW on its layout with the BC hold miss. Those layouts are no longer at hand, so these units have no figure from this release's dump.
 
 The state memory uses 36% of its macro bits, because 14-bit words sit in fakeram7_2048x39 macros, and the flow's macro set forces this. Of the nine ASAP7 fakeram7 macros only the 2048x39 is deep. The 64-word and 256-word macros that waste fewer bits would need 103,680 or 25,920 instances instead of 3,264, each with its halo. Packing two words into one row would make every write a read-modify-write, because the macros have no write mask. A 2048x14 macro at the platform's 0.042 um^2 per bit would take 1,204 um^2 instead of 3,354 um^2, saving 7.0 of the 11.0 mm^2 of state-memory macros (64%). The fakeram Liberty files give every macro the same 128.9 uW of leakage whatever its size, so the model puts the state memory at 420.7 mW in either case. A real array, whose leakage follows its bit count, would save the same 64%.
 
@@ -168,20 +170,22 @@ The state memory uses 36% of its macro bits, because 14-bit words sit in fakeram
 
 Each line gives an issue and its reason. Top-level scenarios that fail on a detection target are marked strict expected failures in `dv/tests/top/test_top.py`, so that they stay in the suite without failing CI, and a scenario that starts to pass fails CI until its mark and its line here are removed. A crash, an assertion or the cycle watchdog still fails them. The scenario figures below come from a run of every short top-level scenario on this release's RTL (`python3 -m pytest dv/tests/top -m "not long"`), whose records, triggers and trials equal the model's.
 
-1. The sensitivity grids miss on this release's RTL (`make test-long`) through the estimate alone. Narrow first, the mean is 0.920 and the lowest 0.777, with no pulse below 0.75, but 2 of 38 pulses are reported outside one trial or one sample and so have no matching trigger. Shuffled, the mean is 0.914 and the lowest 0.792, with no pulse below 0.75 and 2 off. Every trigger came within 35.5 spectra of its cluster's peak. No pulse is merged into an earlier pulse's cluster any more (follower clusters).
+1. The sensitivity grids missed on the previous release's RTL (`make test-long`) through the estimate alone. They were not run again in this release, whose RTL changes are register stages that leave every short scenario's records, triggers and trials unchanged. Narrow first, the mean is 0.920 and the lowest 0.777, with no pulse below 0.75, but 2 of 38 pulses are reported outside one trial or one sample and so have no matching trigger. Shuffled, the mean is 0.914 and the lowest 0.792, with no pulse below 0.75 and 2 off. Every trigger came within 35.5 spectra of its cluster's peak. No pulse is merged into an earlier pulse's cluster any more (follower clusters).
 2. test_pulses_full_rate: two of 16 pulses are reported 1.15 and 1.20 trials off in DM at x4 (the second also one sample early), and their triggers match no pulse. The first is a low-DM width-12 pulse whose x1 and x2 points were within one trial but whose x4 member is the estimate; the second is an estimate one step early on a diagonal ridge. No spectrum is dropped.
-3. test_decimation_boundary: the second width-48 and width-96 pulses reach only 0.66 and 0.52 of the float64 optimum (the others 0.77 to 1.03), and the second width-96 pulse, at S/N 7.9 below THRESH.TRIG, has no trigger. Wide low-DM pulses lose this to three roundings that zero-DM subtraction does not cancel (doc/verification.rst, Loss attribution). A second rounding-error carry, built and measured in this release, raised these pulses to 0.84 to 1.01 on the RTL and the narrow-first grid to a mean of 0.971 with no pulse off on the model, but was not taken, because test_beam_sleep_and_wake, which passes, then reports a width-12 pulse 1.28 trials and 2 samples off on a ridge flat within 1%. With it the width-48 pulse's leading edge also needs TRIG_HOLD 20.
+3. test_decimation_boundary: the second width-48 and width-96 pulses reach only 0.66 and 0.52 of the float64 optimum (the others 0.77 to 1.03), and the second width-96 pulse, at S/N 7.9 below THRESH.TRIG, has no trigger. Wide low-DM pulses lose this to three roundings that zero-DM subtraction does not cancel (doc/verification.rst, Loss attribution). A second rounding-error carry, built and measured in the previous release, raised these pulses to 0.84 to 1.01 on the RTL and the narrow-first grid to a mean of 0.971 with no pulse off on the model, but was not taken, because test_beam_sleep_and_wake, which passes, then reports a width-12 pulse 1.28 trials and 2 samples off on a ridge flat within 1%. With it the width-48 pulse's leading edge also needs TRIG_HOLD 20.
 4. test_repeat_pulse: both width-16 pulses are reported 2 and 3 trials off in DM and 3 samples early at x1, the only resolution the scenario enables. Their S/N ridge runs diagonally over trials and rounds and is flat within noise, so noise picks the estimate's step, and the ridge ends span only one sample around it (review finding ER-2, partly fixed). The pulses of a pair end 96 spectra apart.
 5. The review of the estimate and clustering rules left findings open, each listed in doc/design_review.rst: ER-2 (a diagonal ridge still moves the trial by 2 with the peak in its first or last round), ER-6 and R-7 (a cluster that links two events reports one event's position with the other's S/N), ER-7 (a passed-over coarser member is forgotten when the peak rises), R-2 (two maxima of one step within 1/32 merge their runs and report a trial between them), R-3 (a weak second burst whose trial's best box still holds a bright first burst joins the triggered cluster and gets no trigger), R-4 (a burst with a long scattering tail can give a follower with a second trigger and record), R-5 (peaks that keep rising within TRIG_HOLD restart the hold, so the trigger latency has no bound, which breaks the third invariant for such bursts), R-6 (S/N saturated at 65535 over more than 13 trials reports a trial biased low and can split one pulse into two records), R-8 and R-11 (wording of the merged peak's tie and of an early close). ER-2, ER-6 and ER-7 have strict expected-failure model tests; R-2, R-3, R-5 and R-6 have them in dv/model/tests/test_rule_review.py.
 6. Where a plan's trials are closer than one sample of delay (the 31-sample plan of the shorter scenarios), the accuracy check takes one sample of delay as the trial, because no plan resolves DM more finely than its sample.
 7. SEED and FACTOR leave out the decimator's rounding, so the block reports the S/N of low-DM boxes at x2 and coarser about 6% high (14% for the wide boundary pulses); the carry of issue 3 counted it. During its warm-up of 2^NORM_CTRL.SHIFT spectra after a blank the normalizer does not clip, so RFI in that time enters its statistics in full. A wide low-DM pulse has two S/N peaks after zero-DM subtraction, at its leading and trailing edges, and TRIG_HOLD = 16 is shorter than the gap between them, so the trigger can report the leading edge.
 8. The trigger latency check runs from the cluster's peak, not from the first threshold crossing. A wide dispersed pulse crosses the threshold up to about 100 spectra before its trigger while it is still arriving (an analysis of the model, not a test).
 9. The top level simulates at 19,400 cycles per CPU second (an earlier release, plain build), short of the 50,000 aim. `make test` builds with coverage, which simulates 3% to 35% slower and needs about 2.8 times the memory per build, so test_sim_speed in `make test` reports less than the plain build.
-10. The whole chip misses 1,667 ps before placement. `make synth`, started at the beginning of this release on the RTL before its peak finder and clustering changes, mapped the flattened top in 8,251 s and gave 930,489 cells, 11,853,236 um^2 with 3,835 macros, a worst slack of -329.82 ps and a TNS of -318,423 ps. The worst path runs inside ovf_mf from the reciprocal square root's mantissa (u_mf.u_stats.u_rsqrt.out_mant[14]) to the first partial-product register of the sigma multiplier, at fanouts of ten or less, and ovf_mf's own chip-size synthesis meets the same path with 136 ps to spare, so the flat mapping of the whole chip is weaker there than the unit's; the other failing paths were not analysed when this release was cut. A second attempt with the hierarchy kept (`make synth SYNTH_HIERARCHICAL=1`) had mapped every module but the state memory and the top by then. Every unit meets in its own chip-size synthesis, ovf_peak and ovf_cluster on this release's RTL (table above). This is the second attempt on the chip figure and stays a miss, with -329.82 ps as its best figure.
-11. `make pnr` does not pass. Of the 13 units, ovf_dma and ovf_trigger (this release), and ovf_regs, ovf_norm_requant, ovf_norm_stats and ovf_ingest (previous release, RTL unchanged), are laid out clean at WC and BC. ovf_dma's second attempt routed clean once hold repair was given the buffers it needs (2,638 hold buffers after clock tree synthesis). ovf_peak's new RTL and ovf_decimator's third attempt (20 ps hold margin, 4.2 to 6.3 GB at two router threads) were in detailed routing when this release was cut, and ovf_state_mem's second attempt was killed in detailed routing by the machine's out-of-memory handler at 7.3 GB (table above). ovf_state_mem ran with the default port clock latency of 60 ps against clock insertion delays of 536 to 820 ps, so hold repair added 4,171 buffers after clock tree synthesis and 1,330 after global routing, and global routing ended at -50.1 ps of WC setup slack (TNS -696.6 ps); a port latency of its own (about 600 ps) is the next attempt. ovf_rfi and ovf_cluster were not run, because the router series on ovf_regs puts each at about 17 GB on one thread, which needs the machine to itself. The sub-blocks of ovf_dd_engine and ovf_mf were not laid out, and the glue of their own top modules would stay outside layout.
-12. Power with top-level activity is reported for ovf_dma and ovf_trigger from this release's dump and layouts, and for five more units from the previous release's layouts and dump, whose RTL has not changed since (ovf_peak's row is of earlier RTL). ovf_decimator's figure is of its previous layout with the BC hold miss, at N_CHAN = 128 while the dump is of the test size, so its flops of the second half of the channels get no activity from the dump. ovf_state_mem, ovf_rfi, ovf_cluster, ovf_dd_engine and ovf_mf have no layout and so no power figure, and the sum leaves out the state memory's macros, which the Liberty models put at 420.7 mW of leakage alone.
+10. The whole chip misses 1,667 ps before placement, although every unit meets in its own chip-size synthesis. Both runs were started at the beginning of this release on its final RTL. With the hierarchy kept (`make synth SYNTH_HIERARCHICAL=1`, 2 h 32 min, technology mapping 2,392 s) the worst slack is -16.26 ps and the TNS -968.43 ps, and every one of the 144 failing endpoints lies on the paths from the clusterer's beam view (clu_view) into the estimate and ridge-end registers of ovf_cluster_merge (14 buffers on the worst path). A change that reads the slot fields through eight registered copies of the view, one per eighth of the slot entry, is written and has passed the clusterer's unit test and lint, but is not in this release, because it came after the whole-chip runs had started. In ovf_cluster's own synthesis with its hierarchy kept it takes the worst slack from -63.52 ps (145 failing endpoints) to +256.06 ps (`make synth TOP=ovf_cluster FILELIST=rtl/detect/detect.f SYNTH_HIERARCHICAL=1`). The two paths between units that failed in the previous release's hierarchical run no longer fail. The engine's row FIFO read multiplexer drove the state memory's write hash, its stall and ready logic and the issue scoreboard (3,574 endpoints, -260.3 ps), and the register block's window write data reached every table copy of ovf_mf_tables and ovf_dd_plan through one inverter with 45 loads (632 endpoints, -72.1 ps). The engine now offers its ring writes from a registered head row, and both table units register the window bus on entry.
+
+    The flat run (`make synth`, 2 h 7 min, technology mapping 3,101 s) fails 1,690 endpoints in nine units, worst -663.04 ps on the input path from s_axis_tvalid into ovf_ingest. ABC maps the flat top as one network with one delay budget and recovers area on every path that is not its critical one, up to that budget, and OpenSTA then times those paths later than ABC estimated. On the previous release's netlists the ovf_mf path from the reciprocal square root to the sigma multiplier arrived at 1,258 ps over 28 cells in ovf_mf's own synthesis and at 1,938 ps over 41 weaker cells in the flat chip, and every flat failing group but the clusterer's view met with the hierarchy kept (+73 to +848 ps). A copy of ovf_ingest with one single-stage 32 by 32 multiplier beside it dropped ovf_ingest's worst slack from +172 to -184 ps on paths the multiplier does not touch. The flat figure therefore follows the mapping more than the RTL. Its groups on this release's RTL are the ingest input and time paths (-663 and -224 ps), ovf_mf's factor copy select into the ten product multipliers (182 endpoints, -196 ps, for which one registered select per width is written and tested but not in this release), the APB address into the counters (-191 ps), ovf_mf's squarer (-167 ps), the spectrum limit of the RFI stage (-166 ps), the clusterer's view (185 endpoints, -158 ps), the normalizer's reciprocal square root (-119 ps), the matched filter's output FIFO into the peak finder through a chain of 23 buffers (87 endpoints, -80 ps) and six smaller groups. This is the third attempt on the chip figure and stays a miss, with -16.26 ps as its best figure.
+11. `make pnr` does not pass. Of the 13 units, ovf_peak (this release), ovf_dma and ovf_trigger (previous release), and ovf_regs, ovf_norm_requant, ovf_norm_stats and ovf_ingest (earlier, RTL unchanged) are laid out clean at WC and BC. ovf_state_mem's third attempt, with a port latency of its own (600 ps, from its clock tree's insertion delays of 668 to 847 ps at WC and 462 to 614 ps at BC) and its 16 macros placed by hand in one row with their clock and address pins towards the cells, is clean at both corners through global routing (WC setup 59.9 ps, hold 19.5 ps, TNS 0, 860 hold buffers against 5,501 before), but its detailed router grew by about 0.6 GB a minute from 10% of its first pass, with 0 violations, until it ran out of memory at 10.3 GB on one thread and 8.2 GB on two. The cause of that growth was not found. A single port latency covers both corners, so at BC an input from a neighbour on the earliest sink of this tree would be about 2.4 ps short of hold. ovf_decimator's third attempt was stopped in detailed routing to free memory for the whole-chip runs, so its best figure stays the routed layout of two releases ago with a BC hold miss of 4.77 ps. ovf_rfi (45,236 cells) and ovf_cluster (48,805) were not run, because each needs about 17 to 19 GB on one router thread and several hours with the machine to itself, which this release gave to the whole-chip syntheses and the gate-level run. Splitting them along their hierarchy would leave 45% of ovf_rfi's cells (9 of its 10 macros) and 28% of ovf_cluster's outside layout. Of the split units, ovf_mf_stats, ovf_mf_box and ovf_dd_seq are clean, ovf_dd_lane and ovf_dd_plan were in layout when this release was cut, and ovf_dd_jobbuf, ovf_dd_bank_fifo, ovf_dd_issue, ovf_dd_trial_out, ovf_mf_ram, ovf_mf_snr and ovf_mf_tables were not run (4.7 to 27 GB at one thread). The glue of their own top modules stays outside layout. The layout figure stays a miss, with the best figure of each unit in the table above.
+12. Power from this release's dump is reported for the five blocks whose clean layouts are at hand: ovf_dma, ovf_peak and ovf_trigger, and the modules ovf_mf_stats and ovf_dd_seq of the split units. The layouts of ovf_regs, ovf_norm_requant, ovf_norm_stats and ovf_ingest from the previous release are no longer kept, so their figures are the previous release's. ovf_state_mem, ovf_decimator, ovf_rfi, ovf_cluster and the other modules of ovf_dd_engine and ovf_mf have no clean layout and so no figure, and the sum leaves out the state memory's macros, which the Liberty models put at 420.7 mW of leakage alone. The fakeram models charge the same energy on every clock edge whatever the macro's enable, so macro power does not follow traffic. ovf_mf_stats takes only 39% of its flops from the dump, because its pipeline arrays start at a non-zero index, synthesis names them in chunks that the dump's names do not match, and at the reduced layout size their elements are one bit narrower. In the dump's window only four records reach the DMA, so its switching power is that of a nearly idle host ring.
 13. The gate-level test has not run to its end. The test-size synthesis of `ovf_top` with the hierarchy kept finished in this release for the first time (3 h 14 min on the shared machine, on the RTL before the peak finder and clustering changes), and in the Icarus run from X on its netlist (`make gls`) every control output was known after reset; the register accesses and spectra that follow were still running when this release was cut, so the functional part has no result. Verilator needs about 20 kB per cell, about 20 GB for the 1.07 million-cell top in one build, so `make gls-sim GLS_ARGS=--verilator` now builds every module above 100,000 primitives as its own library at -O0; this was tried on unit netlists only (ovf_regs 8 of 9 tests, as its flat build; test_counters reads a register that synthesis removed). 
-14. Before placement the state memory meets 1,667 ps with 46 ps to spare, on the input path from eng_sm_wr_addr to sm_rd_stall, and ovf_rfi's buffer RAM address net drives 17 macros with a 1.18 ns slew, which will likely need a request stage after placement. In ovf_dd_engine the widest nets after chip-size unit synthesis are the row FIFO's read pointer (2,421 loads behind 269 buffers, 10 deep), the issue queue's read pointer (1,327 to 1,678 loads) and the sm_rd_stall input (1,565 loads), the likeliest misses of a whole-chip run.
+14. Before placement the state memory meets 1,667 ps with 46 ps to spare in its own synthesis, on the input path from eng_sm_wr_addr to sm_rd_stall, which now starts at the engine's registered head row. ovf_rfi's buffer RAM address net drives 17 macros with a 1.18 ns slew, which will likely need a request stage after placement. In ovf_dd_engine the widest nets after chip-size unit synthesis were the row FIFO's read pointer (2,421 loads behind 269 buffers, 10 deep), the issue queue's read pointer (1,327 to 1,678 loads) and the sm_rd_stall input (1,565 loads), before the registered head row; they were not measured again.
 15. The decimator's worst path (68 ps of slack) is an input-to-output path from nrq_epoch through nrq_ready to rtq_ready, and dec_time is also combinational from its inputs. A registered ready or a skid buffer would remove them.
 16. The state-memory stall bound is proved at two lanes; at four lanes abc pdr gave no result in 8 minutes, so there the bound is checked only in simulation (`a_stall_bounded`). That the bank proof justifies the slots proof's bank contract is argued in the verification plan, not machine-checked. The level FIFO order and hazard scoreboard proofs are bounded at 8 cycles, and their properties are checked without a bound in simulation.
 17. The state memory uses 36% of its macro bits (see above).
@@ -191,7 +195,7 @@ Each line gives an issue and its reason. Top-level scenarios that fail on a dete
 21. `.ci/run` took 2,087 s on eight cores shared with three layouts and three syntheses, past the half-hour aim. Each test runs once: `make coverage` merges the data that `make test` leaves instead of running the tests again. The mutants take 947 s, including a first run of each row's test on the unmutated tree.
 22. The checker of the RAM wrapper (`ovf_sram_sp_chk`) is armed from its second clock edge rather than the first reset, because `ovf_sram_sp` has no reset. Every bench asserts reset before the first edge.
 23. Each beam's cluster slots sit behind eight per-slot clock gates inside the beam's gate. Clock tree synthesis and the gate-level test have not run on this yet, because ovf_cluster is not laid out and the gate-level test has not reached it.
-24. ovf_peak grew from about 615 to 2,402 cells at the test size for its window and the previous step's S/N, and its window now holds 25 trials (RUN_REACH 12), shifting every trial, whose power is not measured. The previous-S/N RAMs are not reset; the specification relies on every stream running a blanked step before its first live one. ovf_cluster.v now holds about 640 lines of declarations and logic, past the house style's split at about 600.
-25. The targeted faults of `dv/mutants/targeted.tsv` were not run again in this release, except T07 and T08 on the clusterer. Their COCOTB_TEST_FILTER matches every test whose name contains it, so a filter can select more than its named test. `xfail_strict = true` in pytest.ini makes every expected-failure mark strict.
+24. ovf_peak grew from about 615 to 2,402 cells at the test size for its window and the previous step's S/N, and its window now holds 25 trials (RUN_REACH 12), shifting every trial, whose power is not measured. The previous-S/N RAMs are not reset; the specification relies on every stream running a blanked step before its first live one. ovf_cluster.v holds about 620 lines of declarations and logic, past the house style's split at about 600.
+25. The targeted faults of `dv/mutants/targeted.tsv` were not run again in this release. Their COCOTB_TEST_FILTER matches every test whose name contains it, so a filter can select more than its named test. `xfail_strict = true` in pytest.ini makes every expected-failure mark strict.
 26. The follower clusters add records: two more in the narrow-first grid and three in the shuffled one on the model, and a bright burst with a long tail can give a second record (R-4).
-27. A wide pulse found at x4 can give several records, breaking one record per event: the second width-96 pulse of test_decimation_boundary gave four on the RTL before this release's clustering changes, because LINK_DELAY = 8 base samples spans only two x4 trials while its points lie 3 to 5 x4 trials apart along its ridge. It was not measured again on this release's RTL, whose accuracy check now takes the record that spans the pulse's delay.
+27. A wide pulse found at x4 can give several records, breaking one record per event: the second width-96 pulse of test_decimation_boundary gave four on the RTL before the previous release's clustering changes, because LINK_DELAY = 8 base samples spans only two x4 trials while its points lie 3 to 5 x4 trials apart along its ridge. It was not measured again on this release's RTL, whose accuracy check now takes the record that spans the pulse's delay.
