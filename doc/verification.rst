@@ -497,7 +497,7 @@ Mutants
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to its own copy of the tree and runs the row's unit test there. A row gives the file, the line, the old text, the new text and the test. The 30 rows were drawn across the units with shuf, half of them in control logic. A row leaves the table only when it does not build or its line is gone, and later draws only add rows. A row applies to the line nearest its line number that holds its old text, so edits above a drawn line do not lose it. Before any mutant runs, each distinct test command of the selected rows runs on an unmutated copy of the tree. A row whose command fails there or passes no pytest entry is marked "baseline failed" and fails the target, because a renamed test (``COCOTB_TEST_FILTER`` matching nothing) or a test that already fails would otherwise count the mutant as killed. A row whose test fails is killed. A row that does not build, whose text is gone or whose test runs past the time limit is undecided and fails the target. Rows listed in ``dv/mutants/equivalent.tsv`` are checked with eqy against the unmutated module at the test size instead, and at most two rows may be waived with a reason in ``dv/mutants/waivers.tsv``.
 
-The table below gives the outcome of ``make mutants`` in the same ``.ci/run`` as the coverage and formal figures, on this release, after every row's test had passed on the unmutated tree. The outcome of each row is the same as in the previous release.
+The table below gives the outcome of ``make mutants`` in the same ``.ci/run`` as the coverage and formal figures, on this release, after every row's test had passed on the unmutated tree. The outcome of each row is the same as in the previous release. M022 moved in this release from the box-width table of ovf_cluster_emit.v, which went into an include file shared with the peak finder and the clusterer, to the record's width field, where it gives the width less one, and is killed there.
 
 ========================  ====  ============
 Outcome                   Rows  Mutants
