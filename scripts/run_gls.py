@@ -51,6 +51,8 @@ BUILD_JOBS = 2
 # is short, so compile time outweighs simulation speed.
 COMPILE_OPTIONS = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
 
+LONG_LINE = 20000
+
 MODULE = re.compile(r"^module\s+(\\\S+|\w+)\s*\(")
 INSTANCE = re.compile(r"^\s+(\\\S+|\w+)\s+(?:#\S+\s+)?(\\\S+\s|\w+)\s*\(")
 
@@ -223,6 +225,11 @@ def split_modules(netlist, folder):
                     kids.append(names[kind])
             elif index:
                 count += 1
+        # Verilator takes at most 40,000 tokens on a line, fewer than a wide
+        # bus concatenated bit by bit holds, so long lines are broken after
+        # their commas.
+        lines = [line.replace(", ", ",\n    ") if len(line) > LONG_LINE else line
+                 for line in lines]
         files[plain] = folder / f"{plain}.v"
         files[plain].write_text("`timescale 1ps/1ps\n" + "".join(lines))
         children[plain], primitives[plain] = kids, count
