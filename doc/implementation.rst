@@ -206,6 +206,6 @@ The netlist keeps its hierarchy, so the synthesis report gives the cells of ever
 
 Every flop and macro starts from X. The test holds reset for eight cycles and checks, four cycles after its release, that every control output is known: ``trig_valid``, ``irq``, ``pready``, ``pslverr``, ``s_axis_tready``, ``m_axi_awvalid``, ``m_axi_wvalid`` and ``m_axi_bready``. It then checks them on every further cycle, while it reads the identification and reset values, takes PSLVERR on a read-only and an unmapped address, loads a plan, commits a configuration and sends four rounds of spectra on all beams, after which CNT_SPECTRA must count every spectrum and CNT_DISABLED none. The test drives the stream from the falling edge, because the top-level bench's source, which drives just after the rising edge, loses beats of back-to-back packets in Icarus.
 
-``make gls-sim`` runs the same test on a netlist that has already been synthesized (``GLS_NETLIST``). Icarus runs about four cycles per second on the test-size netlist. With ``GLS_ARGS=--verilator`` Icarus therefore stops after the check at reset, and Verilator builds a two-state form of the same netlist with the macro models and runs the whole test from random initial state. Its flops have no delay, because Verilator evaluates gated clocks before it updates any flop. Verilator is two-state, so the check of unknown control outputs holds trivially there, and the X check at reset stays with Icarus.
+``make gls-sim`` runs the same test on a netlist that has already been synthesized (``GLS_NETLIST``). Icarus runs about one cycle per second on the test-size netlist on a loaded machine, too slow for the whole test. With ``GLS_ARGS=--verilator`` Icarus therefore stops after the check at reset, and Verilator runs the whole test from random initial state on a two-state form of the same netlist with the macro models. In that form each combinational cell output is a continuous assignment of the cell's gate network and each flop or latch table a process on a register of its own, and a bench compares them with the platform's models on 0 and 1 before the run. Flops have no delay, because Verilator evaluates gated clocks before it updates any flop. Verilator is two-state, so the check of unknown control outputs holds trivially there, and the X check at reset stays with Icarus.
 
-Verilator needs about 12 kB for every primitive of the rewritten netlist (about 20 kB a cell), which puts the test-size top near 20 GB in one run. Optimization level, build jobs and tracing do not change this, because it is the memory of Verilator itself, and the C++ compiler needed at most 0.55 GB for one file. ``scripts/run_gls.py`` therefore writes every module of the netlist to a file of its own and Verilates each module of more than 100,000 primitives, its submodules included, alone into a library (``--lib-create``), children before parents and one at a time. Each run holds only the module, its smaller submodules and the wrappers of its library submodules. The top is built last against the wrappers and linked with the libraries. The C++ is compiled at ``-O0``, which took 81 s of CPU on ovf_dma (8,113 cells) against 371 s at the default ``-Os``, because the test is too short for simulation speed to repay the longer compile. The ovf_regs netlist built as a library below a wrapper gave the same unit test results as its flat build.
+Verilator needs about 6 kB for every statement of the two-state netlist, which puts the test-size top near 7 GB in one run. With one module instance per cell, as in an earlier form of the netlist, Verilator also slowed down quadratically in the instances of a module and did not finish ovf_dd_engine, so no cell instance is left. ``scripts/run_gls.py`` writes every module of the netlist to a file of its own, named after its hierarchical name, and Verilates each module of more than 100,000 statements, its submodules included, alone into a library (``--lib-create``), two at a time once the libraries below it are built. Each run holds only the module, its smaller submodules and the wrappers of its library submodules. The top is built last against the wrappers and linked with the libraries. A library whose sources, options and tool versions are unchanged since the last run is kept, and a cell-model bench that passed is not run again on the same files. Lines of more than 20,000 characters are broken after their commas, because Verilator refuses a line of more than 40,000 preprocessor tokens. The C++ is compiled at ``-O0``, which took 81 s of CPU on ovf_dma (8,113 cells) against 371 s at the default ``-Os``, because the test is too short for simulation speed to repay the longer compile.

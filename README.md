@@ -107,7 +107,7 @@ Every figure below names the make target or test that measured it. Targets are t
 | whole-chip synthesis | no negative slack | missed on this release's final RTL, by 16.26 ps with the hierarchy kept and by 663.04 ps flat. With the hierarchy kept: 955,741 cells with 3,835 macros, 11,981,390 um^2, worst slack -16.26 ps, TNS -968.43 ps, minimum period 1,683.26 ps, worst path from u_cluster/clu_view[1] to u_cluster/u_merge/mg_rhi[2], and all 144 failing endpoints on that group. Flat: 943,832 cells with 3,835 macros, 11,855,378 um^2, worst slack -663.04 ps on the input path from s_axis_tvalid to u_ingest.u_parse.rnd_seq[47], TNS -73,602.88 ps, minimum period 1,966.19 ps between registers, 1,690 failing endpoints in nine units that each meet in their own synthesis (known issue 10) | `make synth SYNTH_HIERARCHICAL=1`, `make synth` |
 | layout at the test size, or at a reduced size past 40,000 cells | every unit routed, clean | 7 of 13 units clean at WC and BC with 0 DRC (ovf_peak in this release, ovf_dma and ovf_trigger in the previous one, ovf_regs, ovf_norm_requant, ovf_norm_stats and ovf_ingest earlier, RTL unchanged since), and 4 modules of the two split units (ovf_mf_stats, ovf_mf_box, ovf_dd_seq, ovf_dd_lane); ovf_state_mem clean through global routing and out of memory in detailed routing, ovf_decimator's third attempt stopped, ovf_rfi, ovf_cluster and eight modules of the split units not laid out (table below, known issue 11) | `make pnr-<unit>` |
 | power, WC, activity of test_pulses_full_rate from 0 to 2,700.5 us | reported | 47.840 mW over the six blocks with a clean layout at hand, from this release's dump of its final RTL (table below): ovf_dma 19.185, ovf_peak 19.056, ovf_mf_stats 6.111, the four ovf_dd_lane instances 2.934, ovf_dd_seq 0.469 and ovf_trigger 0.086 mW; the state memory and the other blocks have no layout (known issue 12) | `make power-activity`, `make power-<unit>`, `make power-summary` |
-| gate-level test from X | control outputs known after reset, one top-level test on the netlist | X check passed in Icarus: started from X, every control output (trig_valid, irq, pready, pslverr, s_axis_tready, m_axi_awvalid, m_axi_wvalid, m_axi_bready) was known after reset, on the test-size netlist of the RTL before this release's peak finder and clustering changes (synthesis 3 h 14 min); the register accesses and spectra of the same test were still running in Icarus when this release was cut (known issue 13) | `make gls` |
+| gate-level test from X | control outputs known after reset, one top-level test on the netlist | passed on the test-size netlist of this release's final RTL (816,679 combinational and 177,452 sequential cells): started from X in Icarus, every control output (trig_valid, irq, pready, pslverr, s_axis_tready, m_axi_awvalid, m_axi_wvalid, m_axi_bready) was known from the first cycle of reset; the whole test (register reads and errors, 2,250 plan writes, commit, four rounds of spectra, CNT_SPECTRA 16 and CNT_DISABLED 0) passed in Verilator on the two-state form of the same netlist, 16,327 cycles in 236 s, 30 min for the whole target on the shared machine; the test reaches no dedispersion job (known issue 13) | `make gls` (synthesis), `make gls-sim GLS_ARGS=--verilator` |
 | macro memory at the chip size | reported | 278.4 Mbit in 3,809 fakeram macros, of which 3,321 fakeram7_2048x39 | `make synth` |
 
 Unit synthesis at the chip size gave the following (`make synth TOP=<unit> FILELIST=<its file list>`, before placement, slow corner, data pins only, macros included in the area), every row on RTL whose logic equals this release's (ovf_peak's before its box-width decode moved into an include file). In ovf_dd_engine the issue queue's worst register path has 368 ps of slack over 24 gates (157 ps over 30 gates before its head window), and the unit's worst path (117 ps, 52 ps before the registered ring-write head) runs from the level FIFO's read index through the plan-error drop to the error event. In ovf_cluster no select or strobe decoded from the state drives the slots any more; the widest nets left are the beam view and the emission select read from the slots (235 to 313 loads). ovf_mf picks its best width on ten numerator-by-factor products and multiplies once by the reciprocal sigma, which took it from 347,021 cells (123 ps) to 328,579 (136 ps) and from 94 to 78 multiplier slices at the test size. With the window bus registered on entry to its tables it has 113 ps, on a path from the factor tables' copy select (one flop driving the copy multiplexers of all ten widths) to the first partial-product register of width 0's multiplier. ovf_peak holds the previous step's S/N of every stream and trial in two RAMs (10 macros at the chip size), and its window grew from 17 to 25 trials for the run of 12 trials on each side (4,728 cells and 427 ps before). ovf_cluster grew from 55,283 cells (286 ps) for the joining rules and the ridge ends of each slot. The ovf_ingest, ovf_rfi and ovf_cluster rows were measured again on this release's final RTL (215, 158 and 261 ps in the earlier runs). The other wide operators of the datapath were reviewed for the same kind of saving (doc/implementation.rst, Wide operators). Narrower products, folded squarers, a table-assisted reciprocal square root and a region check formed at plan write would keep the specified arithmetic and save about 9,200 cells at the chip size, 2,760 of them in ovf_norm_stats. None of them was made in this release.
@@ -189,7 +189,7 @@ Each line gives an issue and its reason. Top-level scenarios that fail on a dete
     The flat run (`make synth`, 2 h 7 min, technology mapping 3,101 s) fails 1,690 endpoints in nine units, worst -663.04 ps on the input path from s_axis_tvalid into ovf_ingest. ABC maps the flat top as one network with one delay budget and recovers area on every path that is not its critical one, up to that budget, and OpenSTA then times those paths later than ABC estimated. On the previous release's netlists the ovf_mf path from the reciprocal square root to the sigma multiplier arrived at 1,258 ps over 28 cells in ovf_mf's own synthesis and at 1,938 ps over 41 weaker cells in the flat chip, and every flat failing group but the clusterer's view met with the hierarchy kept (+73 to +848 ps). A copy of ovf_ingest with one single-stage 32 by 32 multiplier beside it dropped ovf_ingest's worst slack from +172 to -184 ps on paths the multiplier does not touch. The flat figure therefore follows the mapping more than the RTL. Its groups on this release's RTL are the ingest input and time paths (-663 and -224 ps), ovf_mf's factor copy select into the ten product multipliers (182 endpoints, -196 ps, for which one registered select per width is written and tested but not in this release), the APB address into the counters (-191 ps), ovf_mf's squarer (-167 ps), the spectrum limit of the RFI stage (-166 ps), the clusterer's view (185 endpoints, -158 ps), the normalizer's reciprocal square root (-119 ps), the matched filter's output FIFO into the peak finder through a chain of 23 buffers (87 endpoints, -80 ps) and six smaller groups. This is the third attempt on the chip figure and stays a miss, with -16.26 ps as its best figure.
 11. `make pnr` does not pass. Of the 13 units, ovf_peak (this release), ovf_dma and ovf_trigger (previous release), and ovf_regs, ovf_norm_requant, ovf_norm_stats and ovf_ingest (earlier, RTL unchanged) are laid out clean at WC and BC. ovf_state_mem's third attempt, with a port latency of its own (600 ps, from its clock tree's insertion delays of 668 to 847 ps at WC and 462 to 614 ps at BC) and its 16 macros placed by hand in one row with their clock and address pins towards the cells, is clean at both corners through global routing (WC setup 59.9 ps, hold 19.5 ps, TNS 0, 860 hold buffers against 5,501 before), but its detailed router grew by about 0.6 GB a minute from 10% of its first pass, with 0 violations, until it ran out of memory at 10.3 GB on one thread and 8.2 GB on two. The cause of that growth was not found. A single port latency covers both corners, so at BC an input from a neighbour on the earliest sink of this tree would be about 2.4 ps short of hold. ovf_decimator's third attempt was stopped in detailed routing to free memory for the whole-chip runs, so its best figure stays the routed layout of two releases ago with a BC hold miss of 4.77 ps. ovf_rfi (45,236 cells) and ovf_cluster (48,805) were not run, because each needs about 17 to 19 GB on one router thread and several hours with the machine to itself, which this release gave to the whole-chip syntheses and the gate-level run. Splitting them along their hierarchy would leave 45% of ovf_rfi's cells (9 of its 10 macros) and 28% of ovf_cluster's outside layout. Of the split units, ovf_mf_stats, ovf_mf_box, ovf_dd_seq and ovf_dd_lane are clean, ovf_dd_plan was in layout when this release was cut, ovf_dd_jobbuf (4.7 GB at one thread) was not started for lack of time, and ovf_dd_bank_fifo, ovf_dd_issue, ovf_dd_trial_out, ovf_mf_ram, ovf_mf_snr and ovf_mf_tables were not run (6.3 to 27 GB at one thread). With the present hierarchy those two units cannot get every flop through layout on this machine: ovf_mf_tables alone is 70,459 cells at the layout size. Each module is timed against the SDC's port delays, so the paths between modules inside a unit are not timed at layout. ovf_mf_stats and ovf_dd_seq keep only 17.7 and 18.7 ps of WC setup slack. The glue of their own top modules stays outside layout. The layout figure stays a miss, with the best figure of each unit in the table above.
 12. Power from this release's dump is reported for the six blocks whose clean layouts are at hand: ovf_dma, ovf_peak and ovf_trigger, and the modules ovf_mf_stats, ovf_dd_seq and ovf_dd_lane (four instances) of the split units. The layouts of ovf_regs, ovf_norm_requant, ovf_norm_stats and ovf_ingest from the previous release are no longer kept, so their figures are the previous release's. ovf_state_mem, ovf_decimator, ovf_rfi, ovf_cluster and the other modules of ovf_dd_engine and ovf_mf have no clean layout and so no figure, and the sum leaves out the state memory's macros, which the Liberty models put at 420.7 mW of leakage alone. The fakeram models charge the same energy on every clock edge whatever the macro's enable, so macro power does not follow traffic. ovf_mf_stats takes only 39% of its flops from the dump, because its pipeline arrays start at a non-zero index, synthesis names them in chunks that the dump's names do not match, and at the reduced layout size their elements are one bit narrower. In the dump's window only four records reach the DMA, so its switching power is that of a nearly idle host ring.
-13. The gate-level test has not run to its end. The test-size synthesis of `ovf_top` with the hierarchy kept finished in this release for the first time (3 h 14 min on the shared machine, on the RTL before the peak finder and clustering changes), and in the Icarus run from X on its netlist (`make gls`) every control output was known after reset; the register accesses and spectra that follow were still running when this release was cut, so the functional part has no result. Verilator needs about 20 kB per cell, about 20 GB for the 1.07 million-cell top in one build, so `make gls-sim GLS_ARGS=--verilator` now builds every module above 100,000 primitives as its own library at -O0; this was tried on unit netlists only (ovf_regs 8 of 9 tests, as its flat build; test_counters reads a register that synthesis removed). 
+13. The gate-level test's four rounds reach no dedispersion job (the model queues the first data job at round 16), so on the netlist it checks the registers, plan and table loading, the commit and ingest counting, not the engine, matched filter, peak finder, clusterer, trigger or DMA. A longer test of at least 20 rounds, with its counters compared with the model, would cost about 33 s a round in Verilator. The Icarus run checks reset only, because Icarus ran about one cycle per second on the netlist and had not finished the plan writes after 71 minutes. Verilator builds the five largest modules as libraries and sees a combinational loop across the wrappers of ovf_dd_engine and ovf_state_mem (eng_sm_rd_valid to sm_rd_stall), which it settles by iterating, because a wrapper hides that sm_rd_stall is a register.
 14. Before placement the state memory meets 1,667 ps with 46 ps to spare in its own synthesis, on the input path from eng_sm_wr_addr to sm_rd_stall, which now starts at the engine's registered head row. ovf_rfi's buffer RAM address net drives 17 macros with a 1.18 ns slew, which will likely need a request stage after placement. In ovf_dd_engine the widest nets after chip-size unit synthesis were the row FIFO's read pointer (2,421 loads behind 269 buffers, 10 deep), the issue queue's read pointer (1,327 to 1,678 loads) and the sm_rd_stall input (1,565 loads), before the registered head row; they were not measured again.
 15. The decimator's worst path (68 ps of slack) is an input-to-output path from nrq_epoch through nrq_ready to rtq_ready, and dec_time is also combinational from its inputs. A registered ready or a skid buffer would remove them.
 16. The state-memory stall bound is proved at two lanes; at four lanes abc pdr gave no result in 8 minutes, so there the bound is checked only in simulation (`a_stall_bounded`). That the bank proof justifies the slots proof's bank contract is argued in the verification plan, not machine-checked. The level FIFO order and hazard scoreboard proofs are bounded at 8 cycles, and their properties are checked without a bound in simulation.
