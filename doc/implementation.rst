@@ -102,6 +102,19 @@ ovf_mf         ovf_mf_ram                         1          16,597  24      1
 
 Every module's ports are timed with the port delays of the SDC, as a unit's are. The logic of the unit's own top module between these modules (its job and row FIFOs and glue registers) is not laid out.
 
+ovf_rfi and ovf_cluster are laid out whole, because a split along their hierarchy would leave much of their logic outside layout. The table below compares the synthesis of each unit with those of the modules it could be split into, at the unit's layout parameters. For ovf_rfi these are ovf_rfi_sk and ovf_rfi_spec, which sit in ovf_rfi_front, and for ovf_cluster the two instances of ovf_cluster_slots, ovf_cluster_order, ovf_cluster_merge and ovf_cluster_emit. The scan pick in ovf_cluster (an ovf_oldest) holds no flop and is counted with the top module.
+
+===========  ======  ================  =============  ==============  ==============
+Unit         Cells   Cells in modules  Cells outside  Flops outside   Macros outside
+===========  ======  ================  =============  ==============  ==============
+ovf_rfi      45,236  24,960            20,276 (45%)   3,953 of 5,879  9 of 10
+ovf_cluster  48,805  34,910            13,895 (28%)   1,735 of 8,131  0 of 0
+===========  ======  ================  =============  ==============  ==============
+
+The part of ovf_rfi outside its modules contains the sample buffer (9 macros), the flag RAMs, the descriptor and output FIFOs and the mask RAMs of ovf_rfi_front. That of ovf_cluster contains the point FIFO, the slot selection and the close scan.
+
+Wide operators
+==============
 
 Every multiplier, reciprocal, adder tree and wide compare of the datapath units was reviewed for area that a common factor, a monotone transform, a shared operand or a narrower width would save while every value of the interface specification (section Processing) stays the same bit for bit. The matched filter already uses the common factor of its widths. It picks the best width on the ten products num_w x F_w and applies the reciprocal sigma, which is positive and common to the widths of a trial, once to the winner (microarchitecture document, section Matched filter). None of the other findings is built in this release.
 
@@ -159,20 +172,7 @@ ovf_cluster_merge  pairwise peak-round order           24                  28   
 =================  ==================================  ==================  =======  ======  =====  ==============================================================
 
 The exact changes that add no state (the reciprocal square root, the squarers, the narrower clip limits, the region check and the numerators) save about 9,200 cells, of which 2,760 are in ovf_norm_stats (12% of the unit), 1,750 in ovf_rfi (4.5%), 1,200 in ovf_dd_engine (1.4%) and 3,450 in ovf_mf (1%). One shared multiplier for the spectrum statistics would save about 9,000 cells more in ovf_rfi, nearly a quarter of the unit, at the cost of a sequencer and its verification. The serial zero-DM mean and the order bits of the clusterer change the latency or the state of their unit for a few percent of its cells and are not recommended.
-=======
-ovf_rfi and ovf_cluster are laid out whole, because a split along their hierarchy would leave much of their logic outside layout. The table below compares the synthesis of each unit with those of the modules it could be split into, at the unit's layout parameters. For ovf_rfi these are ovf_rfi_sk and ovf_rfi_spec, which sit in ovf_rfi_front, and for ovf_cluster the two instances of ovf_cluster_slots, ovf_cluster_order, ovf_cluster_merge and ovf_cluster_emit. The scan pick in ovf_cluster (an ovf_oldest) holds no flop and is counted with the top module.
 
-===========  ======  ================  =============  ==============  ==============
-Unit         Cells   Cells in modules  Cells outside  Flops outside   Macros outside
-===========  ======  ================  =============  ==============  ==============
-ovf_rfi      45,236  24,960            20,276 (45%)   3,953 of 5,879  9 of 10
-ovf_cluster  48,805  34,910            13,895 (28%)   1,735 of 8,131  0 of 0
-===========  ======  ================  =============  ==============  ==============
-
-The part of ovf_rfi outside its modules contains the sample buffer (9 macros), the flag RAMs, the descriptor and output FIFOs and the mask RAMs of ovf_rfi_front. That of ovf_cluster contains the point FIFO, the slot selection and the close scan.
-
-Wide operators
-=======
 Sign-off checks
 ===============
 
