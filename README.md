@@ -150,7 +150,7 @@ Layout gave the following (`make pnr-<unit>`, 1,667 ps, slack in ps, cell counts
 | ovf_mf_stats (module) | layout | 14,630 | 2,212 | 17.7 / 49.2 | 587.5 / 18.2 | 0 | clean (this release, 1 h 47 min, 4.86 GB at one thread) |
 | ovf_mf_box (module) | layout | 2,808 | 412 | 289.2 / 28.5 | 707.3 / 21.7 | 0 | clean (this release, 22.5 min, 1.76 GB at two threads) |
 
-The router's peak memory was measured against its thread count on ovf_regs (9,263 cells), with the flow's detailed routing alone at NUM_CORES = 1, 2, 4 and 8 from one global-routing result: 3.55, 3.85, 4.34 (stopped in its second pass) and 5.47 GB, or 0.38 to 0.59 MB per cell (doc/implementation.rst, Router memory). ovf_rfi (45,236 cells) and ovf_cluster (43,149 cells at its layout size) are therefore estimated at about 17 GB each on one thread, which fits the machine only when nothing else runs. Both are laid out whole on one thread (`PNR_CORES_<unit>` in the Makefile) rather than as sub-blocks, because their own top modules hold 45% of ovf_rfi's cells with 9 of its 10 macros and 28% of ovf_cluster's (doc/implementation.rst, the comparison of each unit with its modules).
+The router's peak memory was measured against its thread count on ovf_regs (9,263 cells), with the flow's detailed routing alone at NUM_CORES = 1, 2, 4 and 8 from one global-routing result: 3.55, 3.85, 4.34 (stopped in its second pass) and 5.47 GB, or 0.38 to 0.59 MB per cell (doc/implementation.rst, Router memory). ovf_mf_stats (13,696 cells) peaked at 4.86 GB on one thread in this release, 0.35 MB per cell. ovf_rfi (45,236 cells) and ovf_cluster (48,805 cells at its layout size) are therefore estimated at about 17 and 19 GB on one thread, which fits the machine only when nothing else runs. Both are laid out whole on one thread (`PNR_CORES_<unit>` in the Makefile) rather than as sub-blocks, because their own top modules hold 45% of ovf_rfi's cells with 9 of its 10 macros and 28% of ovf_cluster's (doc/implementation.rst, the comparison of each unit with its modules).
 
 Power at the slow corner is given below for every block with a clean layout at hand (`make power-<unit> POWER_PNR_HOME=<layout folder>`, sum by `make power-summary`), from this release's dump of test_pulses_full_rate from 0 to 2,700.5 us on its final RTL (`make power-activity`, 753 s). A module laid out alone reads the activity of its instance in the dump. The drivers column gives the share of cell outputs and input ports that take their activity from the dump, the rest being propagated by report_power, clocks and tie cells, and the flops column the share of flops annotated. A module with several instances gets a row for each, from the one layout. ovf_mf_stats, ovf_dd_seq and ovf_dd_lane are laid out at their units' layout sizes while the dump is of the test size, so part of their flops find no name in it. The fakeram Liberty charges every macro 1.345 pJ on every clock edge whatever its enable (1.61 mW a macro), so macros give over 90% of ovf_peak's and ovf_dma's power whatever their traffic.
 
