@@ -148,6 +148,8 @@ The 64-bit time of a round is SEQ x SPP + TIME_EPOCH modulo 2^64, with SPP and T
 
 ``s_axis_tready`` is paced to one channel-sample per cycle of emitted output. It is never held low waiting for a missing beam. It is held low while the block cannot take more work (the engine's job queue full), and each such cycle with ``s_axis_tvalid`` high counts in CNT_STALL. Cycles held for pacing or header classification are not stalls.
 
+``s_axis_tready`` is driven by a register and does not depend on ``s_axis_tvalid`` in the same cycle. A two-beat register stage at the port takes every beat before the parser sees it, so the port can accept up to two beats beyond the point where the parser stops, and ``s_axis_tready`` falls one cycle after the stage fills. The stage adds one cycle to the path from the port to the sample bus.
+
 A forward step fills up to GAP_FILL_MAX = 12 rounds at once. The engine works off the filled rounds at its spare capacity, so the rounds after a fill reach the clusterer up to about 0.87 x GAP_FILL_MAX rounds later than usual, which the latency budget of section `Latency`_ absorbs. A larger step resynchronizes.
 
 Trigger port
@@ -489,7 +491,7 @@ Trial 0 carries no noise after exact zero-DM subtraction, so the model gives its
 Registers
 =========
 
-Every register is 32 bits at a word-aligned byte address. Accesses with PSTRB other than 4'hF write only the enabled bytes of a register, while window writes need PSTRB = 4'hF and fail with PSLVERR otherwise. An access to an unaligned address or an address outside the map, including window words beyond the sizes of the build, fails with PSLVERR, and a failed write changes nothing. Every transfer completes with one wait state and takes effect in its first access cycle, which is the cycle that the contention rules below refer to. Reserved bits read as zero and ignore writes. The access types are RO (read only, writes fail with PSLVERR), RW, S (shadowed RW, section `Configuration`_), W1C (write one to clear), WO (write only, reads as zero) and RC (read, write of any value clears). The table below lists the registers.
+Every register is 32 bits at a word-aligned byte address. Accesses with PSTRB other than 4'hF write only the enabled bytes of a register, while window writes need PSTRB = 4'hF and fail with PSLVERR otherwise. An access to an unaligned address or an address outside the map, including window words beyond the sizes of the build, fails with PSLVERR, and a failed write changes nothing. Every transfer completes with one wait state and takes effect in its first access cycle, which is the cycle that the contention rules below refer to. The address is decoded in the setup phase, so ``paddr`` must hold from the setup phase to the end of the transfer, as APB4 requires. A setup phase in the last cycle of reset serves an access in the first cycle after it. Reserved bits read as zero and ignore writes. The access types are RO (read only, writes fail with PSLVERR), RW, S (shadowed RW, section `Configuration`_), W1C (write one to clear), WO (write only, reads as zero) and RC (read, write of any value clears). The table below lists the registers.
 
 =======  ================  ====  ===========  ===================================================================================
 Offset   Name              Type  Reset        Fields

@@ -24,6 +24,7 @@ Module                 File                                  Job
 =====================  ====================================  ===========================================
 ovf_top                rtl/top/ovf_top.v                     unit instances and wiring
 ovf_ingest             rtl/ingest/ovf_ingest.v               parser, round store and queue, emitter
+ovf_ingest_skid        rtl/ingest/ovf_ingest_skid.v          registered input stage of the stream port
 ovf_ingest_parse       rtl/ingest/ovf_ingest_parse.v         packet parsing, sequence check, round state
 ovf_ingest_emit        rtl/ingest/ovf_ingest_emit.v          round emission, gap fill, flags, times
 ovf_norm_stats         rtl/norm/ovf_norm_stats.v             running statistics and z-score
@@ -386,12 +387,12 @@ Reset
 
 ``ovf_top`` passes ``rst_n`` through ``ovf_reset_sync``, which asserts its output at once and releases it on the second rising edge of ``clk`` after ``rst_n`` rises. The synchronized reset reaches the asynchronous reset pins of the units' flops and no other pin. RAMs and the register stages of ``ovf_sram_sp`` are not reset.
 
-A unit whose input must be refused during reset holds its own out-of-reset flag, an ``ovf_live_flag`` instance (``u_live``) whose flop is cleared by the reset and set by the first clock edge after it, and ANDs the flag into its ready outputs. The reset net therefore never enters a data path, and its tree is timed for recovery and removal only. The gated inputs refuse a transfer in the first cycle after the internal reset ends and can accept one from the second, which at the ports applies to ``s_axis_tready`` and ``m_axi_bready``. The flags are listed below.
+A unit whose input must be refused during reset holds its own out-of-reset flag, an ``ovf_live_flag`` instance (``u_live``) whose flop is cleared by the reset and set by the first clock edge after it, and ANDs the flag into its ready outputs. The reset net therefore never enters a data path, and its tree is timed for recovery and removal only. The gated inputs refuse a transfer in the first cycle after the internal reset ends and can accept one from the second, which at the ports applies to ``s_axis_tready`` and ``m_axi_bready``. The ingest's port ready is itself a register that is cleared by the reset and set at the first edge after it, so it serves as the flag of that port. The flags are listed below.
 
 =================  ===========  ==============================================
 Module             Flag         Outputs gated
 =================  ===========  ==============================================
-ovf_ingest_parse   ps_live_q    ``s_axis_tready``
+ovf_ingest_skid    sk_ready_q   ``s_axis_tready`` (the ready register itself)
 ovf_norm_stats     nst_live_q   ``ing_ready``
 ovf_rfi            rfi_live_q   ``nst_ready``
 ovf_norm_requant   nrq_live_q   ``rfi_ready``

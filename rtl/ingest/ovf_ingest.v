@@ -104,6 +104,12 @@ module ovf_ingest #(
   // ==========================================================================
   // Internal buses
   // ==========================================================================
+  wire sk_valid;
+  wire sk_ready;
+  wire [63:0] sk_data;
+  wire sk_last;
+  wire sk_held;
+
   wire [N_BEAM-1:0] act_beam_en;
   wire buf_release;
   wire buf_release_id;
@@ -134,6 +140,28 @@ module ovf_ingest #(
   wire [RQ_COUNT_W-1:0] rq_count;
 
   // ==========================================================================
+  // Input stage
+  // ==========================================================================
+  ovf_ingest_skid #(
+      .N_BEAM      (N_BEAM),
+      .N_CHAN      (N_CHAN),
+      .N_DM        (N_DM),
+      .STREAM_WORDS(STREAM_WORDS)
+  ) u_skid (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tlast (s_axis_tlast),
+      .sk_valid     (sk_valid),
+      .sk_ready     (sk_ready),
+      .sk_data      (sk_data),
+      .sk_last      (sk_last),
+      .sk_held      (sk_held)
+  );
+
+  // ==========================================================================
   // Parser and round state
   // ==========================================================================
   ovf_ingest_parse #(
@@ -144,10 +172,11 @@ module ovf_ingest #(
   ) u_parse (
       .clk           (clk),
       .rst_n         (rst_n),
-      .s_axis_tdata  (s_axis_tdata),
-      .s_axis_tvalid (s_axis_tvalid),
-      .s_axis_tready (s_axis_tready),
-      .s_axis_tlast  (s_axis_tlast),
+      .sk_data       (sk_data),
+      .sk_valid      (sk_valid),
+      .sk_ready      (sk_ready),
+      .sk_last       (sk_last),
+      .sk_held       (sk_held),
       .cfg_epoch     (cfg_epoch),
       .act_beam_en   (act_beam_en),
       .rq_count      (rq_count),

@@ -61,6 +61,7 @@ module ovf_ingest_emit #(
   localparam integer EMPTY_W = $clog2(GAP_FILL_MAX + 1);
   localparam integer WQ_DEPTH = 2;
   localparam integer WQ_COUNT_W = $clog2(WQ_DEPTH + 1);
+  localparam integer HALF_W = TIME_W / 2;
 
   localparam [EMPTY_W-1:0] EMPTY_MAX = GAP_FILL_MAX[EMPTY_W-1:0];
   localparam [CHAN_W-1:0] CHAN_LAST = N_CHAN[CHAN_W-1:0] - 1'b1;
@@ -151,6 +152,7 @@ module ovf_ingest_emit #(
   // shift-add multiplier
   reg [TIME_W-1:0] mul_a;
   reg [31:0] mul_b;
+  reg mul_carry;
 
   // beam flags
   reg [N_BEAM-1:0] blank_pending;
@@ -236,6 +238,22 @@ module ovf_ingest_emit #(
   assign ing_rt_valid = ing_valid & ing_ready & ing_mark & ~ing_cfg;
 
   // ==========================================================================
+  // Time arithmetic in 32-bit halves
+  // ==========================================================================
+  // The accumulator adds the low half and carries into the high half one
+  // cycle later, so no 64-bit carry chain lies in one stage. The last step
+  // has a zero addend and folds the pending carry.
+  wire [TIME_W-1:0] mul_addend = mul_b[0] ? mul_a : {TIME_W{1'b0}};
+  wire [HALF_W:0] mul_sum_lo = {1'b0, em_time[HALF_W-1:0]} + {1'b0, mul_addend[HALF_W-1:0]};
+  wire [HALF_W-1:0] mul_sum_hi = em_time[TIME_W-1:HALF_W] + mul_addend[TIME_W-1:HALF_W] +
+      {{(HALF_W - 1) {1'b0}}, mul_carry};
+
+  // The next round's time selects the high half by the low half's carry.
+  wire [HALF_W:0] step_sum_lo = {1'b0, em_time[HALF_W-1:0]} + {{(HALF_W - 31) {1'b0}}, act_spp};
+  wire [HALF_W-1:0] step_hi_inc = em_time[TIME_W-1:HALF_W] + 1'b1;
+  wire [HALF_W-1:0] step_sum_hi = step_sum_lo[HALF_W] ? step_hi_inc : em_time[TIME_W-1:HALF_W];
+
+  // ==========================================================================
   // Emitter
   // ==========================================================================
   integer cb;
@@ -266,6 +284,7 @@ module ovf_ingest_emit #(
       nx_ok          <= 1'b0;
       mul_a          <= {TIME_W{1'b0}};
       mul_b          <= 32'd0;
+      mul_carry      <= 1'b0;
       blank_pending  <= {N_BEAM{1'b1}};
       empty_count    <= {(N_BEAM * EMPTY_W) {1'b0}};
       ing_lost       <= {N_BEAM{1'b0}};
@@ -340,21 +359,23 @@ module ovf_ingest_emit #(
               em_time  <= nx_time;
               em_state <= E_BEAM;
             end else begin
-              em_time  <= act_time_epoch;
-              mul_a    <= {{(TIME_W - SEQ_W) {1'b0}}, em_seq};
-              mul_b    <= act_spp;
-              em_state <= E_MUL;
+              em_time   <= act_time_epoch;
+              mul_a     <= {{(TIME_W - SEQ_W) {1'b0}}, em_seq};
+              mul_b     <= act_spp;
+              mul_carry <= 1'b0;
+              em_state  <= E_MUL;
             end
           end
         end
 
         // One multiplier bit per cycle, only after a resynchronization or a
-        // configuration change, so the 64-bit add owns the whole stage.
+        // configuration change.
         E_MUL: begin
+          em_time   <= {mul_sum_hi, mul_sum_lo[HALF_W-1:0]};
+          mul_carry <= mul_sum_lo[HALF_W];
           if (mul_b == 32'd0) begin
             em_state <= E_BEAM;
           end else begin
-            if (mul_b[0]) em_time <= em_time + mul_a;
             mul_a <= mul_a << 1;
             mul_b <= mul_b >> 1;
           end
@@ -413,7 +434,7 @@ module ovf_ingest_emit #(
             ing_x          <= {SAMPLE_W{1'b0}};
             ing_rt_time    <= em_time;
             nx_seq         <= em_seq + 1'b1;
-            nx_time        <= em_time + {32'd0, act_spp};
+            nx_time        <= {step_sum_hi, step_sum_lo[HALF_W-1:0]};
             nx_ok          <= 1'b1;
             em_seq         <= em_seq + 1'b1;
             em_left        <= em_left - 1'b1;

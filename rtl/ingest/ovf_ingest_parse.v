@@ -9,10 +9,11 @@ module ovf_ingest_parse #(
 ) (
     clk,
     rst_n,
-    s_axis_tdata,
-    s_axis_tvalid,
-    s_axis_tready,
-    s_axis_tlast,
+    sk_data,
+    sk_valid,
+    sk_ready,
+    sk_last,
+    sk_held,
     cfg_epoch,
     act_beam_en,
     rq_count,
@@ -80,10 +81,11 @@ module ovf_ingest_parse #(
   // ==========================================================================
   input clk;
   input rst_n;
-  input [63:0] s_axis_tdata;
-  input s_axis_tvalid;
-  output s_axis_tready;
-  input s_axis_tlast;
+  input [63:0] sk_data;
+  input sk_valid;
+  output sk_ready;
+  input sk_last;
+  input sk_held;
   input [EPOCH_W-1:0] cfg_epoch;
   input [N_BEAM-1:0] act_beam_en;
   input [RQ_COUNT_W-1:0] rq_count;
@@ -131,17 +133,17 @@ module ovf_ingest_parse #(
   // ==========================================================================
   // Beat decode
   // ==========================================================================
-  wire beat_take = s_axis_tvalid & s_axis_tready;
-  wire [7:0] hdr_beam_field = s_axis_tdata[HDR_BEAM_LSB+:8];
+  wire beat_take = sk_valid & sk_ready;
+  wire [7:0] hdr_beam_field = sk_data[HDR_BEAM_LSB+:8];
   wire hdr_beam_bad = hdr_beam_field >= BEAM_LIMIT;
   wire beat_is_last = beat_s0 == BEAT_LAST;
 
   wire data_take = beat_take & (ps_state_s0 == P_DATA);
-  wire pkt_good = data_take & s_axis_tlast & beat_is_last;
-  wire pkt_short = data_take & s_axis_tlast & ~beat_is_last;
-  wire pkt_long = data_take & ~s_axis_tlast & beat_is_last;
+  wire pkt_good = data_take & sk_last & beat_is_last;
+  wire pkt_short = data_take & sk_last & ~beat_is_last;
+  wire pkt_long = data_take & ~sk_last & beat_is_last;
   wire hdr_take = beat_take & (ps_state_s0 == P_HDR);
-  wire hdr_bad = hdr_take & (s_axis_tlast | hdr_beam_bad);
+  wire hdr_bad = hdr_take & (sk_last | hdr_beam_bad);
 
   // ==========================================================================
   // Classification
@@ -175,17 +177,9 @@ module ovf_ingest_parse #(
   // ==========================================================================
   // Parser
   // ==========================================================================
-  // Out-of-reset flag
-  wire ps_live_q;
-
-  ovf_live_flag u_live (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .live (ps_live_q)
-  );
-
-  assign s_axis_tready = ps_live_q & ((ps_state_s0 == P_HDR) | (ps_state_s0 == P_DATA) |
-                                      (ps_state_s0 == P_DROP));
+  // The input stage refuses the port until the first edge after reset, so
+  // this ready needs no out-of-reset flag of its own.
+  assign sk_ready = (ps_state_s0 == P_HDR) | (ps_state_s0 == P_DATA) | (ps_state_s0 == P_DROP);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -203,10 +197,10 @@ module ovf_ingest_parse #(
       case (ps_state_s0)
         P_HDR: begin
           if (hdr_take) begin
-            hdr_seq_s1  <= s_axis_tdata[HDR_SEQ_LSB+:SEQ_W];
+            hdr_seq_s1  <= sk_data[HDR_SEQ_LSB+:SEQ_W];
             hdr_beam_s1 <= hdr_beam_field[BEAM_W-1:0];
             beat_s0     <= {BEAT_W{1'b0}};
-            if (s_axis_tlast) ps_state_s0 <= P_HDR;
+            if (sk_last) ps_state_s0 <= P_HDR;
             else if (hdr_beam_bad) ps_state_s0 <= P_DROP;
             else ps_state_s0 <= P_CLS1;
           end
@@ -226,20 +220,20 @@ module ovf_ingest_parse #(
 
         P_WAIT: begin
           cls_buf_s3 <= (cls_kind_s3 == K_FILL) ? rnd_buf : buf_pick;
-          evt_stall  <= s_axis_tvalid & ~wait_go;
+          evt_stall  <= sk_held & ~wait_go;
           if (wait_go) ps_state_s0 <= P_DATA;
         end
 
         P_DATA: begin
           if (data_take) begin
             beat_s0 <= beat_s0 + 1'b1;
-            if (s_axis_tlast) ps_state_s0 <= P_HDR;
+            if (sk_last) ps_state_s0 <= P_HDR;
             else if (beat_is_last) ps_state_s0 <= P_DROP;
           end
         end
 
         P_DROP: begin
-          if (beat_take & s_axis_tlast) ps_state_s0 <= P_HDR;
+          if (beat_take & sk_last) ps_state_s0 <= P_HDR;
         end
 
         default: ps_state_s0 <= P_HDR;
@@ -254,7 +248,7 @@ module ovf_ingest_parse #(
 
   assign rs_wr_en   = data_take & cls_writes;
   assign rs_wr_addr = {cls_buf_s3, hdr_beam_s1, beat_s0};
-  assign rs_wr_data = s_axis_tdata;
+  assign rs_wr_data = sk_data;
 
   // ==========================================================================
   // Round state

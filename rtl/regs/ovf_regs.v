@@ -245,67 +245,121 @@ module ovf_regs #(
   wire aligned = paddr[1:0] == 2'b00;
 
   // ==========================================================================
-  // Decode
+  // Decode in the setup phase
   // ==========================================================================
   wire low_page = paddr[APB_ADDR_W-1:8] == {(APB_ADDR_W - 8) {1'b0}};
   wire [5:0] low_word = paddr[7:2];
-  wire sel_id = aligned & low_page & (low_word == REG_ID[7:2]);
-  wire sel_params = aligned & low_page & (low_word == REG_PARAMS[7:2]);
-  wire sel_status = aligned & low_page & (low_word == REG_STATUS[7:2]);
-  wire sel_commit = aligned & low_page & (low_word == REG_COMMIT[7:2]);
-  wire sel_shadow = aligned & low_page & (low_word >= REG_BEAM_EN[7:2]) &
+  wire hit_id = aligned & low_page & (low_word == REG_ID[7:2]);
+  wire hit_params = aligned & low_page & (low_word == REG_PARAMS[7:2]);
+  wire hit_status = aligned & low_page & (low_word == REG_STATUS[7:2]);
+  wire hit_commit = aligned & low_page & (low_word == REG_COMMIT[7:2]);
+  wire hit_shadow = aligned & low_page & (low_word >= REG_BEAM_EN[7:2]) &
       (low_word <= REG_TIME_EPOCH_HI[7:2]);
-  wire sel_irq_status = aligned & low_page & (low_word == REG_IRQ_STATUS[7:2]);
-  wire sel_irq_enable = aligned & low_page & (low_word == REG_IRQ_ENABLE[7:2]);
-  wire sel_err_status = aligned & low_page & (low_word == REG_ERR_STATUS[7:2]);
-  wire sel_dma_ctrl = aligned & low_page & (low_word == REG_DMA_CTRL[7:2]);
-  wire sel_dma_base_lo = aligned & low_page & (low_word == REG_DMA_BASE_LO[7:2]);
-  wire sel_dma_base_hi = aligned & low_page & (low_word == REG_DMA_BASE_HI[7:2]);
-  wire sel_dma_wr_idx = aligned & low_page & (low_word == REG_DMA_WR_IDX[7:2]);
-  wire sel_dma_rd_idx = aligned & low_page & (low_word == REG_DMA_RD_IDX[7:2]);
-  wire sel_dma_status = aligned & low_page & (low_word == REG_DMA_STATUS[7:2]);
-
-  wire [5:0] shadow_index = low_word - REG_BEAM_EN[7:2];
+  wire hit_irq_status = aligned & low_page & (low_word == REG_IRQ_STATUS[7:2]);
+  wire hit_irq_enable = aligned & low_page & (low_word == REG_IRQ_ENABLE[7:2]);
+  wire hit_err_status = aligned & low_page & (low_word == REG_ERR_STATUS[7:2]);
+  wire hit_dma_ctrl = aligned & low_page & (low_word == REG_DMA_CTRL[7:2]);
+  wire hit_dma_base_lo = aligned & low_page & (low_word == REG_DMA_BASE_LO[7:2]);
+  wire hit_dma_base_hi = aligned & low_page & (low_word == REG_DMA_BASE_HI[7:2]);
+  wire hit_dma_wr_idx = aligned & low_page & (low_word == REG_DMA_WR_IDX[7:2]);
+  wire hit_dma_rd_idx = aligned & low_page & (low_word == REG_DMA_RD_IDX[7:2]);
+  wire hit_dma_status = aligned & low_page & (low_word == REG_DMA_STATUS[7:2]);
 
   wire count_page = paddr[APB_ADDR_W-1:8] == REG_CNT_BASE[APB_ADDR_W-1:8];
-  wire [COUNT_IDX_W-1:0] count_index = paddr[7:2];
-  wire sel_counter = aligned & count_page & (count_index < COUNT_LIMIT);
+  wire hit_counter = aligned & count_page & (paddr[7:2] < COUNT_LIMIT);
 
-  wire sel_plan_hdr = aligned & (addr_word >= PLAN_HDR_START) & (addr_word < PLAN_HDR_END);
-  wire sel_chan_mask = aligned & (addr_word >= MASK_START) & (addr_word < MASK_END);
-  wire sel_seed = aligned & (addr_word >= SEED_START) & (addr_word < SEED_END);
-  wire sel_factor = aligned & (addr_word >= FACTOR_START) & (addr_word < FACTOR_END);
-  wire sel_plan = aligned & (addr_word >= PLAN_START) & (addr_word < PLAN_END);
-  wire sel_window = sel_plan_hdr | sel_chan_mask | sel_seed | sel_factor | sel_plan;
-  wire sel_plan_bank = sel_plan_hdr | sel_seed | sel_factor | sel_plan;
+  wire hit_plan_hdr = aligned & (addr_word >= PLAN_HDR_START) & (addr_word < PLAN_HDR_END);
+  wire hit_chan_mask = aligned & (addr_word >= MASK_START) & (addr_word < MASK_END);
+  wire hit_seed = aligned & (addr_word >= SEED_START) & (addr_word < SEED_END);
+  wire hit_factor = aligned & (addr_word >= FACTOR_START) & (addr_word < FACTOR_END);
+  wire hit_plan = aligned & (addr_word >= PLAN_START) & (addr_word < PLAN_END);
+  wire hit_window = hit_plan_hdr | hit_chan_mask | hit_seed | hit_factor | hit_plan;
 
-  reg [2:0] window_sel;
-  reg [APB_ADDR_W-3:0] window_base;
+  reg [2:0] hit_window_sel;
+  reg [APB_ADDR_W-3:0] hit_window_base;
   always @(*) begin
-    if (sel_plan) begin
-      window_sel  = WIN_SEL_PLAN;
-      window_base = WIN_PLAN[APB_ADDR_W-1:2];
-    end else if (sel_factor) begin
-      window_sel  = WIN_SEL_FACTOR;
-      window_base = WIN_MF_FACTOR[APB_ADDR_W-1:2];
-    end else if (sel_seed) begin
-      window_sel  = WIN_SEL_SEED;
-      window_base = WIN_MF_SEED[APB_ADDR_W-1:2];
-    end else if (sel_chan_mask) begin
-      window_sel  = WIN_SEL_CHAN_MASK;
-      window_base = WIN_CHAN_MASK[APB_ADDR_W-1:2];
+    if (hit_plan) begin
+      hit_window_sel  = WIN_SEL_PLAN;
+      hit_window_base = WIN_PLAN[APB_ADDR_W-1:2];
+    end else if (hit_factor) begin
+      hit_window_sel  = WIN_SEL_FACTOR;
+      hit_window_base = WIN_MF_FACTOR[APB_ADDR_W-1:2];
+    end else if (hit_seed) begin
+      hit_window_sel  = WIN_SEL_SEED;
+      hit_window_base = WIN_MF_SEED[APB_ADDR_W-1:2];
+    end else if (hit_chan_mask) begin
+      hit_window_sel  = WIN_SEL_CHAN_MASK;
+      hit_window_base = WIN_CHAN_MASK[APB_ADDR_W-1:2];
     end else begin
-      window_sel  = WIN_SEL_PLAN_HDR;
-      window_base = WIN_PLAN_HDR[APB_ADDR_W-1:2];
+      hit_window_sel  = WIN_SEL_PLAN_HDR;
+      hit_window_base = WIN_PLAN_HDR[APB_ADDR_W-1:2];
     end
   end
 
-  wire [APB_ADDR_W-3:0] window_index = paddr[APB_ADDR_W-1:2] - window_base;
+  wire hit_mapped = hit_id | hit_params | hit_status | hit_commit | hit_shadow | hit_irq_status |
+      hit_irq_enable | hit_err_status | hit_dma_ctrl | hit_dma_base_lo | hit_dma_base_hi |
+      hit_dma_wr_idx | hit_dma_rd_idx | hit_dma_status | hit_counter | hit_window;
 
-  wire sel_read_only = sel_id | sel_params | sel_status | sel_dma_wr_idx;
-  wire mapped = sel_id | sel_params | sel_status | sel_commit | sel_shadow | sel_irq_status |
-      sel_irq_enable | sel_err_status | sel_dma_ctrl | sel_dma_base_lo | sel_dma_base_hi |
-      sel_dma_wr_idx | sel_dma_rd_idx | sel_dma_status | sel_counter | sel_window;
+  // ==========================================================================
+  // Decode register
+  // ==========================================================================
+  // APB4 holds the address from the setup phase through the access, so the
+  // access phase uses the decode registered in the setup phase. These flops
+  // have no reset, so that a setup phase in the last cycle of reset still
+  // serves an access in the first cycle after it.
+  wire setup = psel & ~penable;
+
+  reg sel_id;
+  reg sel_params;
+  reg sel_status;
+  reg sel_commit;
+  reg sel_shadow;
+  reg sel_irq_status;
+  reg sel_irq_enable;
+  reg sel_err_status;
+  reg sel_dma_ctrl;
+  reg sel_dma_base_lo;
+  reg sel_dma_base_hi;
+  reg sel_dma_wr_idx;
+  reg sel_dma_rd_idx;
+  reg sel_dma_status;
+  reg sel_counter;
+  reg sel_window;
+  reg sel_plan_bank;
+  reg sel_read_only;
+  reg mapped;
+  reg [5:0] shadow_index;
+  reg [COUNT_IDX_W-1:0] count_index;
+  reg [2:0] window_sel;
+  reg [APB_ADDR_W-3:0] window_index;
+
+  always @(posedge clk) begin
+    if (setup) begin
+      sel_id          <= hit_id;
+      sel_params      <= hit_params;
+      sel_status      <= hit_status;
+      sel_commit      <= hit_commit;
+      sel_shadow      <= hit_shadow;
+      sel_irq_status  <= hit_irq_status;
+      sel_irq_enable  <= hit_irq_enable;
+      sel_err_status  <= hit_err_status;
+      sel_dma_ctrl    <= hit_dma_ctrl;
+      sel_dma_base_lo <= hit_dma_base_lo;
+      sel_dma_base_hi <= hit_dma_base_hi;
+      sel_dma_wr_idx  <= hit_dma_wr_idx;
+      sel_dma_rd_idx  <= hit_dma_rd_idx;
+      sel_dma_status  <= hit_dma_status;
+      sel_counter     <= hit_counter;
+      sel_window      <= hit_window;
+      sel_plan_bank   <= hit_plan_hdr | hit_seed | hit_factor | hit_plan;
+      sel_read_only   <= hit_id | hit_params | hit_status | hit_dma_wr_idx;
+      mapped          <= hit_mapped;
+      shadow_index    <= low_word - REG_BEAM_EN[7:2];
+      count_index     <= paddr[7:2];
+      window_sel      <= hit_window_sel;
+      window_index    <= paddr[APB_ADDR_W-1:2] - hit_window_base;
+    end
+  end
 
   wire commit_go = pwdata[COMMIT_GO] & pstrb[0];
   wire window_locked = sel_plan_bank ? plan_lock : mask_lock;

@@ -496,6 +496,40 @@ async def test_stall_and_resume(dut):
     bench.check(expect)
 
 
+@cocotb.test()
+async def test_ready_from_register(dut):
+    """s_axis_tready never follows s_axis_tvalid within a cycle, under stalls."""
+    bench, expect = await start(dut, seed=21)
+    await commit(bench, expect, BEAM_EN=0xF, SPP=11)
+    bench.src_idle = 0.3
+    bench.sink_ready = 0.2
+    probes = {"cycles": 0, "held": 0}
+
+    async def probe():
+        # Flip tvalid for a nanosecond in mid-cycle and put it back before
+        # the next edge, so the handshake seen at the edge is unchanged.
+        while True:
+            await RisingEdge(dut.clk)
+            await Timer(1, unit="ns")
+            before = int(dut.s_axis_tready.value)
+            valid = int(dut.s_axis_tvalid.value)
+            dut.s_axis_tvalid.value = 1 - valid
+            await Timer(1, unit="ns")
+            after = int(dut.s_axis_tready.value)
+            dut.s_axis_tvalid.value = valid
+            assert before == after, "s_axis_tready changed with s_axis_tvalid in one cycle"
+            probes["cycles"] += 1
+            probes["held"] += int(valid and not before)
+
+    task = cocotb.start_soon(probe())
+    for seq in range(40, 52):
+        send_round(bench, expect, seq, order="shuffle")
+    await bench.drain(expect)
+    task.cancel()
+    bench.check(expect)
+    assert probes["held"] > 0, "the port never held a valid beat"
+
+
 # ============================================================================
 # pytest entry
 # ============================================================================

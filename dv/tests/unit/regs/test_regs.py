@@ -520,6 +520,63 @@ async def test_reset_mid_transfer(dut):
     assert await bench.read(0x3C) == 0x77
 
 
+@cocotb.test()
+async def test_setup_in_reset(dut):
+    """Setup phase in the last reset cycle, access in the first cycle after reset."""
+    bench = await start(dut)
+    await bench.write(0x38, 0x0A0B0C0D)
+    await bench.pulse(dut.evt, 6, cycles=3)
+    dut.rst_n.value = 0
+    bench.idle_inputs()
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    # The shadow and the counter are back at their reset values.
+    dut.paddr.value = CNT_BASE + 4 * 6
+    dut.pwrite.value = 0
+    dut.psel.value = 1
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    dut.penable.value = 1
+    dut.evt.value = 1 << 6
+    await ReadOnly()
+    assert int(dut.pready.value) == 0, "no wait state in the first cycle after reset"
+    await RisingEdge(dut.clk)
+    dut.evt.value = 0
+    await ReadOnly()
+    assert int(dut.pready.value) == 1 and int(dut.pslverr.value) == 0
+    assert int(dut.prdata.value) == 0, "read after reset returned a counter value from before it"
+    await RisingEdge(dut.clk)
+    # Back-to-back: the next setup phase follows the completed access at once.
+    dut.paddr.value = 0x38
+    dut.penable.value = 0
+    await RisingEdge(dut.clk)
+    dut.penable.value = 1
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert int(dut.pready.value) == 1 and int(dut.pslverr.value) == 0
+    assert int(dut.prdata.value) == 0x08000600, "THRESH kept its value through reset"
+    await RisingEdge(dut.clk)
+    dut.paddr.value = CNT_BASE + 4 * 6
+    dut.penable.value = 0
+    await RisingEdge(dut.clk)
+    dut.penable.value = 1
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert int(dut.prdata.value) == 1, "the event in the access cycle was not counted"
+    await RisingEdge(dut.clk)
+    dut.paddr.value = 0x4C
+    dut.penable.value = 0
+    await RisingEdge(dut.clk)
+    dut.penable.value = 1
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert int(dut.pslverr.value) == 1, "an unmapped address read back to back did not fail"
+    await RisingEdge(dut.clk)
+    dut.psel.value = 0
+    dut.penable.value = 0
+    assert await bench.read(0x38) == 0x08000600
+
+
 # ============================================================================
 # pytest entry
 # ============================================================================
