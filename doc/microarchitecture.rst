@@ -27,7 +27,9 @@ ovf_ingest             rtl/ingest/ovf_ingest.v               parser, round store
 ovf_ingest_skid        rtl/ingest/ovf_ingest_skid.v          registered input stage of the stream port
 ovf_ingest_parse       rtl/ingest/ovf_ingest_parse.v         packet parsing, sequence check, round state
 ovf_ingest_emit        rtl/ingest/ovf_ingest_emit.v          round emission, gap fill, flags, times
-ovf_norm_stats         rtl/norm/ovf_norm_stats.v             running statistics and z-score
+ovf_norm_stats         rtl/norm/ovf_norm_stats.v             seeding counts, statistics RAM, output FIFO
+ovf_norm_score         rtl/norm/ovf_norm_score.v             z-score and sigma from the reciprocal square root
+ovf_norm_update        rtl/norm/ovf_norm_update.v            clipped mean and variance update, write-back
 ovf_rfi                rtl/rfi/ovf_rfi.v                     acceptance, block delay buffer, output
 ovf_rfi_front          rtl/rfi/ovf_rfi_front.v               masks, channel clip, flag pipeline
 ovf_rfi_spec           rtl/rfi/ovf_rfi_spec.v                zero-DM spectrum statistics and clip

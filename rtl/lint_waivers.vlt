@@ -3,9 +3,10 @@
 // ----------------------------------------------------------------------------
 `verilator_config
 
-// Shared constant files: every module includes them and uses a subset.
+// Shared constant files: every module that includes one uses a subset.
 lint_off -rule UNUSEDPARAM -file "*ovf_params.vh" -match "*"
 lint_off -rule UNUSEDPARAM -file "*ovf_regs.vh" -match "*"
+lint_off -rule UNUSEDPARAM -file "*ovf_norm_sizes.vh" -match "*"
 
 // The enable latch of the clock gate is the one intended latch.
 lint_off -rule LATCH -file "*ovf_clock_gate.v" -match "*enable_latch*"

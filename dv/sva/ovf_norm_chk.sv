@@ -162,10 +162,10 @@ bind ovf_norm_stats ovf_norm_chk #(
     .invariant({
       !(hold_valid[0] && (ram_rd[0] || ram_wr[0])),
       !(hold_valid[1] && (ram_rd[1] || ram_wr[1])),
-      !(valid_s11 && !out_in_ready),
+      !(valid_s12 && !out_in_ready),
       out_credit_used <= OUT_DEPTH,
       pipe_in_flight < N_CHAN,
-      !(rd_en_s0 && wr_en_s18 && rd_addr_s0 == wr_addr_s18 && rd_bank_s0 == wr_bank_s18)
+      !(rd_en_s0 && wr_en_s19 && rd_addr_s0 == wr_addr_s19 && rd_bank_s0 == wr_bank_s19)
     })
 );
 

@@ -36,6 +36,7 @@ module ovf_norm_stats #(
 
   `include "ovf_params.vh"
   `include "ovf_regs.vh"
+  `include "ovf_norm_sizes.vh"
 
   // ==========================================================================
   // Ports
@@ -72,34 +73,15 @@ module ovf_norm_stats #(
   // ==========================================================================
   // Local sizes
   // ==========================================================================
-  localparam integer SHIFT_W = 4;
-  localparam integer CLIP_W = 8;
-  localparam integer COUNT_W = 16;
-  localparam integer DIFF_W = MEAN_W + 1;
-  localparam integer STAT_W = MEAN_W + VAR_W;
-  localparam integer RAM_DEPTH = N_BEAM * N_CHAN / 2;
-  localparam integer RAM_ADDR_W = $clog2(RAM_DEPTH);
-  localparam integer ZPROD_W = DIFF_W + RSQ_MANT_W;
-  localparam integer SPROD_W = VAR_W + RSQ_MANT_W;
-  localparam integer SIGMA_W = SPROD_W - 11;
-  localparam integer LPROD_W = SIGMA_W + CLIP_W;
-  localparam integer LIMIT_W = LPROD_W - 4;
-  localparam integer SQ_W = 2 * DIFF_W;
-  localparam integer VSTEP_W = SQ_W - 8 + 1;
   localparam integer OUT_DEPTH = 16;
   localparam integer OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam integer FLIGHT_W = 5;
-  localparam integer BEAT_W = 4 + BEAM_W + CHAN_W + EPOCH_W + SAMPLE_W;
   localparam integer TAG_W_RSQ = BEAT_W + 3 + SHIFT_W + DIFF_W + MEAN_W + VAR_W;
   localparam integer OUT_W = BEAT_W + Z_W;
 
   localparam [OUT_CNT_W-1:0] OUT_FULL = OUT_DEPTH[OUT_CNT_W-1:0];
   localparam integer LAST_CHAN_NUM = N_CHAN - 1;
   localparam [CHAN_W-1:0] LAST_CHAN = LAST_CHAN_NUM[CHAN_W-1:0];
-
-  localparam signed [Z_W-1:0] Z_MAX = {1'b0, {(Z_W - 1) {1'b1}}};
-  localparam signed [Z_W-1:0] Z_MIN = {1'b1, {(Z_W - 1) {1'b0}}};
-  localparam [VAR_W-1:0] VAR_MAX = {VAR_W{1'b1}};
 
   // ==========================================================================
   // Functions
@@ -197,10 +179,10 @@ module ovf_norm_stats #(
   wire                  rd_bank_s0 = ing_chan[0];
   wire [RAM_ADDR_W-1:0] rd_addr_s0 = {ing_beam, ing_chan[CHAN_W-1:1]};
 
-  reg                   wr_en_s18;
-  reg                   wr_bank_s18;
-  reg  [RAM_ADDR_W-1:0] wr_addr_s18;
-  reg  [    STAT_W-1:0] wr_data_s18;
+  wire                  wr_en_s19;
+  wire                  wr_bank_s19;
+  wire [RAM_ADDR_W-1:0] wr_addr_s19;
+  wire [    STAT_W-1:0] wr_data_s19;
 
   reg  [           1:0] hold_valid;
   reg  [RAM_ADDR_W-1:0] hold_addr                                     [0:1];
@@ -218,11 +200,11 @@ module ovf_norm_stats #(
       wire [    STAT_W-1:0] bank_wdata;
 
       assign ram_rd[bank] = rd_en_s0 & (rd_bank_s0 == bank);
-      assign ram_wr[bank] = wr_en_s18 & (wr_bank_s18 == bank);
+      assign ram_wr[bank] = wr_en_s19 & (wr_bank_s19 == bank);
       assign bank_ce = ram_rd[bank] | ram_wr[bank] | hold_valid[bank];
       assign bank_we = ~ram_rd[bank] & (ram_wr[bank] | hold_valid[bank]);
-      assign bank_addr    = ram_rd[bank] ? rd_addr_s0 : hold_valid[bank] ? hold_addr[bank] : wr_addr_s18;
-      assign bank_wdata = hold_valid[bank] ? hold_data[bank] : wr_data_s18;
+      assign bank_addr    = ram_rd[bank] ? rd_addr_s0 : hold_valid[bank] ? hold_addr[bank] : wr_addr_s19;
+      assign bank_wdata = hold_valid[bank] ? hold_data[bank] : wr_data_s19;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) hold_valid[bank] <= 1'b0;
@@ -231,8 +213,8 @@ module ovf_norm_stats #(
 
       always @(posedge clk) begin
         if (ram_rd[bank] && ram_wr[bank]) begin
-          hold_addr[bank] <= wr_addr_s18;
-          hold_data[bank] <= wr_data_s18;
+          hold_addr[bank] <= wr_addr_s19;
+          hold_data[bank] <= wr_data_s19;
         end
       end
 
@@ -341,431 +323,99 @@ module ovf_norm_stats #(
   );
 
   // ==========================================================================
-  // Stages 8 and 9: z and sigma products
+  // Stages 9 to 12: z-score and sigma
   // ==========================================================================
-  wire [ BEAT_W-1:0] beat_s8;
-  wire               update_s8;
-  wire               seed_s8;
-  wire               limit_s8;
+  wire [BEAT_W-1:0] beat_s8;
+  wire update_s8;
+  wire seed_s8;
+  wire limit_s8;
   wire [SHIFT_W-1:0] alpha_s8;
-  wire [ DIFF_W-1:0] diff_s8;
-  wire [ MEAN_W-1:0] mean_s8;
-  wire [  VAR_W-1:0] var_s8;
+  wire [DIFF_W-1:0] diff_s8;
+  wire [MEAN_W-1:0] mean_s8;
+  wire [VAR_W-1:0] var_s8;
 
   assign {beat_s8, update_s8, seed_s8, limit_s8, alpha_s8, diff_s8, mean_s8, var_s8} = rsq_tag_s8;
 
-  // Each product is split on the mantissa byte and summed in the next stage.
-  wire signed [     DIFF_W+8:0] zprod_lo_s8 = $signed(diff_s8) * $signed({1'b0, rsq_mant_s8[7:0]});
-  wire signed [     DIFF_W+8:0] zprod_hi_s8 = $signed(diff_s8) * $signed({1'b0, rsq_mant_s8[15:8]});
-  wire        [      VAR_W+7:0] sprod_lo_s8 = var_s8 * rsq_mant_s8[7:0];
-  wire        [      VAR_W+7:0] sprod_hi_s8 = var_s8 * rsq_mant_s8[15:8];
+  wire valid_s12;
+  wire [BEAT_W-1:0] beat_s12;
+  wire update_s12;
+  wire seed_s12;
+  wire limit_s12;
+  wire [SHIFT_W-1:0] alpha_s12;
+  wire [DIFF_W-1:0] diff_s12;
+  wire [MEAN_W-1:0] mean_s12;
+  wire [VAR_W-1:0] var_s12;
+  wire [SIGMA_W-1:0] sigma_s12;
+  wire [Z_W-1:0] z_s12;
 
-  reg                           valid_s9;
-  reg         [     BEAT_W-1:0] beat_s9;
-  reg                           update_s9;
-  reg                           seed_s9;
-  reg                           limit_s9;
-  reg         [    SHIFT_W-1:0] alpha_s9;
-  reg         [     DIFF_W-1:0] diff_s9;
-  reg         [     MEAN_W-1:0] mean_s9;
-  reg         [      VAR_W-1:0] var_s9;
-  reg         [RSQ_SHIFT_W-1:0] k_s9;
-  reg         [     DIFF_W+8:0] zprod_lo_s9;
-  reg         [     DIFF_W+8:0] zprod_hi_s9;
-  reg         [      VAR_W+7:0] sprod_lo_s9;
-  reg         [      VAR_W+7:0] sprod_hi_s9;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) valid_s9 <= 1'b0;
-    else valid_s9 <= rsq_valid_s8;
-  end
-
-  always @(posedge clk) begin
-    if (rsq_valid_s8) begin
-      beat_s9     <= beat_s8;
-      update_s9   <= update_s8;
-      seed_s9     <= seed_s8;
-      limit_s9    <= limit_s8;
-      alpha_s9    <= alpha_s8;
-      diff_s9     <= diff_s8;
-      mean_s9     <= mean_s8;
-      var_s9      <= var_s8;
-      k_s9        <= rsq_shift_s8;
-      zprod_lo_s9 <= zprod_lo_s8;
-      zprod_hi_s9 <= zprod_hi_s8;
-      sprod_lo_s9 <= sprod_lo_s8;
-      sprod_hi_s9 <= sprod_hi_s8;
-    end
-  end
-
-  wire signed [ZPROD_W-1:0] zprod_hi_ext_s9 = {
-    {(ZPROD_W - DIFF_W - 9) {zprod_hi_s9[DIFF_W+8]}}, zprod_hi_s9
-  };
-  wire signed [ZPROD_W-1:0] zprod_lo_ext_s9 = {
-    {(ZPROD_W - DIFF_W - 9) {zprod_lo_s9[DIFF_W+8]}}, zprod_lo_s9
-  };
-  wire signed [ZPROD_W-1:0] zprod_s9 = (zprod_hi_ext_s9 <<< 8) + zprod_lo_ext_s9;
-  wire [SPROD_W-1:0] sprod_s9 = ({sprod_hi_s9, 8'd0}) + {8'd0, sprod_lo_s9};
-
-  // ==========================================================================
-  // Stage 10: z and sigma scaling
-  // ==========================================================================
-  reg valid_s10;
-  reg [BEAT_W-1:0] beat_s10;
-  reg update_s10;
-  reg seed_s10;
-  reg limit_s10;
-  reg [SHIFT_W-1:0] alpha_s10;
-  reg [DIFF_W-1:0] diff_s10;
-  reg [MEAN_W-1:0] mean_s10;
-  reg [VAR_W-1:0] var_s10;
-  reg [RSQ_SHIFT_W-1:0] k_s10;
-  reg [ZPROD_W-1:0] zprod_s10;
-  reg [SPROD_W-1:0] sprod_s10;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) valid_s10 <= 1'b0;
-    else valid_s10 <= valid_s9;
-  end
-
-  always @(posedge clk) begin
-    if (valid_s9) begin
-      beat_s10   <= beat_s9;
-      update_s10 <= update_s9;
-      seed_s10   <= seed_s9;
-      limit_s10  <= limit_s9;
-      alpha_s10  <= alpha_s9;
-      diff_s10   <= diff_s9;
-      mean_s10   <= mean_s9;
-      var_s10    <= var_s9;
-      k_s10      <= k_s9;
-      zprod_s10  <= zprod_s9;
-      sprod_s10  <= sprod_s9;
-    end
-  end
-
-  wire [5:0] zshift_s10 = 6'd15 + {1'b0, k_s10};
-  wire [5:0] sshift_s10 = 6'd11 + {1'b0, k_s10};
-  wire signed [ZPROD_W-1:0] zscaled_s10 = $signed(zprod_s10) >>> zshift_s10;
-  // A shift of at least 11 leaves the top bits clear.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [SPROD_W-1:0] sigma_full_s10 = sprod_s10 >> sshift_s10;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  reg signed [Z_W-1:0] z_s10;
-  always @(*) begin
-    if (!update_s10 || seed_s10) z_s10 = {Z_W{1'b0}};
-    else if (zscaled_s10 > $signed({{(ZPROD_W - Z_W) {1'b0}}, Z_MAX})) z_s10 = Z_MAX;
-    else if (zscaled_s10 < $signed({{(ZPROD_W - Z_W) {1'b1}}, Z_MIN})) z_s10 = Z_MIN;
-    else z_s10 = zscaled_s10[Z_W-1:0];
-  end
-
-  // ==========================================================================
-  // Stage 11: output and clip limit product
-  // ==========================================================================
-  reg               valid_s11;
-  reg [ BEAT_W-1:0] beat_s11;
-  reg               update_s11;
-  reg               seed_s11;
-  reg               limit_s11;
-  reg [SHIFT_W-1:0] alpha_s11;
-  reg [ DIFF_W-1:0] diff_s11;
-  reg [ MEAN_W-1:0] mean_s11;
-  reg [  VAR_W-1:0] var_s11;
-  reg [SIGMA_W-1:0] sigma_s11;
-  reg [    Z_W-1:0] z_s11;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) valid_s11 <= 1'b0;
-    else valid_s11 <= valid_s10;
-  end
-
-  always @(posedge clk) begin
-    if (valid_s10) begin
-      beat_s11   <= beat_s10;
-      update_s11 <= update_s10;
-      seed_s11   <= seed_s10;
-      limit_s11  <= limit_s10;
-      alpha_s11  <= alpha_s10;
-      diff_s11   <= diff_s10;
-      mean_s11   <= mean_s10;
-      var_s11    <= var_s10;
-      sigma_s11  <= sigma_full_s10[SIGMA_W-1:0];
-      z_s11      <= z_s10;
-    end
-  end
-
-  localparam integer SIGMA_LO_W = SIGMA_W / 2;
-  localparam integer SIGMA_HI_W = SIGMA_W - SIGMA_LO_W;
-
-  wire [SIGMA_LO_W+CLIP_W-1:0] lprod_lo_s11 = sigma_s11[SIGMA_LO_W-1:0] * act_clip;
-  wire [SIGMA_HI_W+CLIP_W-1:0] lprod_hi_s11 = sigma_s11[SIGMA_W-1:SIGMA_LO_W] * act_clip;
-
-  // ==========================================================================
-  // Stages 12 and 13: clip limit and limited difference
-  // ==========================================================================
-  reg                          valid_s12;
-  reg                          seed_s12;
-  reg                          limit_s12;
-  reg  [          SHIFT_W-1:0] alpha_s12;
-  reg  [           MEAN_W-1:0] sample_x_s12;
-  reg  [       RAM_ADDR_W-1:0] addr_s12;
-  reg                          bank_s12;
-  reg  [           DIFF_W-1:0] diff_s12;
-  reg  [           MEAN_W-1:0] mean_s12;
-  reg  [            VAR_W-1:0] var_s12;
-  reg  [SIGMA_LO_W+CLIP_W-1:0] lprod_lo_s12;
-  reg  [SIGMA_HI_W+CLIP_W-1:0] lprod_hi_s12;
-
-  wire [           BEAM_W-1:0] beam_s11 = beat_s11[CHAN_W+EPOCH_W+SAMPLE_W+:BEAM_W];
-  wire [           CHAN_W-1:0] chan_s11 = beat_s11[EPOCH_W+SAMPLE_W+:CHAN_W];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) valid_s12 <= 1'b0;
-    else valid_s12 <= valid_s11 & update_s11;
-  end
-
-  always @(posedge clk) begin
-    if (valid_s11) begin
-      seed_s12     <= seed_s11;
-      limit_s12    <= limit_s11;
-      alpha_s12    <= alpha_s11;
-      sample_x_s12 <= {beat_s11[SAMPLE_W-1:0], 8'd0};
-      addr_s12     <= {beam_s11, chan_s11[CHAN_W-1:1]};
-      bank_s12     <= chan_s11[0];
-      diff_s12     <= diff_s11;
-      mean_s12     <= mean_s11;
-      var_s12      <= var_s11;
-      lprod_lo_s12 <= lprod_lo_s11;
-      lprod_hi_s12 <= lprod_hi_s11;
-    end
-  end
-
-  // The low four bits are the fraction of the Q4.4 clip and are dropped.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [LPROD_W-1:0] lprod_s12 = ({lprod_hi_s12, {SIGMA_LO_W{1'b0}}}) + {{SIGMA_HI_W{1'b0}}, lprod_lo_s12};
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  reg valid_s13;
-  reg seed_s13;
-  reg limit_s13;
-  reg [SHIFT_W-1:0] alpha_s13;
-  reg [MEAN_W-1:0] sample_x_s13;
-  reg [RAM_ADDR_W-1:0] addr_s13;
-  reg bank_s13;
-  reg [DIFF_W-1:0] diff_s13;
-  reg [MEAN_W-1:0] mean_s13;
-  reg [VAR_W-1:0] var_s13;
-  reg [LIMIT_W-1:0] climit_s13;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) valid_s13 <= 1'b0;
-    else valid_s13 <= valid_s12;
-  end
-
-  always @(posedge clk) begin
-    if (valid_s12) begin
-      seed_s13     <= seed_s12;
-      limit_s13    <= limit_s12;
-      alpha_s13    <= alpha_s12;
-      sample_x_s13 <= sample_x_s12;
-      addr_s13     <= addr_s12;
-      bank_s13     <= bank_s12;
-      diff_s13     <= diff_s12;
-      mean_s13     <= mean_s12;
-      var_s13      <= var_s12;
-      climit_s13   <= lprod_s12[LPROD_W-1:4];
-    end
-  end
-
-  wire signed [LIMIT_W:0] diff_wide_s13 = {{(LIMIT_W + 1 - DIFF_W) {diff_s13[DIFF_W-1]}}, diff_s13};
-  wire signed [LIMIT_W:0] climit_pos_s13 = $signed({1'b0, climit_s13});
-  wire signed [LIMIT_W:0] climit_neg_s13 = -climit_pos_s13;
-
-  reg signed [DIFF_W-1:0] dlim_s13;
-  always @(*) begin
-    if (!limit_s13) dlim_s13 = diff_s13;
-    else if (diff_wide_s13 > climit_pos_s13) dlim_s13 = climit_pos_s13[DIFF_W-1:0];
-    else if (diff_wide_s13 < climit_neg_s13) dlim_s13 = climit_neg_s13[DIFF_W-1:0];
-    else dlim_s13 = diff_s13;
-  end
-
-  // ==========================================================================
-  // Stage 14: mean update and square products
-  // ==========================================================================
-  reg                  valid_s14;
-  reg                  seed_s14;
-  reg [   SHIFT_W-1:0] alpha_s14;
-  reg [    MEAN_W-1:0] sample_x_s14;
-  reg [RAM_ADDR_W-1:0] addr_s14;
-  reg                  bank_s14;
-  reg [    DIFF_W-1:0] dlim_s14;
-  reg [    MEAN_W-1:0] mean_s14;
-  reg [     VAR_W-1:0] var_s14;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) valid_s14 <= 1'b0;
-    else valid_s14 <= valid_s13;
-  end
-
-  always @(posedge clk) begin
-    if (valid_s13) begin
-      seed_s14     <= seed_s13;
-      alpha_s14    <= alpha_s13;
-      sample_x_s14 <= sample_x_s13;
-      addr_s14     <= addr_s13;
-      bank_s14     <= bank_s13;
-      dlim_s14     <= dlim_s13;
-      mean_s14     <= mean_s13;
-      var_s14      <= var_s13;
-    end
-  end
-
-  wire signed [DIFF_W-1:0] dstep_s14 = $signed(dlim_s14) >>> alpha_s14;
-  wire signed [MEAN_W+1:0] mean_sum_s14 = $signed({2'b00, mean_s14}) + dstep_s14;
-
-  reg [MEAN_W-1:0] mean_next_s14;
-  always @(*) begin
-    if (seed_s14) mean_next_s14 = sample_x_s14;
-    else if (mean_sum_s14 < 0) mean_next_s14 = {MEAN_W{1'b0}};
-    else if (mean_sum_s14[MEAN_W]) mean_next_s14 = {MEAN_W{1'b1}};
-    else mean_next_s14 = mean_sum_s14[MEAN_W-1:0];
-  end
-
-  // D' = hi x 2^9 + lo, hi signed and lo unsigned
-  wire signed [    DIFF_W+9:0] sq_lo_s14 = $signed(dlim_s14) * $signed({1'b0, dlim_s14[8:0]});
-  wire signed [    DIFF_W+7:0] sq_hi_s14 = $signed(dlim_s14) * $signed(dlim_s14[DIFF_W-1:9]);
-
-  // ==========================================================================
-  // Stages 15 to 17: variance update
-  // ==========================================================================
-  reg                          valid_s15;
-  reg                          seed_s15;
-  reg         [   SHIFT_W-1:0] alpha_s15;
-  reg         [RAM_ADDR_W-1:0] addr_s15;
-  reg                          bank_s15;
-  reg         [    MEAN_W-1:0] mean_next_s15;
-  reg         [     VAR_W-1:0] var_s15;
-  reg         [    DIFF_W+9:0] sq_lo_s15;
-  reg         [    DIFF_W+7:0] sq_hi_s15;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) valid_s15 <= 1'b0;
-    else valid_s15 <= valid_s14;
-  end
-
-  always @(posedge clk) begin
-    if (valid_s14) begin
-      seed_s15      <= seed_s14;
-      alpha_s15     <= alpha_s14;
-      addr_s15      <= addr_s14;
-      bank_s15      <= bank_s14;
-      mean_next_s15 <= mean_next_s14;
-      var_s15       <= var_s14;
-      sq_lo_s15     <= sq_lo_s14;
-      sq_hi_s15     <= sq_hi_s14;
-    end
-  end
-
-  // D' x D' is below 2^32, so the sum fits without its carry. Its low byte
-  // is dropped by the variance term.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [SQ_W-1:0] sq_hi_ext_s15 = {{(SQ_W - DIFF_W - 8) {sq_hi_s15[DIFF_W+7]}}, sq_hi_s15};
-  wire signed [SQ_W-1:0] sq_lo_ext_s15 = {{(SQ_W - DIFF_W - 10) {sq_lo_s15[DIFF_W+9]}}, sq_lo_s15};
-  wire signed [SQ_W-1:0] square_s15 = (sq_hi_ext_s15 <<< 9) + sq_lo_ext_s15;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  reg valid_s16;
-  reg seed_s16;
-  reg [SHIFT_W-1:0] alpha_s16;
-  reg [RAM_ADDR_W-1:0] addr_s16;
-  reg bank_s16;
-  reg [MEAN_W-1:0] mean_next_s16;
-  reg [VAR_W-1:0] var_s16;
-  reg [SQ_W-9:0] square_s16;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) valid_s16 <= 1'b0;
-    else valid_s16 <= valid_s15;
-  end
-
-  always @(posedge clk) begin
-    if (valid_s15) begin
-      seed_s16      <= seed_s15;
-      alpha_s16     <= alpha_s15;
-      addr_s16      <= addr_s15;
-      bank_s16      <= bank_s15;
-      mean_next_s16 <= mean_next_s15;
-      var_s16       <= var_s15;
-      square_s16    <= square_s15[SQ_W-1:8];
-    end
-  end
-
-  wire signed [VSTEP_W-1:0] vdelta_s16 = $signed(
-      {1'b0, square_s16}
-  ) - $signed(
-      {{(VSTEP_W - VAR_W) {1'b0}}, var_s16}
+  ovf_norm_score #(
+      .N_BEAM      (N_BEAM),
+      .N_CHAN      (N_CHAN),
+      .N_DM        (N_DM),
+      .STREAM_WORDS(STREAM_WORDS)
+  ) u_score (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rsq_valid_s8(rsq_valid_s8),
+      .rsq_mant_s8 (rsq_mant_s8),
+      .rsq_shift_s8(rsq_shift_s8),
+      .beat_s8     (beat_s8),
+      .update_s8   (update_s8),
+      .seed_s8     (seed_s8),
+      .limit_s8    (limit_s8),
+      .alpha_s8    (alpha_s8),
+      .diff_s8     (diff_s8),
+      .mean_s8     (mean_s8),
+      .var_s8      (var_s8),
+      .valid_s12   (valid_s12),
+      .beat_s12    (beat_s12),
+      .update_s12  (update_s12),
+      .seed_s12    (seed_s12),
+      .limit_s12   (limit_s12),
+      .alpha_s12   (alpha_s12),
+      .diff_s12    (diff_s12),
+      .mean_s12    (mean_s12),
+      .var_s12     (var_s12),
+      .sigma_s12   (sigma_s12),
+      .z_s12       (z_s12)
   );
-  wire signed [VSTEP_W-1:0] vstep_s16 = vdelta_s16 >>> alpha_s16;
 
-  reg valid_s17;
-  reg seed_s17;
-  reg [RAM_ADDR_W-1:0] addr_s17;
-  reg bank_s17;
-  reg [MEAN_W-1:0] mean_next_s17;
-  reg [VAR_W-1:0] var_s17;
-  reg [VSTEP_W-1:0] vstep_s17;
+  // ==========================================================================
+  // Stages 12 to 19: statistics update and write-back
+  // ==========================================================================
+  wire [BEAM_W-1:0] beam_s12 = beat_s12[CHAN_W+EPOCH_W+SAMPLE_W+:BEAM_W];
+  wire [CHAN_W-1:0] chan_s12 = beat_s12[EPOCH_W+SAMPLE_W+:CHAN_W];
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) valid_s17 <= 1'b0;
-    else valid_s17 <= valid_s16;
-  end
-
-  always @(posedge clk) begin
-    if (valid_s16) begin
-      seed_s17      <= seed_s16;
-      addr_s17      <= addr_s16;
-      bank_s17      <= bank_s16;
-      mean_next_s17 <= mean_next_s16;
-      var_s17       <= var_s16;
-      vstep_s17     <= vstep_s16;
-    end
-  end
-
-  wire signed [VSTEP_W:0] var_sum_s17 = $signed(
-      {{(VSTEP_W + 1 - VAR_W) {1'b0}}, var_s17}
-  ) + $signed(
-      vstep_s17
+  ovf_norm_update #(
+      .N_BEAM      (N_BEAM),
+      .N_CHAN      (N_CHAN),
+      .N_DM        (N_DM),
+      .STREAM_WORDS(STREAM_WORDS)
+  ) u_update (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .act_clip   (act_clip),
+      .act_var_min(act_var_min),
+      .valid_s12  (valid_s12),
+      .update_s12 (update_s12),
+      .seed_s12   (seed_s12),
+      .limit_s12  (limit_s12),
+      .alpha_s12  (alpha_s12),
+      .beam_s12   (beam_s12),
+      .chan_s12   (chan_s12),
+      .x_s12      (beat_s12[SAMPLE_W-1:0]),
+      .diff_s12   (diff_s12),
+      .mean_s12   (mean_s12),
+      .var_s12    (var_s12),
+      .sigma_s12  (sigma_s12),
+      .wr_en_s19  (wr_en_s19),
+      .wr_bank_s19(wr_bank_s19),
+      .wr_addr_s19(wr_addr_s19),
+      .wr_data_s19(wr_data_s19)
   );
-  wire signed [VSTEP_W:0] var_min_s17 = $signed({{(VSTEP_W + 1 - VAR_W) {1'b0}}, act_var_min});
-  wire signed [VSTEP_W:0] var_max_s17 = $signed({{(VSTEP_W + 1 - VAR_W) {1'b0}}, VAR_MAX});
-
-  reg [VAR_W-1:0] var_next_s17;
-  always @(*) begin
-    if (seed_s17) var_next_s17 = act_var_min;
-    else if (var_sum_s17 < var_min_s17) var_next_s17 = act_var_min;
-    else if (var_sum_s17 > var_max_s17) var_next_s17 = VAR_MAX;
-    else var_next_s17 = var_sum_s17[VAR_W-1:0];
-  end
-
-  // ==========================================================================
-  // Stage 18: write-back
-  // ==========================================================================
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) wr_en_s18 <= 1'b0;
-    else wr_en_s18 <= valid_s17;
-  end
-
-  always @(posedge clk) begin
-    if (valid_s17) begin
-      wr_bank_s18 <= bank_s17;
-      wr_addr_s18 <= addr_s17;
-      wr_data_s18 <= {mean_next_s17, var_next_s17};
-    end
-  end
 
   // Beats in the pipeline, for the epoch drain
-  wire [1:0] pipe_exits = {1'b0, valid_s11 & ~update_s11} + {1'b0, wr_en_s18};
+  wire [1:0] pipe_exits = {1'b0, valid_s12 & ~update_s12} + {1'b0, wr_en_s19};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) pipe_in_flight <= {FLIGHT_W{1'b0}};
@@ -777,7 +427,7 @@ module ovf_norm_stats #(
   // ==========================================================================
   // Output buffer with credits
   // ==========================================================================
-  wire                 out_push = valid_s11;
+  wire                 out_push = valid_s12;
   wire                 out_pop = nst_valid & nst_ready;
   // The credits keep the FIFO from filling, so its ready and count are
   // left to the bound checker.
@@ -801,7 +451,7 @@ module ovf_norm_stats #(
       .rst_n    (rst_n),
       .in_valid (out_push),
       .in_ready (out_in_ready),
-      .in_data  ({beat_s11, z_s11}),
+      .in_data  ({beat_s12, z_s12}),
       .out_valid(nst_valid),
       .out_ready(nst_ready),
       .out_data (out_data),
