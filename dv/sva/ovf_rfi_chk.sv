@@ -37,7 +37,7 @@ module ovf_rfi_chk #(
     input logic                  rfi_masked,
     input logic                  desc_push,
     input logic                  desc_in_ready,
-    input logic                  f1_valid,
+    input logic                  fr_valid,
     input logic                  out_in_ready,
     input logic [ SAMPLES_W-1:0] buf_used,
     input logic [DESC_CNT_W-1:0] desc_used,
@@ -126,7 +126,7 @@ module ovf_rfi_chk #(
   assert property (@(posedge clk) disable iff (!armed) desc_push |-> desc_in_ready);
 
   a_out_room :
-  assert property (@(posedge clk) disable iff (!armed) f1_valid |-> out_in_ready);
+  assert property (@(posedge clk) disable iff (!armed) fr_valid |-> out_in_ready);
 
   a_buf_bound :
   assert property (@(posedge clk) disable iff (!armed) buf_used <= SAMPLES_W'(BUF_SAMPLES));
@@ -194,7 +194,7 @@ bind ovf_rfi ovf_rfi_chk #(
     .rfi_masked    (rfi_masked),
     .desc_push     (desc_push),
     .desc_in_ready (desc_in_ready),
-    .f1_valid      (f1_valid),
+    .fr_valid      (fr_valid),
     .out_in_ready  (out_in_ready),
     .buf_used      (buf_used),
     .desc_used     (desc_used),

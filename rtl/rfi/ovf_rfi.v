@@ -63,7 +63,12 @@ module ovf_rfi #(
   localparam integer SAMPLES_W = $clog2(BUF_SAMPLES + 1);
   localparam integer DESC_DEPTH = (RFI_BLOCK_MAX + 2) * (N_BEAM + 1);
   localparam integer DESC_CNT_W = $clog2(DESC_DEPTH + 1);
-  localparam integer OUT_DEPTH = 4;
+  // The buffer and flag RAMs take one request stage, with one register copy
+  // per group of macros, and one registered level of the read data mux.
+  localparam integer RAM_IN_STAGES = 1;
+  localparam integer RAM_OUT_STAGES = 1;
+  localparam integer READ_LATENCY = 1 + RAM_IN_STAGES + RAM_OUT_STAGES;
+  localparam integer OUT_DEPTH = 3 + READ_LATENCY;
   localparam integer OUT_CNT_W = $clog2(OUT_DEPTH + 1);
 
   // At the chip size each flag RAM holds 4,096 bits and goes to a macro, which
@@ -350,8 +355,10 @@ module ovf_rfi #(
   end
 
   ovf_sram_sp #(
-      .WIDTH(2 * ENTRY_W),
-      .DEPTH(BUF_PAIRS)
+      .WIDTH     (2 * ENTRY_W),
+      .DEPTH     (BUF_PAIRS),
+      .IN_STAGES (RAM_IN_STAGES),
+      .OUT_STAGES(RAM_OUT_STAGES)
   ) u_buf_ram (
       .clk  (clk),
       .sleep(1'b0),
@@ -393,9 +400,11 @@ module ovf_rfi #(
       assign flag_rd_here = flag_rd & (flag_rd_bank == bank);
 
       ovf_sram_sp #(
-          .WIDTH    (WORD_CHANS),
-          .DEPTH    (MASK_WORDS),
-          .FLOP_BITS(FLAG_FLOP_BITS)
+          .WIDTH     (WORD_CHANS),
+          .DEPTH     (MASK_WORDS),
+          .IN_STAGES (RAM_IN_STAGES),
+          .OUT_STAGES(RAM_OUT_STAGES),
+          .FLOP_BITS (FLAG_FLOP_BITS)
       ) u_flag_ram (
           .clk  (clk),
           .sleep(1'b0),
@@ -507,11 +516,14 @@ module ovf_rfi #(
   wire                 fetch_sample;
   wire [OUT_CNT_W-1:0] out_count;
   reg  [   CHAN_W-1:0] fetch_chan;
-  reg                  f1_valid;
+  reg  [OUT_CNT_W-1:0] read_count;
+  wire [  OUT_CNT_W:0] out_claimed;
 
+  // Every fetch in the read pipeline holds a place in the output FIFO.
+  assign out_claimed  = {1'b0, out_count} + {1'b0, read_count};
   assign head_mark    = desc_head[DS_MARK];
   assign head_last    = fetch_chan == CHAN_LAST;
-  assign out_space    = (out_count + {{(OUT_CNT_W - 1) {1'b0}}, f1_valid}) < OUT_FULL;
+  assign out_space    = out_claimed < {1'b0, OUT_FULL};
   assign fetch        = desc_valid & out_space & (head_mark | head_closed);
   assign fetch_sample = fetch & ~head_mark;
   assign desc_pop     = fetch & (head_mark | head_last);
@@ -524,9 +536,7 @@ module ovf_rfi #(
     if (!rst_n) begin
       fetch_chan <= {CHAN_W{1'b0}};
       buf_rd_ptr <= {PAIR_W{1'b0}};
-      f1_valid   <= 1'b0;
     end else begin
-      f1_valid <= fetch;
       if (fetch_sample) begin
         fetch_chan <= head_last ? {CHAN_W{1'b0}} : fetch_chan + 1'b1;
         if (fetch_chan[0]) begin
@@ -537,66 +547,117 @@ module ovf_rfi #(
   end
 
   // ==========================================================================
-  // Output stage 1: read data, mask and zero
+  // Read delay line
   // ==========================================================================
-  reg  [     DESC_W-1:0] f1_desc;
-  reg  [     CHAN_W-1:0] f1_chan;
-  reg                    f1_flag_load;
-  reg  [FLAG_BANK_W-1:0] f1_flag_bank;
-  reg  [    ENTRY_W-1:0] f1_odd_q;
-  reg  [ WORD_CHANS-1:0] f1_flag_q;
-  wire                   f1_mark;
-  wire                   f1_gap;
-  wire [    ENTRY_W-1:0] f1_entry;
-  wire [ WORD_CHANS-1:0] f1_flags;
-  wire                   f1_sk;
-  wire                   f1_spec;
-  wire                   f1_masked;
-  wire [        Z_W-1:0] f1_z;
-  wire [      OUT_W-1:0] f1_out;
+  // The fetch fields wait here for the RAM read data, which returns
+  // READ_LATENCY cycles after the fetch, and meet it in the read stage fr.
+  reg [            READ_LATENCY-1:0] fd_valid;
+  reg [     READ_LATENCY*DESC_W-1:0] fd_desc;
+  reg [     READ_LATENCY*CHAN_W-1:0] fd_chan;
+  reg [            READ_LATENCY-1:0] fd_flag_load;
+  reg [READ_LATENCY*FLAG_BANK_W-1:0] fd_flag_bank;
+
+  always @(posedge clk or negedge rst_n) begin : b_fd_valid
+    integer stage;
+    if (!rst_n) begin
+      fd_valid <= {READ_LATENCY{1'b0}};
+    end else begin
+      fd_valid[0] <= fetch;
+      for (stage = 1; stage < READ_LATENCY; stage = stage + 1) begin
+        fd_valid[stage] <= fd_valid[stage-1];
+      end
+    end
+  end
+
+  always @(posedge clk) begin : b_fd_fields
+    integer stage;
+    if (fetch) begin
+      fd_desc[0+:DESC_W]           <= desc_head;
+      fd_chan[0+:CHAN_W]           <= head_mark ? {CHAN_W{1'b0}} : fetch_chan;
+      fd_flag_load[0]              <= flag_rd;
+      fd_flag_bank[0+:FLAG_BANK_W] <= flag_rd_bank;
+    end
+    for (stage = 1; stage < READ_LATENCY; stage = stage + 1) begin
+      if (fd_valid[stage-1]) begin
+        fd_desc[stage*DESC_W+:DESC_W] <= fd_desc[(stage-1)*DESC_W+:DESC_W];
+        fd_chan[stage*CHAN_W+:CHAN_W] <= fd_chan[(stage-1)*CHAN_W+:CHAN_W];
+        fd_flag_load[stage] <= fd_flag_load[stage-1];
+        fd_flag_bank[stage*FLAG_BANK_W+:FLAG_BANK_W] <=
+            fd_flag_bank[(stage-1)*FLAG_BANK_W+:FLAG_BANK_W];
+      end
+    end
+  end
+
+  always @(*) begin : b_read_count
+    integer stage;
+    read_count = {OUT_CNT_W{1'b0}};
+    for (stage = 0; stage < READ_LATENCY; stage = stage + 1) begin
+      read_count = read_count + {{(OUT_CNT_W - 1) {1'b0}}, fd_valid[stage]};
+    end
+  end
+
+  // ==========================================================================
+  // Read stage: read data, mask and zero
+  // ==========================================================================
+  wire                   fr_valid;
+  wire [     DESC_W-1:0] fr_desc;
+  wire [     CHAN_W-1:0] fr_chan;
+  wire                   fr_flag_load;
+  wire [FLAG_BANK_W-1:0] fr_flag_bank;
+  reg  [    ENTRY_W-1:0] fr_odd_q;
+  reg  [ WORD_CHANS-1:0] fr_flag_q;
+  wire                   fr_mark;
+  wire                   fr_gap;
+  wire [    ENTRY_W-1:0] fr_entry;
+  wire [ WORD_CHANS-1:0] fr_flags;
+  wire                   fr_sk;
+  wire                   fr_spec;
+  wire                   fr_masked;
+  wire [        Z_W-1:0] fr_z;
+  wire [      OUT_W-1:0] fr_out;
   wire                   out_valid;
   // room is reserved at fetch; the bound checker asserts it
   /* verilator lint_off UNUSEDSIGNAL */
   wire                   out_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  assign fr_valid     = fd_valid[READ_LATENCY-1];
+  assign fr_desc      = fd_desc[(READ_LATENCY-1)*DESC_W+:DESC_W];
+  assign fr_chan      = fd_chan[(READ_LATENCY-1)*CHAN_W+:CHAN_W];
+  assign fr_flag_load = fd_flag_load[READ_LATENCY-1];
+  assign fr_flag_bank = fd_flag_bank[(READ_LATENCY-1)*FLAG_BANK_W+:FLAG_BANK_W];
+
   always @(posedge clk) begin
-    if (fetch) begin
-      f1_desc      <= desc_head;
-      f1_chan      <= head_mark ? {CHAN_W{1'b0}} : fetch_chan;
-      f1_flag_load <= flag_rd;
-      f1_flag_bank <= flag_rd_bank;
+    if (fr_valid & ~fr_mark & ~fr_chan[0]) begin
+      fr_odd_q <= buf_rdata[2*ENTRY_W-1:ENTRY_W];
     end
-    if (f1_valid & ~f1_mark & ~f1_chan[0]) begin
-      f1_odd_q <= buf_rdata[2*ENTRY_W-1:ENTRY_W];
-    end
-    if (f1_valid & f1_flag_load) begin
-      f1_flag_q <= f1_flags;
+    if (fr_valid & fr_flag_load) begin
+      fr_flag_q <= fr_flags;
     end
   end
 
-  assign f1_mark = f1_desc[DS_MARK];
-  assign f1_gap = f1_desc[DS_GAP];
-  assign f1_entry = f1_chan[0] ? f1_odd_q : buf_rdata[ENTRY_W-1:0];
-  assign f1_flags = f1_flag_load ? flag_rdata[f1_flag_bank] : f1_flag_q;
-  assign f1_sk = f1_flags[f1_chan[WORD_SEL_W-1:0]];
-  assign f1_spec = f1_desc[DS_SPEC];
-  assign f1_masked = ~f1_mark & ~f1_gap
-                   & (f1_entry[EN_STATIC] | f1_entry[EN_CLIP] | f1_spec | f1_sk);
-  assign f1_z = (f1_mark | f1_gap | f1_masked) ? {Z_W{1'b0}} : f1_entry[EN_Z+:Z_W];
+  assign fr_mark = fr_desc[DS_MARK];
+  assign fr_gap = fr_desc[DS_GAP];
+  assign fr_entry = fr_chan[0] ? fr_odd_q : buf_rdata[ENTRY_W-1:0];
+  assign fr_flags = fr_flag_load ? flag_rdata[fr_flag_bank] : fr_flag_q;
+  assign fr_sk = fr_flags[fr_chan[WORD_SEL_W-1:0]];
+  assign fr_spec = fr_desc[DS_SPEC];
+  assign fr_masked = ~fr_mark & ~fr_gap
+                   & (fr_entry[EN_STATIC] | fr_entry[EN_CLIP] | fr_spec | fr_sk);
+  assign fr_z = (fr_mark | fr_gap | fr_masked) ? {Z_W{1'b0}} : fr_entry[EN_Z+:Z_W];
 
-  assign f1_out = {
-    f1_mark,
-    f1_desc[DS_CFG],
-    f1_desc[DS_BEAM+:BEAM_W],
-    f1_chan,
-    f1_gap,
-    f1_desc[DS_BLANK],
-    f1_desc[DS_EPOCH+:EPOCH_W],
-    f1_z,
-    f1_masked,
-    ~f1_mark & f1_spec & (f1_chan == {CHAN_W{1'b0}}),
-    f1_mark & f1_desc[DS_CLOSE]
+  assign fr_out = {
+    fr_mark,
+    fr_desc[DS_CFG],
+    fr_desc[DS_BEAM+:BEAM_W],
+    fr_chan,
+    fr_gap,
+    fr_desc[DS_BLANK],
+    fr_desc[DS_EPOCH+:EPOCH_W],
+    fr_z,
+    fr_masked,
+    ~fr_mark & fr_spec & (fr_chan == {CHAN_W{1'b0}}),
+    fr_mark & fr_desc[DS_CLOSE]
   };
 
   ovf_fifo #(
@@ -605,9 +666,9 @@ module ovf_rfi #(
   ) u_out_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (f1_valid),
+      .in_valid (fr_valid),
       .in_ready (out_in_ready),
-      .in_data  (f1_out),
+      .in_data  (fr_out),
       .out_valid(out_valid),
       .out_ready(rfi_ready),
       .out_data (out_entry),

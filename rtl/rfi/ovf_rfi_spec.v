@@ -41,8 +41,12 @@ module ovf_rfi_spec #(
   localparam integer SHIFT_W = 4;
   localparam integer VMIN_W = 16;
   localparam integer HALF_W = 16;
+  localparam integer BYTE_W = 8;
+  localparam integer PART_W = HALF_W + BYTE_W;
   localparam integer VPROD_W = SVAR_W + RSQ_MANT_W;
   localparam integer SIGMA_W = 27;
+  localparam integer SIGMA_LO_W = SIGMA_W / 2;
+  localparam integer SIGMA_HI_W = SIGMA_W - SIGMA_LO_W;
   localparam integer LIMIT_W = SIGMA_W + THR_W - 4;
   localparam integer SQ_LOW_W = 12;
   localparam integer SQ_HIGH_W = SMAG_W - SQ_LOW_W;
@@ -103,9 +107,9 @@ module ovf_rfi_spec #(
   // ==========================================================================
   // Statistics per beam
   // ==========================================================================
-  reg signed [          SMEAN_W-1:0] spec_mean      [0:N_BEAM-1];
-  reg        [           SVAR_W-1:0] spec_var       [0:N_BEAM-1];
-  reg        [         SCOUNT_W-1:0] spec_count     [0:N_BEAM-1];
+  reg signed [          SMEAN_W-1:0] spec_mean        [0:N_BEAM-1];
+  reg        [           SVAR_W-1:0] spec_var         [0:N_BEAM-1];
+  reg        [         SCOUNT_W-1:0] spec_count       [0:N_BEAM-1];
 
   // ==========================================================================
   // Limit from the variance, once per spectrum
@@ -123,17 +127,26 @@ module ovf_rfi_spec #(
   reg                                lim_valid_r1;
   reg                                lim_valid_r2;
   reg                                lim_valid_r3;
-  reg        [HALF_W+RSQ_MANT_W-1:0] lim_upper_r1;
-  reg        [HALF_W+RSQ_MANT_W-1:0] lim_lower_r1;
+  reg                                lim_valid_r4;
+  reg                                lim_valid_r5;
+  reg        [           PART_W-1:0] lim_upper_hi_r1;
+  reg        [           PART_W-1:0] lim_upper_lo_r1;
+  reg        [           PART_W-1:0] lim_lower_hi_r1;
+  reg        [           PART_W-1:0] lim_lower_lo_r1;
   reg        [      RSQ_SHIFT_W-1:0] lim_k_r1;
-  reg        [          VPROD_W-1:0] lim_prod_r2;
+  reg        [HALF_W+RSQ_MANT_W-1:0] lim_upper_r2;
+  reg        [HALF_W+RSQ_MANT_W-1:0] lim_lower_r2;
   reg        [      RSQ_SHIFT_W-1:0] lim_k_r2;
-  reg        [          SIGMA_W-1:0] lim_sigma_r3;
+  reg        [          VPROD_W-1:0] lim_prod_r3;
+  reg        [      RSQ_SHIFT_W-1:0] lim_k_r3;
+  reg        [          SIGMA_W-1:0] lim_sigma_r4;
+  reg        [ THR_W+SIGMA_LO_W-1:0] lim_scaled_lo_r5;
+  reg        [ THR_W+SIGMA_HI_W-1:0] lim_scaled_hi_r5;
   reg        [          LIMIT_W-1:0] spec_limit;
   // sigma is below 2^(k + 11) and the fraction of the limit is dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  wire       [          VPROD_W-1:0] lim_shifted_r2;
-  wire       [    THR_W+SIGMA_W-1:0] lim_scaled_r3;
+  wire       [          VPROD_W-1:0] lim_shifted_r3;
+  wire       [    THR_W+SIGMA_W-1:0] lim_scaled_r5;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign lim_launch = s1_sample & (s1_chan == CHAN_LAUNCH);
@@ -168,32 +181,48 @@ module ovf_rfi_spec #(
       lim_valid_r1 <= 1'b0;
       lim_valid_r2 <= 1'b0;
       lim_valid_r3 <= 1'b0;
+      lim_valid_r4 <= 1'b0;
+      lim_valid_r5 <= 1'b0;
     end else begin
       lim_valid_r1 <= lim_rsq_valid;
       lim_valid_r2 <= lim_valid_r1;
       lim_valid_r3 <= lim_valid_r2;
+      lim_valid_r4 <= lim_valid_r3;
+      lim_valid_r5 <= lim_valid_r4;
     end
   end
 
-  // V x y in two 16 x 16 halves, then the shift to Q.16, then the threshold
-  assign lim_shifted_r2 = lim_prod_r2 >> (SIGMA_SHIFT_K + lim_k_r2);
-  assign lim_scaled_r3  = lim_thr * lim_sigma_r3;
+  // V x y as four 16 x 8 products, summed over two stages, then the shift to
+  // Q.16 and the threshold product in two halves
+  assign lim_shifted_r3 = lim_prod_r3 >> (SIGMA_SHIFT_K + lim_k_r3);
+  assign lim_scaled_r5  = {lim_scaled_hi_r5, {SIGMA_LO_W{1'b0}}} + {{SIGMA_HI_W{1'b0}}, lim_scaled_lo_r5};
 
   always @(posedge clk) begin
     if (lim_rsq_valid) begin
-      lim_upper_r1 <= lim_var[SVAR_W-1:HALF_W] * lim_rsq_mant;
-      lim_lower_r1 <= lim_var[HALF_W-1:0] * lim_rsq_mant;
-      lim_k_r1     <= lim_rsq_shift;
+      lim_upper_hi_r1 <= lim_var[SVAR_W-1:HALF_W] * lim_rsq_mant[RSQ_MANT_W-1:BYTE_W];
+      lim_upper_lo_r1 <= lim_var[SVAR_W-1:HALF_W] * lim_rsq_mant[BYTE_W-1:0];
+      lim_lower_hi_r1 <= lim_var[HALF_W-1:0] * lim_rsq_mant[RSQ_MANT_W-1:BYTE_W];
+      lim_lower_lo_r1 <= lim_var[HALF_W-1:0] * lim_rsq_mant[BYTE_W-1:0];
+      lim_k_r1        <= lim_rsq_shift;
     end
     if (lim_valid_r1) begin
-      lim_prod_r2 <= {lim_upper_r1, {HALF_W{1'b0}}} + {{HALF_W{1'b0}}, lim_lower_r1};
-      lim_k_r2    <= lim_k_r1;
+      lim_upper_r2 <= {lim_upper_hi_r1, {BYTE_W{1'b0}}} + {{BYTE_W{1'b0}}, lim_upper_lo_r1};
+      lim_lower_r2 <= {lim_lower_hi_r1, {BYTE_W{1'b0}}} + {{BYTE_W{1'b0}}, lim_lower_lo_r1};
+      lim_k_r2     <= lim_k_r1;
     end
     if (lim_valid_r2) begin
-      lim_sigma_r3 <= lim_shifted_r2[SIGMA_W-1:0];
+      lim_prod_r3 <= {lim_upper_r2, {HALF_W{1'b0}}} + {{HALF_W{1'b0}}, lim_lower_r2};
+      lim_k_r3    <= lim_k_r2;
     end
     if (lim_valid_r3) begin
-      spec_limit <= lim_scaled_r3[THR_W+SIGMA_W-1:4];
+      lim_sigma_r4 <= lim_shifted_r3[SIGMA_W-1:0];
+    end
+    if (lim_valid_r4) begin
+      lim_scaled_lo_r5 <= lim_thr * lim_sigma_r4[SIGMA_LO_W-1:0];
+      lim_scaled_hi_r5 <= lim_thr * lim_sigma_r4[SIGMA_W-1:SIGMA_LO_W];
+    end
+    if (lim_valid_r5) begin
+      spec_limit <= lim_scaled_r5[THR_W+SIGMA_W-1:4];
     end
   end
 
