@@ -430,6 +430,8 @@ trigger hold (TRIG_HOLD)                     16
 total                                        54
 ===========================================  =====================
 
+The first line covers the register stages of the front end. The input stage at the port, the normalizer's pipeline and the RFI stage's buffer reads together delay a sample by a few tens of cycles, against about 4,100 cycles of a round at the chip size.
+
 The clusterer line allows for the round in which every resolution completes a step, once in 16 rounds. Up to N_BEAM x N_RES x N_DM/2 points (10,240 at the chip size) then arrive at four cycles each, which takes 1.12 rounds at 600 MHz.
 
 The hold is counted from the peak point's round by the newest round that the clusterer has processed, so it runs in parallel with the stages behind it only in part. Software that needs a shorter bound lowers TRIG_HOLD or the SK block.
