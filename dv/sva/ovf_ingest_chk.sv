@@ -11,6 +11,11 @@ module ovf_ingest_chk #(
     rst_n,
     s_axis_tvalid,
     s_axis_tready,
+    sk_valid,
+    sk_ready,
+    sk_data,
+    sk_last,
+    sk_spare_valid,
     ing_valid,
     ing_ready,
     ing_mark,
@@ -44,6 +49,11 @@ module ovf_ingest_chk #(
   input rst_n;
   input s_axis_tvalid;
   input s_axis_tready;
+  input sk_valid;
+  input sk_ready;
+  input [63:0] sk_data;
+  input sk_last;
+  input sk_spare_valid;
   input ing_valid;
   input ing_ready;
   input ing_mark;
@@ -122,6 +132,23 @@ module ovf_ingest_chk #(
 
   a_no_valid_in_reset :
   assert property (@(posedge clk) reset_seen && !rst_n |-> !ing_valid && !ing_rt_valid);
+
+  // ==========================================================================
+  // Input stage
+  // ==========================================================================
+  a_spare_full_not_ready :
+  assert property (@(posedge clk) disable iff (!armed) sk_spare_valid |-> !s_axis_tready);
+
+  a_ready_while_spare_free :
+  assert property (@(posedge clk) disable iff (!armed)
+      !sk_spare_valid && $past(rst_n) |-> s_axis_tready);
+
+  a_stage_held :
+  assert property (@(posedge clk) disable iff (!armed)
+      sk_valid && !sk_ready |=> sk_valid && $stable({sk_data, sk_last}));
+
+  c_spare_used :
+  cover property (@(posedge clk) disable iff (!armed) sk_spare_valid);
 
   // ==========================================================================
   // Sample bus
@@ -213,6 +240,11 @@ bind ovf_ingest ovf_ingest_chk #(
     .rst_n         (rst_n),
     .s_axis_tvalid (s_axis_tvalid),
     .s_axis_tready (s_axis_tready),
+    .sk_valid      (sk_valid),
+    .sk_ready      (sk_ready),
+    .sk_data       (sk_data),
+    .sk_last       (sk_last),
+    .sk_spare_valid(u_skid.sk_spare_valid),
     .ing_valid     (ing_valid),
     .ing_ready     (ing_ready),
     .ing_mark      (ing_mark),

@@ -80,6 +80,11 @@ module ovf_regs_chk #(
   a_ready_after_access :
   assert property (@(posedge clk) disable iff (!armed) pready |-> $past(psel && penable));
 
+  // The address decode is registered in the setup phase.
+  a_access_after_setup :
+  assert property (@(posedge clk) disable iff (!armed)
+      psel && penable && !pready |-> $past(psel && !penable));
+
   a_one_wait_state :
   assert property (@(posedge clk) disable iff (!armed) psel && penable && !pready |=> pready);
 
