@@ -238,6 +238,10 @@ every trial above the candidate threshold                  test_every_trial_cros
 host ring under random AW, W and B stalls, software        test_top_host.py test_host_ring_stress, seeds 1 to 6  passing
 moving DMA_RD_IDX, counters and interrupts over APB
 lost packet, long-silent beam, sequence restart at 0       test_gaps_and_restart                                 passing
+APB setup phase in the last reset cycle, access in the     test_regs.py test_setup_in_reset                      passing
+first cycle after it, back-to-back transfers
+``s_axis_tready`` independent of ``s_axis_tvalid`` in      test_ingest.py test_ready_from_register               passing
+its cycle, under source gaps and sink stalls
 =========================================================  ====================================================  ==================
 
 Design review items
