@@ -76,8 +76,10 @@ module ovf_ingest_skid #(
   // ==========================================================================
   // Data
   // ==========================================================================
+  // The spare register loads in every cycle in which the port is ready, when
+  // it is empty anyway, so s_axis_tvalid drives three control flops only.
   always @(posedge clk) begin
-    if (in_take) begin
+    if (sk_ready_q) begin
       sk_spare_data <= s_axis_tdata;
       sk_spare_last <= s_axis_tlast;
     end
