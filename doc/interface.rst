@@ -493,7 +493,7 @@ Trial 0 carries no noise after exact zero-DM subtraction, so the model gives its
 Registers
 =========
 
-Every register is 32 bits at a word-aligned byte address. Accesses with PSTRB other than 4'hF write only the enabled bytes of a register, while window writes need PSTRB = 4'hF and fail with PSLVERR otherwise. An access to an unaligned address or an address outside the map, including window words beyond the sizes of the build, fails with PSLVERR, and a failed write changes nothing. Every transfer completes with one wait state and takes effect in its first access cycle, which is the cycle that the contention rules below refer to. The address is decoded in the setup phase, so ``paddr`` must hold from the setup phase to the end of the transfer, as APB4 requires. A setup phase in the last cycle of reset serves an access in the first cycle after it. Reserved bits read as zero and ignore writes. The access types are RO (read only, writes fail with PSLVERR), RW, S (shadowed RW, section `Configuration`_), W1C (write one to clear), WO (write only, reads as zero) and RC (read, write of any value clears). The table below lists the registers.
+Every register is 32 bits at a word-aligned byte address. Accesses with PSTRB other than 4'hF write only the enabled bytes of a register, while window writes need PSTRB = 4'hF and fail with PSLVERR otherwise. An access to an unaligned address or an address outside the map, including window words beyond the sizes of the build, fails with PSLVERR, and a failed write changes nothing. Every transfer completes with one wait state and takes effect in its first access cycle, which is the cycle that the contention rules below refer to. The address is decoded in the setup phase, so ``paddr`` must hold from the setup phase to the end of the transfer, as APB4 requires. A setup phase in the last cycle of reset serves an access in the first cycle after it. An access phase that is not preceded by a setup phase takes a second wait state, in whose first cycle the address is decoded, and then acts as above. Reserved bits read as zero and ignore writes. The access types are RO (read only, writes fail with PSLVERR), RW, S (shadowed RW, section `Configuration`_), W1C (write one to clear), WO (write only, reads as zero) and RC (read, write of any value clears). The table below lists the registers.
 
 =======  ================  ====  ===========  ===================================================================================
 Offset   Name              Type  Reset        Fields

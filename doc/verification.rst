@@ -240,6 +240,8 @@ moving DMA_RD_IDX, counters and interrupts over APB
 lost packet, long-silent beam, sequence restart at 0       test_gaps_and_restart                                 passing
 APB setup phase in the last reset cycle, access in the     test_regs.py test_setup_in_reset                      passing
 first cycle after it, back-to-back transfers
+access phase without a setup phase: two wait states,       test_regs.py test_access_without_setup                passing
+one effect, PSLVERR as usual
 ``s_axis_tready`` independent of ``s_axis_tvalid`` in      test_ingest.py test_ready_from_register               passing
 its cycle, under source gaps and sink stalls
 =========================================================  ====================================================  ==================

@@ -80,13 +80,15 @@ module ovf_regs_chk #(
   a_ready_after_access :
   assert property (@(posedge clk) disable iff (!armed) pready |-> $past(psel && penable));
 
-  // The address decode is registered in the setup phase.
-  a_access_after_setup :
-  assert property (@(posedge clk) disable iff (!armed)
-      psel && penable && !pready |-> $past(psel && !penable));
-
+  // A transfer with a setup phase completes after one wait state. One whose
+  // access phase comes without a setup phase takes a second wait state.
   a_one_wait_state :
-  assert property (@(posedge clk) disable iff (!armed) psel && penable && !pready |=> pready);
+  assert property (@(posedge clk) disable iff (!armed)
+      psel && penable && !pready && $past(psel && !penable) |=> pready);
+
+  a_two_wait_states_at_most :
+  assert property (@(posedge clk) disable iff (!armed)
+      psel && penable && !pready && $past(psel && penable && !pready) |=> pready);
 
   a_ready_one_cycle :
   assert property (@(posedge clk) disable iff (!armed) pready |=> !pready);

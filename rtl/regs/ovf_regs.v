@@ -216,6 +216,7 @@ module ovf_regs #(
   // State
   // ==========================================================================
   reg apb_phase;
+  reg decoded_q;
   reg apb_error;
   reg [32*N_SHADOW-1:0] shadow;
   reg [32*N_SHADOW-1:0] pending;
@@ -235,7 +236,7 @@ module ovf_regs #(
   // Every transfer takes one wait state. The access acts in its first
   // access cycle and the response follows, so a master that samples PREADY
   // late still sees exactly one effect.
-  wire access = psel & penable & ~apb_phase;
+  wire access = psel & penable & ~apb_phase & decoded_q;
   wire do_write = access & pwrite;
   assign pready  = apb_phase;
   assign pslverr = apb_phase & apb_error;
@@ -304,10 +305,12 @@ module ovf_regs #(
   // Decode register
   // ==========================================================================
   // APB4 holds the address from the setup phase through the access, so the
-  // access phase uses the decode registered in the setup phase. These flops
-  // have no reset, so that a setup phase in the last cycle of reset still
-  // serves an access in the first cycle after it.
-  wire setup = psel & ~penable;
+  // access uses the decode registered in the first cycle of the transfer,
+  // which is the setup phase. An access phase that comes without a setup
+  // phase loads the decode in its own first cycle and takes a second wait
+  // state. These flops have no reset, so that a setup phase in the last
+  // cycle of reset still serves an access in the first cycle after it.
+  wire decode_load = psel & ~decoded_q;
 
   reg sel_id;
   reg sel_params;
@@ -334,7 +337,8 @@ module ovf_regs #(
   reg [APB_ADDR_W-3:0] window_index;
 
   always @(posedge clk) begin
-    if (setup) begin
+    decoded_q <= psel & ~apb_phase;
+    if (decode_load) begin
       sel_id          <= hit_id;
       sel_params      <= hit_params;
       sel_status      <= hit_status;

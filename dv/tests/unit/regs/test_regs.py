@@ -577,6 +577,46 @@ async def test_setup_in_reset(dut):
     assert await bench.read(0x38) == 0x08000600
 
 
+@cocotb.test()
+async def test_access_without_setup(dut):
+    """An access phase with no setup phase before it takes a second wait state."""
+    bench = await start(dut)
+    await bench.write(0x38, 0x11223344)
+
+    async def bare_access(address, write, data=0):
+        await RisingEdge(dut.clk)
+        dut.paddr.value = address
+        dut.pwrite.value = int(write)
+        dut.pwdata.value = data
+        dut.pstrb.value = 0xF if write else 0
+        dut.psel.value = 1
+        dut.penable.value = 1
+        waits = 0
+        while True:
+            await ReadOnly()
+            if int(dut.pready.value):
+                break
+            waits += 1
+            assert waits <= 2, f"more than two wait states at {address:#x}"
+            await RisingEdge(dut.clk)
+        result = int(dut.prdata.value), int(dut.pslverr.value)
+        await RisingEdge(dut.clk)
+        dut.psel.value = 0
+        dut.penable.value = 0
+        return waits, result
+
+    waits, (data, error) = await bare_access(0x38, False)
+    assert (waits, data, error) == (2, 0x11223344, 0), f"read: {waits} waits, {data:#x}, {error}"
+    waits, (_, error) = await bare_access(0x64, True, 0x5A)
+    assert (waits, error) == (2, 0), f"write: {waits} waits, PSLVERR {error}"
+    waits, (_, error) = await bare_access(0x4C, False)
+    assert (waits, error) == (2, 1), f"unmapped read: {waits} waits, PSLVERR {error}"
+    bench.wait_states.clear()
+    assert await bench.read(0x64) == 0x5A
+    assert await bench.read(0x38) == 0x11223344
+    assert bench.wait_states == {1}, "a transfer with a setup phase took a second wait state"
+
+
 # ============================================================================
 # pytest entry
 # ============================================================================
