@@ -245,8 +245,13 @@ module ovf_ingest_emit #(
   // has a zero addend and folds the pending carry.
   wire [TIME_W-1:0] mul_addend = mul_b[0] ? mul_a : {TIME_W{1'b0}};
   wire [HALF_W:0] mul_sum_lo = {1'b0, em_time[HALF_W-1:0]} + {1'b0, mul_addend[HALF_W-1:0]};
-  wire [HALF_W-1:0] mul_sum_hi = em_time[TIME_W-1:HALF_W] + mul_addend[TIME_W-1:HALF_W] +
-      {{(HALF_W - 1) {1'b0}}, mul_carry};
+  // The carry enters as the low bit of both operands, so that the high half
+  // is one adder with a carry input rather than an adder and an increment.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [HALF_W:0] mul_sum_hi_wide = {em_time[TIME_W-1:HALF_W], mul_carry} +
+      {mul_addend[TIME_W-1:HALF_W], mul_carry};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [HALF_W-1:0] mul_sum_hi = mul_sum_hi_wide[HALF_W:1];
 
   // The next round's time selects the high half by the low half's carry.
   wire [HALF_W:0] step_sum_lo = {1'b0, em_time[HALF_W-1:0]} + {{(HALF_W - 31) {1'b0}}, act_spp};
