@@ -198,7 +198,7 @@ FLOP_BITS    4096     largest array kept in flops (never above the flow's 4,096 
 
 The RFI unit sets FLOP_BITS to 1,024 for its flag and mask RAMs, so they take fakeram7_128x64 macros at the chip size, which are smaller than 4,096 flops, and stay in flops at the test size. Its sample buffer (17 fakeram7_2048x39 macros at the chip size) and its flag RAMs are built with one request stage and one read data stage, so their reads take three cycles. The fetched descriptor fields wait in a delay line of the same length and meet the read data there, and the output FIFO holds six beats, so every fetch in flight has its place reserved and the stage still passes one sample per cycle.
 
-Read data appears 1 + IN_STAGES + OUT_STAGES cycles after the request and holds until the data of the next read, in the macro and the flop mapping alike. In the macro mapping the last request stage has one register copy per group of four macros (fewer rows when a word spans several macro columns) with decoded chip enables, and each earlier stage has one copy per four copies of the next. The copies carry the keep attribute, so synthesis does not merge them back into one. Address and data copies load only with an access, which leaves the macro inputs still in idle cycles. The first read data level selects among the macros of one group and each later level among four nodes. The sleep input travels with the request, so an access and a following sleep reach the macros in their order. Because the wrapper has no reset, an access already in the request stages completes even when the driving unit is reset.
+Read data appears 1 + IN_STAGES + OUT_STAGES cycles after the request and holds until the data of the next read, in the macro and the flop mapping alike. In the macro mapping the last request stage has one register copy per group of four macros (fewer rows when a word spans several macro columns) with decoded chip enables, and each earlier stage has one copy per four copies of the next. The copies carry the keep attribute, so synthesis does not merge them back into one. Address and data copies load only with an access, which leaves the macro inputs still in idle cycles. Each macro takes its clock through an ``ovf_clock_gate`` enabled by the macro's own chip enable, so a macro sees a clock edge only in the cycles of its accesses, and none while its wrapper sleeps. The gate's test enable is tied low, because the macros are outside the scan chains. The first read data level selects among the macros of one group and each later level among four nodes. The sleep input travels with the request, so an access and a following sleep reach the macros in their order. Because the wrapper has no reset, an access already in the request stages completes even when the driving unit is reset.
 
 Trial bus
 ---------

@@ -22,13 +22,28 @@ module ovf_sram_macro #(
   input [M_WIDTH-1:0] wdata;
   output [M_WIDTH-1:0] rdata;
 
+  wire macro_clk;
+
+  // ==========================================================================
+  // Macro clock gate
+  // ==========================================================================
+  // The fakeram macros draw their clock energy on every edge whatever ce, so
+  // the clock reaches a macro only in the cycles of its own accesses. The
+  // macros sit outside the scan chains, so the gate takes no test enable.
+  ovf_clock_gate u_gate (
+      .clk    (clk),
+      .en     (ce),
+      .test_en(1'b0),
+      .gclk   (macro_clk)
+  );
+
   // ==========================================================================
   // Macro instance
   // ==========================================================================
   generate
     if (M_DEPTH == 64 && M_WIDTH == 21) begin : g_64x21
       fakeram7_64x21 u_ram (
-          .clk    (clk),
+          .clk    (macro_clk),
           .ce_in  (ce),
           .we_in  (we),
           .addr_in(addr),
@@ -37,7 +52,7 @@ module ovf_sram_macro #(
       );
     end else if (M_DEPTH == 64 && M_WIDTH == 25) begin : g_64x25
       fakeram7_64x25 u_ram (
-          .clk    (clk),
+          .clk    (macro_clk),
           .ce_in  (ce),
           .we_in  (we),
           .addr_in(addr),
@@ -46,7 +61,7 @@ module ovf_sram_macro #(
       );
     end else if (M_DEPTH == 64 && M_WIDTH == 28) begin : g_64x28
       fakeram7_64x28 u_ram (
-          .clk    (clk),
+          .clk    (macro_clk),
           .ce_in  (ce),
           .we_in  (we),
           .addr_in(addr),
@@ -55,7 +70,7 @@ module ovf_sram_macro #(
       );
     end else if (M_DEPTH == 64 && M_WIDTH == 256) begin : g_64x256
       fakeram7_64x256 u_ram (
-          .clk    (clk),
+          .clk    (macro_clk),
           .ce_in  (ce),
           .we_in  (we),
           .addr_in(addr),
@@ -64,7 +79,7 @@ module ovf_sram_macro #(
       );
     end else if (M_DEPTH == 128 && M_WIDTH == 64) begin : g_128x64
       fakeram7_128x64 u_ram (
-          .clk    (clk),
+          .clk    (macro_clk),
           .ce_in  (ce),
           .we_in  (we),
           .addr_in(addr),
@@ -73,7 +88,7 @@ module ovf_sram_macro #(
       );
     end else if (M_DEPTH == 256 && M_WIDTH == 32) begin : g_256x32
       fakeram7_256x32 u_ram (
-          .clk    (clk),
+          .clk    (macro_clk),
           .ce_in  (ce),
           .we_in  (we),
           .addr_in(addr),
@@ -82,7 +97,7 @@ module ovf_sram_macro #(
       );
     end else if (M_DEPTH == 256 && M_WIDTH == 34) begin : g_256x34
       fakeram7_256x34 u_ram (
-          .clk    (clk),
+          .clk    (macro_clk),
           .ce_in  (ce),
           .we_in  (we),
           .addr_in(addr),
@@ -91,7 +106,7 @@ module ovf_sram_macro #(
       );
     end else if (M_DEPTH == 256 && M_WIDTH == 256) begin : g_256x256
       fakeram7_256x256 u_ram (
-          .clk    (clk),
+          .clk    (macro_clk),
           .ce_in  (ce),
           .we_in  (we),
           .addr_in(addr),
@@ -100,7 +115,7 @@ module ovf_sram_macro #(
       );
     end else begin : g_2048x39
       fakeram7_2048x39 u_ram (
-          .clk    (clk),
+          .clk    (macro_clk),
           .ce_in  (ce),
           .we_in  (we),
           .addr_in(addr),
