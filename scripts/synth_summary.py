@@ -62,8 +62,15 @@ def main(report_dir):
     timing = timing_file.read_text()
     stat = stat_file.read_text()
 
+    # A run with its hierarchy kept reports every module and then the whole
+    # design, whose cell count includes one cell per submodule instance.
+    hierarchy = stat.split("=== design hierarchy ===")
+    stat = hierarchy[-1]
     area = find(r"Chip area for (?:top )?module .*?:\s*(" + NUMBER + ")", stat, "chip area")
     cells = find(r"^\s*(\d+)\s+(?:" + NUMBER + r"\s+)?cells\s*$", stat, "cell count")
+    if len(hierarchy) > 1:
+        submodules = re.search(r"^\s*(\d+)\s+(?:" + NUMBER + r"\s+)?submodules\s*$", stat, re.MULTILINE)
+        cells = str(int(cells) - (int(submodules.group(1)) if submodules else 0))
     macros, bits = 0, 0
     for line in stat.splitlines():
         match = MACRO.match(line)
