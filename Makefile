@@ -275,12 +275,12 @@ pnr-synth-%:
 # The full-rate pulse test runs with a SAIF dump of its first POWER_CYCLES,
 # about 700 rounds, so that the first pulses reach the trigger and the DMA.
 # Each block of POWER_UNITS then reads its own instance of the dump on its
-# layout in POWER_PNR_HOME, which may be another checkout's layout folder.
-# Nothing is written there, because the flow's work folders are moved to
-# POWER_HOME.
+# clean layout in POWER_PNR_HOME, which may be another checkout's layout
+# folder, or else on its netlist at the test size. Nothing is written in
+# POWER_PNR_HOME, because the flow's work folders are moved to POWER_HOME.
 POWER_HOME     = $(CURDIR)/$(BUILD)/power
 POWER_CYCLES  ?= 1620000
-POWER_UNITS   ?= $(PNR_BLOCKS)
+POWER_UNITS   ?= $(PNR_UNITS)
 POWER_PNR_HOME ?= $(PNR_HOME)
 
 # A module laid out alone reads the instances of it inside its unit, given
@@ -303,7 +303,7 @@ power_instances = $(or $(POWER_INSTANCES_$(1)),u_$(patsubst ovf_%,%,$(1)))
 power_reports   = $(if $(POWER_INSTANCES_$(1)),$(addprefix $(1)@,$(POWER_INSTANCES_$(1))),$(1))
 POWER_REPORTS   = $(foreach unit,$(POWER_UNITS),$(call power_reports,$(unit)))
 
-.PHONY: power-activity power-summary
+.PHONY: power-activity power-summary power-synth
 
 power: power-activity
 	@failed=""; \
@@ -321,22 +321,44 @@ power-activity:
 power-summary:
 	$(PYTHON) scripts/power.py summary $(POWER_HOME) $(foreach name,$(POWER_REPORTS),'$(name)')
 
-# The instance path is quoted, because generate scopes carry brackets.
+# A unit without a clean layout at hand is measured on its netlist at the
+# test size, before placement, which make power synthesizes where it is
+# missing. POWER_SYN_HOME may name another checkout's folder instead, to
+# measure the netlist of other RTL against the same dump.
+POWER_SYN_HOME ?= $(POWER_HOME)/syn
+
+power-synth-%:
+	@test -n "$(UNIT_LIST_$*)" || { echo "error: no file list for unit $*"; exit 1; }
+	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk OVF_TOP=$* \
+	  OVF_FILELIST=$(UNIT_LIST_$*) OVF_SIZE=test WORK_HOME=$(POWER_HOME)/syn synth
+
+# A unit's clean layout in POWER_PNR_HOME is measured with its parasitics,
+# and otherwise its netlist in POWER_SYN_HOME. The instance path is quoted,
+# because generate scopes carry brackets.
 power-%:
 	@test -n "$(UNIT_LIST_$*)" || { echo "error: no file list for unit $*"; exit 1; }
-	@test -f $(POWER_PNR_HOME)/results/asap7/$*_test/base/6_final.odb || \
-	  { echo "error: $* has no layout in $(POWER_PNR_HOME)"; exit 1; }
-	@for instance in $(foreach name,$(call power_instances,$*),'$(name)'); do \
+	@if [ -f $(POWER_PNR_HOME)/results/asap7/$*_test/base/6_final.odb ] && \
+	    $(PYTHON) scripts/check_pnr.py $(POWER_PNR_HOME) $* > /dev/null; then \
+	  source=layout; results=$(POWER_PNR_HOME)/results/asap7/$*_test/base; params="$(PNR_PARAMS_$*)"; \
+	else \
+	  if [ ! -f $(POWER_SYN_HOME)/results/asap7/$*_test/base/1_synth.odb ]; then \
+	    test "$(POWER_SYN_HOME)" = "$(POWER_HOME)/syn" || \
+	      { echo "error: $* has neither a clean layout nor a netlist at hand"; exit 1; }; \
+	    $(MAKE) power-synth-$*; \
+	  fi; \
+	  source=netlist; results=$(POWER_SYN_HOME)/results/asap7/$*_test/base; params=""; \
+	fi; \
+	for instance in $(foreach name,$(call power_instances,$*),'$(name)'); do \
 	  report=$(POWER_HOME)/$*$(if $(POWER_INSTANCES_$*),@$$instance); \
 	  $(PYTHON) scripts/power.py scope $(POWER_HOME) "$$instance" || exit 1; \
 	  rm -f "$$report.rpt" "$$report.rpt.json"; \
-	  echo "power-$*: $$instance"; \
+	  echo "power-$*: $$instance from its $$source"; \
 	  OVF_SAIF=$(POWER_HOME)/top/activity.saif OVF_SCOPE="ovf_top/$$(echo "$$instance" | tr . /)" \
 	    OVF_ACTIVITY="$(POWER_HOME)/top/$$instance.act" OVF_POWER_REPORT="$$report.rpt" \
+	    OVF_POWER_SOURCE=$$source \
 	    $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk OVF_TOP=$* \
-	    OVF_FILELIST=$(UNIT_LIST_$*) OVF_SIZE=test OVF_PARAMS="$(PNR_PARAMS_$*)" \
-	    WORK_HOME=$(POWER_HOME)/flow \
-	    RESULTS_DIR=$(POWER_PNR_HOME)/results/asap7/$*_test/base \
+	    OVF_FILELIST=$(UNIT_LIST_$*) OVF_SIZE=test OVF_PARAMS="$$params" \
+	    WORK_HOME=$(POWER_HOME)/flow RESULTS_DIR=$$results \
 	    run RUN_SCRIPT=$(CURDIR)/scripts/power_report.tcl || exit 1; \
 	done
 

@@ -5,6 +5,7 @@
 """Usage: power.py activity POWER_HOME CYCLES
        power.py scope POWER_HOME INSTANCE
        power.py summary POWER_HOME REPORT...
+       power.py macros POWER_HOME
 
 activity runs the full-rate pulse test with a SAIF dump of its first CYCLES
 clock cycles and writes the toggle counts of each unit instance to
@@ -12,6 +13,7 @@ POWER_HOME/top/<instance>.act. scope writes those of an instance inside a
 unit (u_mf.u_stats), with names relative to it, from its unit's file.
 summary reads each report_power output (WC), named by unit or by
 unit@instance, and fails on a missing report or a line it cannot read.
+macros gives each unit's macro clock edges and enable duty from the dump.
 """
 import json
 import os
@@ -235,6 +237,7 @@ def scope(power_home, instance):
 # ============================================================================
 # Summary
 # ============================================================================
+SOURCE = re.compile(r"^source (layout|netlist)$")
 OUTPUTS = re.compile(r"^(flops|macro_outputs) (\d+) from_dump (\d+)$")
 NAMED = re.compile(r"^named_nets from_dump (\d+)$")
 DRIVERS = re.compile(r"^drivers (\w+) (\d+)$")
@@ -274,7 +277,10 @@ def activity_counts(report):
         if section != "activity" or not line.strip():
             continue
         outputs, named, drivers = OUTPUTS.match(line), NAMED.match(line), DRIVERS.match(line)
-        if outputs:
+        source = SOURCE.match(line)
+        if source:
+            counts["source"] = source.group(1)
+        elif outputs:
             counts[outputs.group(1)] = int(outputs.group(2))
             counts[outputs.group(1) + "_from_dump"] = int(outputs.group(3))
         elif named:
@@ -284,7 +290,7 @@ def activity_counts(report):
             counts[origin] = counts.get(origin, 0) + int(drivers.group(2))
         else:
             raise ValueError(f"{report.name}: line not understood: {line.strip()}")
-    needed = ("flops", "macro_outputs", "named_nets_from_dump", "dump")
+    needed = ("source", "flops", "macro_outputs", "named_nets_from_dump", "dump")
     missing = [key for key in needed if key not in counts]
     if missing:
         raise ValueError(f"{report.name}: activity section lacks {', '.join(missing)}")
@@ -304,9 +310,10 @@ def summary(power_home, names):
     print(f"Activity of {fields['test']} from {start} to {end} us, WC corner")
     print(f"{'':<{label}} {'power, mW':^42} {'macros':>7} {'drivers by origin of activity':^38}"
           f" {'in dump':^14}")
+    print("(from netlist: before placement, pin loads only and an ideal clock)")
     print(f"{'unit':<{label}} {'internal':>9} {'switching':>10} {'leakage':>9} {'total':>9}"
           f" {'share':>7} {'dump':>6} {'propagated':>11} {'clock':>6} {'tie':>5} {'other':>6}"
-          f" {'flops':>6} {'macros':>7}")
+          f" {'flops':>6} {'macros':>7} {'from':>8}")
     sums = [0.0] * 5
     failed = 0
     for name in names:
@@ -326,11 +333,52 @@ def summary(power_home, names):
                                            in zip(values, (9, 10, 9, 9)))
               + f" {values[4] / values[3]:>7.1%}"
               + "".join(f" {share:>{width}.0%}" for share, width in zip(shares, (6, 11, 6, 5, 6)))
-              + f" {flops:>6.0%}" + (f" {macros:>7.0%}" if macros is not None else f" {'-':>7}"))
+              + f" {flops:>6.0%}" + (f" {macros:>7.0%}" if macros is not None else f" {'-':>7}")
+              + f" {counts['source']:>8}")
     print(f"{'sum':<{label}} " + " ".join(f"{value * 1e3:>{width}.3f}" for value, width
                                         in zip(sums, (9, 10, 9, 9)))
           + (f" {sums[4] / sums[3]:>7.1%}" if sums[3] else ""))
     return 1 if failed else 0
+
+
+# ============================================================================
+# Macro clock edges
+# ============================================================================
+def macro_edges(power_home):
+    """Print, per unit, its macros and the rising edges of their gated clocks.
+
+    The gate's output in each macro wrapper (u_macro.macro_clk) toggles twice
+    for every edge that the macro sees, and its enable (u_macro.ce) gives the
+    share of cycles with an access.
+    """
+    top = power_home / "top"
+    info = top / "activity.txt"
+    if not info.is_file():
+        print(f"power: {info} missing, run the activity step first")
+        return 1
+    cycles = int(dict(line.split(" ", 1) for line in info.read_text().splitlines())["cycles"])
+    print(f"Macro clocks over {cycles} cycles")
+    print(f"{'unit':<18} {'macros':>7} {'edges per cycle':>16} {'per macro':>10} {'enable duty':>12}")
+    found = 0
+    for path in sorted(top.glob("u_*.act")):
+        if "." in path.stem:
+            continue
+        edges, enable, count = 0.0, 0.0, 0
+        for line in path.read_text().splitlines():
+            name, duty, toggles = line.split(" ")
+            if name.endswith("u_macro.macro_clk"):
+                edges += float(toggles) / 2
+                count += 1
+            elif name.endswith("u_macro.ce"):
+                enable += float(duty)
+        if count:
+            found += 1
+            print(f"{path.stem:<18} {count:>7} {edges:>16.4f} {edges / count:>10.4f}"
+                  f" {enable / count:>12.4f}")
+    if not found:
+        print("power: the dump holds no gated macro clock")
+        return 1
+    return 0
 
 
 def main():
@@ -339,6 +387,8 @@ def main():
         return activity(Path(args[1]), int(args[2]))
     if len(args) == 3 and args[0] == "scope":
         return scope(Path(args[1]), args[2])
+    if len(args) == 2 and args[0] == "macros":
+        return macro_edges(Path(args[1]))
     if len(args) >= 3 and args[0] == "summary":
         return summary(Path(args[1]), args[2:])
     raise SystemExit(__doc__.strip())

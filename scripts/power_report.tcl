@@ -2,12 +2,23 @@
 # power_report.tcl: unit power at WC from top-level activity
 # ----------------------------------------------------------------------------
 # Run through the flow's run target, so that the platform and the unit's
-# routed results are found as in the flow itself.
+# results are found as in the flow itself.
 
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
-set_propagated_clock [all_clocks]
-read_spef $::env(RESULTS_DIR)/6_final.spef
+
+# A layout is read with its routed parasitics and propagated clocks. A
+# netlist from synthesis has neither wires nor a clock tree, so its power
+# counts pin loads only and an ideal clock.
+set source $::env(OVF_POWER_SOURCE)
+if {$source eq "layout"} {
+  load_design 6_final.odb 6_final.sdc
+  set_propagated_clock [all_clocks]
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+} elseif {$source eq "netlist"} {
+  load_design 1_synth.odb 1_synth.sdc
+} else {
+  error "OVF_POWER_SOURCE must be layout or netlist, not $source"
+}
 
 # ============================================================================
 # Activity from the dump
@@ -122,6 +133,7 @@ foreach pin $drivers {
 
 set report [open $report_file a]
 puts $report "== activity"
+puts $report "source $source"
 puts $report "flops $flops from_dump $flops_from_dump"
 puts $report "macro_outputs $macro_outputs from_dump $macro_outputs_from_dump"
 puts $report "named_nets from_dump $named_nets_from_dump"
