@@ -189,13 +189,57 @@ The summary reads a report that the flow writes at the end of each run, together
 Power
 =====
 
-``make power`` measures power from the switching activity of the top-level test. The full-rate pulse scenario (test_pulses_full_rate: four beams, five resolutions, random DMA backpressure) runs in Verilator with a SAIF dump from time zero to the end of its first 1,620,000 cycles (2.70 ms, about 700 rounds), so that the first pulses reach the trigger and the DMA. The simulation ends with the dump, so the test itself is cut off and its verdict is not used.
+``make power`` measures power from the switching activity of the top-level test. The full-rate pulse scenario (test_pulses_full_rate: four beams, five resolutions, random DMA backpressure) runs in Verilator with a SAIF dump from time zero to the end of its first 1,620,000 cycles (2.70 ms, about 700 rounds), so that the first pulses reach the trigger and the DMA. The simulation ends with the dump, so the test itself is cut off and its verdict is not used. The test feeds one channel sample every nine cycles, which is the chip's own rate per clock cycle (4 x 1,024 x 16,384 samples a second at 600 MHz).
 
-Each laid-out unit reads its own instance of the dump (for example ``ovf_top/u_dd_engine``) with its routed parasitics, and ``report_power`` runs at the slow corner. Synthesis flattens each unit, so ``read_saif`` finds only its ports. Register outputs are therefore annotated from the dump by flop instance name, macro outputs from the read data of their wrapper, and nets that keep an RTL name at their driver. ``report_power`` propagates activity to the rest. The RAM wrappers are simulated with the macro mapping used in synthesis (``OVF_SRAM_MACROS``), so their names match. ``POWER_PNR_HOME`` names the layout folder and ``POWER_UNITS`` the units. The top-level glue outside the units (the reset synchronizer and the round-time queue) is not counted.
+Every unit of ``POWER_UNITS`` (by default the 13 units) reads its own instance of the dump (for example ``ovf_top/u_dd_engine``), and ``report_power`` runs at the slow corner. A unit with a clean layout in ``POWER_PNR_HOME`` is measured on that layout with its routed parasitics and propagated clocks. Any other unit is measured on its netlist synthesized at the test size (``make power-synth-<unit>``, into ``POWER_SYN_HOME``), which ``make power`` synthesizes where it is missing. A netlist is measured before placement, with pin loads only, no wires and an ideal clock without a tree, so its switching power is low and it has no clock tree power. The summary marks every row as layout or netlist.
+
+Synthesis flattens each unit, so ``read_saif`` finds only its ports. Register outputs are therefore annotated from the dump by flop instance name, macro outputs from the read data of their wrapper, and nets that keep an RTL name at their driver. ``report_power`` propagates activity to the rest. The RAM wrappers are simulated with the macro mapping used in synthesis (``OVF_SRAM_MACROS``), so their names match. The top-level glue outside the units (the reset synchronizer and the round-time queue) is not counted.
 
 A module laid out alone, as a sub-block of a split unit, reads each of its instances inside its unit (for example ``ovf_top/u_dd_engine/g_lane[2]/u_lane``), listed in ``POWER_INSTANCES_<module>``, and every instance gets a report of its own. A layout at a reduced size holds fewer flops and macros than its instance in the test-size dump, or more where a parameter grew (ovf_decimator at N_CHAN = 128), and only the part that both have takes its activity from the dump. The summary therefore gives for every row the share of drivers, flops and macro outputs annotated from the dump, and the macros' share of the row's power.
 
-The fakeram Liberty models charge 1.345 pJ on every edge of the macro clock, whatever the chip enable, which is 1.61 mW a macro at 1,667 ps. The macros' power therefore follows their number and the clock rather than the unit's traffic.
+Macro clocks
+------------
+
+The fakeram Liberty models charge 1.345 pJ on every edge of the macro clock, whatever the chip enable, which is 1.61 mW a macro clocked every cycle at 1,667 ps. Every macro therefore takes its clock through an ``ovf_clock_gate`` inside ``ovf_sram_macro``, enabled by the macro's own chip enable, which is low while its wrapper sleeps. A macro sees a clock edge only in the cycles of its own accesses, and its ports see the same values as with a free clock (microarchitecture document, section State-memory interface, which describes the RAM wrapper). ``report_power`` derives each gated clock's activity at its clock gate from the clock and the annotated enable.
+
+``scripts/power.py macros`` counts the edges of every gated macro clock in the dump. The table below gives them per unit at the test size, where a free clock would give each macro one edge per cycle.
+
+==============  ======  ===============  =========
+Unit            Macros  Edges per cycle  Per macro
+==============  ======  ===============  =========
+ovf_norm_stats  2       0.222            0.111
+ovf_rfi         10      0.222            0.022
+ovf_dd_engine   32      6.211            0.194
+ovf_state_mem   64      3.724            0.058
+ovf_mf          144     3.161            0.022
+ovf_peak        10      0.857            0.086
+ovf_dma         10      0                0
+all             272     14.398           0.053
+==============  ======  ===============  =========
+
+In the dump's window only four records reach the DMA, and they pass through the head flops of its record FIFO without touching its RAM.
+
+The chip size was not simulated, so its macro clock power is estimated from the macro counts of ``make synth`` (3,835 macros) and the access rates of the dump. Because the test runs at the chip's sample rate per cycle, each RAM wrapper is taken to make as many accesses per cycle at the chip size as at the test size. Each state memory word fits one fakeram7_2048x39 macro at both sizes, so an access clocks one macro, and the state memory keeps the 3.72 edges per cycle of the dump. The other units' edges are scaled by their ratio of chip to test macros, which counts a deeper RAM as clocking more macros per access and so gives an upper bound. ovf_ingest, ovf_norm_requant and ovf_decimator hold no macro at the test size, so each of their wrappers is charged its access rate in the dump times all its macros at the chip size, again an upper bound. The table below gives the result.
+
+================  ======  ===============  ====================  ===================
+Unit              Macros  Edges per cycle  Clock power, gated    Clock power, free
+================  ======  ===============  ====================  ===================
+ovf_ingest        8       0.22             0.36 mW               12.9 mW
+ovf_norm_stats    4       0.44             0.72 mW               6.5 mW
+ovf_norm_requant  8       0.89             1.43 mW               12.9 mW
+ovf_rfi           25      0.56             0.90 mW               40.3 mW
+ovf_decimator     2       0.22             0.36 mW               3.2 mW
+ovf_dd_engine     96      18.63            30.07 mW              154.9 mW
+ovf_state_mem     3,264   3.72             6.01 mW               5,267.0 mW
+ovf_mf            408     8.96             14.45 mW              658.4 mW
+ovf_peak          10      0.86             1.38 mW               16.1 mW
+ovf_dma           10      0                0                     16.1 mW
+all               3,835   34.5             55.7 mW               6,188.5 mW
+================  ======  ===============  ====================  ===================
+
+If the state memory's edges were also scaled by its macro count, as for the other units, it would take 190 edges per cycle (306 mW), which is the bound for a state memory whose accesses at the chip size clocked a proportionally larger share of its macros.
+
+The whole block at the chip size is estimated in the same way, because it has been neither laid out nor simulated. The cells' power of each unit at the test size (the row's total less its macros) is scaled by its ratio of chip to test cells from the two syntheses, and doubled, because the layouts of ovf_peak, ovf_dma and ovf_trigger in the previous release gave 1.4 to 2.0 times the power that their netlists give here for their cells, with wires and a clock tree. Every macro adds its Liberty leakage of 128.9 uW and the clock power of the table above, and the other pins of the macros are left out. This gives about 214 mW in cells, 494 mW of macro leakage and 56 mW of macro clocks, 764 mW in all, against about 6.9 W with free macro clocks. The cells' share follows the cell counts rather than any simulated activity at the chip size, so it is a coarse figure, and it is the macro leakage (65%) that dominates once the clocks are gated.
 
 Gate-level test
 ===============

@@ -25,7 +25,7 @@ Ovalle-FRB is a four-beam real-time fast-radio-burst search engine for the digit
 - RFI excision: static channel masks, channel clip, spectrum clip against the zero-DM series' own statistics, spectral kurtosis over blocks of up to 16 spectra held in a delay buffer.
 - Five resolutions (x1 to x16), each requantized to the base noise level and searched over 1,024 of its own samples.
 - Plan-driven integer FDMT with four lanes shared by every beam and resolution, a level FIFO, rings of 2^k or 3 x 2^k words, a hazard scoreboard and per-stream warm-up. The plan compiler corrects the rounding of its children at every merge.
-- State memory of 16 single-port banks with an invertible XOR address hash, per-bank write buffers with forwarding and a fixed read delay of 10 cycles. Macro address, data and enables pass through registered copies, one per group of four macros, and read data returns through a registered mux tree.
+- State memory of 16 single-port banks with an invertible XOR address hash, per-bank write buffers with forwarding and a fixed read delay of 10 cycles. Macro address, data and enables pass through registered copies, one per group of four macros, and read data returns through a registered mux tree. Every SRAM macro of the block is clocked through a clock gate enabled by its own access, so an idle or sleeping macro sees no clock edge.
 - Matched filter with ten boxcar widths from 1 to 32, statistics from the value leaving a 31-deep history, held off for BOX_MAX steps after every candidate crossing so that a repeating burst keeps its S/N, per-trial noise seeds and per-width noise factors from the plan compiler. The best width is picked on the ten numerator-by-factor products, and only its product is multiplied by the reciprocal sigma.
 - Local maxima over DM that are not below their trial's S/N at the stream's previous step, each carrying the run of adjacent trials within 1/16 of its S/N, friends-of-friends clustering across resolutions in which a point whose box starts after a triggered cluster's peak opens a follower cluster with a trigger of its own, a trigger from the cluster peak after a hold, each event reported at its coarsest-resolution member within a quarter of the peak S/N, with the trial taken from the middle of the runs of that resolution within one sample and 1/32 of it (and the peak S/N), and 32-byte records written into a host ring with a separate issue pointer, in-order publication and a drain after errors.
 - APB4 control with shadowed configuration taken at a round boundary through epoch markers, banked plan and mask windows, 20 saturating counters, eight interrupt sources, per-beam and per-resolution clock gating and SRAM sleep.
@@ -61,7 +61,7 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Y
 | `make mutants` | the 30 drawn mutants of `dv/mutants/mutants.tsv` against their unit tests, after each distinct test command has passed on the unmutated tree (the targeted faults of `dv/mutants/targeted.tsv` run the same way with `scripts/run_mutants.py --table dv/mutants/targeted.tsv --all`, outside CI) |
 | `make synth` | chip-size synthesis with the stock OpenROAD flow (`TOP` and `FILELIST` select one unit, `SYNTH_HIERARCHICAL=1` keeps the hierarchy) |
 | `make pnr` | unit-by-unit layout at the test size, or at the unit's reduced size past 40,000 cells, with ovf_dd_engine and ovf_mf laid out as the modules of their hierarchy (`make pnr-sub-<unit>`), failing when any unit or module fails |
-| `make power` | switching activity of test_pulses_full_rate and report_power of each laid-out unit |
+| `make power` | switching activity of test_pulses_full_rate and report_power of each unit, from its clean layout or else its netlist at the test size |
 | `make gls` | test-size synthesis of `ovf_top` and the gate-level test from X in Icarus; with `GLS_ARGS=--verilator` Icarus stops after the X check at reset and the whole test runs in Verilator on the same netlist (`make gls-sim` runs on a netlist already built) |
 
 `make test-long`, `make synth`, `make pnr`, `make power` and `make gls` run outside CI.
@@ -106,7 +106,7 @@ Every figure below names the make target or test that measured it. Targets are t
 | unit timing at 1,667 ps, slow corner, chip size | no negative slack | every unit meets, tightest ovf_state_mem with 46 ps (table below); ovf_dd_engine, ovf_mf, ovf_ingest, ovf_rfi and ovf_cluster measured again on this release's RTL | `make synth TOP=<unit> FILELIST=<its file list>` |
 | whole-chip synthesis | no negative slack | missed on this release's final RTL, by 16.26 ps with the hierarchy kept and by 663.04 ps flat. With the hierarchy kept: 955,741 cells with 3,835 macros, 11,981,390 um^2, worst slack -16.26 ps, TNS -968.43 ps, minimum period 1,683.26 ps, worst path from u_cluster/clu_view[1] to u_cluster/u_merge/mg_rhi[2], and all 144 failing endpoints on that group. Flat: 943,832 cells with 3,835 macros, 11,855,378 um^2, worst slack -663.04 ps on the input path from s_axis_tvalid to u_ingest.u_parse.rnd_seq[47], TNS -73,602.88 ps, minimum period 1,966.19 ps between registers, 1,690 failing endpoints in nine units that each meet in their own synthesis (known issue 10) | `make synth SYNTH_HIERARCHICAL=1`, `make synth` |
 | layout at the test size, or at a reduced size past 40,000 cells | every unit routed, clean | 7 of 13 units clean at WC and BC with 0 DRC (ovf_peak in this release, ovf_dma and ovf_trigger in the previous one, ovf_regs, ovf_norm_requant, ovf_norm_stats and ovf_ingest earlier, RTL unchanged since), and 4 modules of the two split units (ovf_mf_stats, ovf_mf_box, ovf_dd_seq, ovf_dd_lane); ovf_state_mem clean through global routing and out of memory in detailed routing, ovf_decimator's third attempt stopped, ovf_rfi, ovf_cluster and eight modules of the split units not laid out (table below, known issue 11) | `make pnr-<unit>` |
-| power, WC, activity of test_pulses_full_rate from 0 to 2,700.5 us | reported | 47.840 mW over the six blocks with a clean layout at hand, from this release's dump of its final RTL (table below): ovf_dma 19.185, ovf_peak 19.056, ovf_mf_stats 6.111, the four ovf_dd_lane instances 2.934, ovf_dd_seq 0.469 and ovf_trigger 0.086 mW; the state memory and the other blocks have no layout (known issue 12) | `make power-activity`, `make power-<unit>`, `make power-summary` |
+| power, WC, activity of test_pulses_full_rate from 0 to 2,700.5 us | reported | 174.089 mW for the 13 units at the test size, every unit from its netlist before placement (table below); ovf_peak 18.310 to 3.562 mW and ovf_dma 18.323 to 2.188 mW with the macro clocks gated; at the chip size an estimated 764 mW, of which 56 mW of macro clocks against 6.19 W without the gates (doc/implementation.rst, Power) | `make power` (`make power-activity`, `make power-<unit>`, `make power-summary`) |
 | gate-level test from X | control outputs known after reset, one top-level test on the netlist | passed on the test-size netlist of this release's final RTL (816,679 combinational and 177,452 sequential cells): started from X in Icarus, every control output (trig_valid, irq, pready, pslverr, s_axis_tready, m_axi_awvalid, m_axi_wvalid, m_axi_bready) was known from the first cycle of reset; the whole test (register reads and errors, 2,250 plan writes, commit, four rounds of spectra, CNT_SPECTRA 16 and CNT_DISABLED 0) passed in Verilator on the two-state form of the same netlist, 16,327 cycles in 236 s, 30 min for the whole target on the shared machine; the test reaches no dedispersion job (known issue 13) | `make gls` (synthesis), `make gls-sim GLS_ARGS=--verilator` |
 | macro memory at the chip size | reported | 278.4 Mbit in 3,809 fakeram macros, of which 3,321 fakeram7_2048x39 | `make synth` |
 
@@ -152,22 +152,26 @@ Layout gave the following (`make pnr-<unit>`, 1,667 ps, slack in ps, cell counts
 
 The router's peak memory was measured against its thread count on ovf_regs (9,263 cells), with the flow's detailed routing alone at NUM_CORES = 1, 2, 4 and 8 from one global-routing result: 3.55, 3.85, 4.34 (stopped in its second pass) and 5.47 GB, or 0.38 to 0.59 MB per cell (doc/implementation.rst, Router memory). ovf_mf_stats (13,696 cells) peaked at 4.86 GB on one thread in this release, 0.35 MB per cell. ovf_rfi (45,236 cells) and ovf_cluster (48,805 cells at its layout size) are therefore estimated at about 17 and 19 GB on one thread, which fits the machine only when nothing else runs. Both are laid out whole on one thread (`PNR_CORES_<unit>` in the Makefile) rather than as sub-blocks, because their own top modules hold 45% of ovf_rfi's cells with 9 of its 10 macros and 28% of ovf_cluster's (doc/implementation.rst, the comparison of each unit with its modules).
 
-Power at the slow corner is given below for every block with a clean layout at hand (`make power-<unit> POWER_PNR_HOME=<layout folder>`, sum by `make power-summary`), from this release's dump of test_pulses_full_rate from 0 to 2,700.5 us on its final RTL (`make power-activity`, 753 s). A module laid out alone reads the activity of its instance in the dump. The drivers column gives the share of cell outputs and input ports that take their activity from the dump, the rest being propagated by report_power, clocks and tie cells, and the flops column the share of flops annotated. A module with several instances gets a row for each, from the one layout. ovf_mf_stats, ovf_dd_seq and ovf_dd_lane are laid out at their units' layout sizes while the dump is of the test size, so part of their flops find no name in it. The fakeram Liberty charges every macro 1.345 pJ on every clock edge whatever its enable (1.61 mW a macro), so macros give over 90% of ovf_peak's and ovf_dma's power whatever their traffic.
+Power at the slow corner is given below for every unit (`make power`), from this release's dump of test_pulses_full_rate from 0 to 2,700.5 us on its final RTL (`make power-activity`, 1,587 s on the shared machine). No unit has a clean layout at hand, so every row comes from the unit's netlist synthesized at the test size (`make power-synth-<unit>`), before placement, with pin loads only and an ideal clock. Its switching power is therefore low and it has no clock tree power. The drivers column gives the share of cell outputs and input ports that take their activity from the dump, the rest being propagated by report_power, and the flops column the share of flops annotated. Every SRAM macro is clocked through a clock gate enabled by its own access, so a macro's clock power follows its traffic.
 
-| Block (instance) | Internal (mW) | Switching (mW) | Leakage (mW) | Total (mW) | Macros' share | Drivers from the dump | Flops from the dump |
-|---|---|---|---|---|---|---|---|
-| ovf_dma | 17.485 | 0.384 | 1.316 | 19.185 | 90.8% | 20% | 100% |
-| ovf_peak | 17.321 | 0.429 | 1.306 | 19.056 | 91.6% | 22% | 100% |
-| ovf_mf_stats (u_mf.u_stats) | 4.199 | 1.877 | 0.035 | 6.111 | 0% | 9% | 39% |
-| ovf_dd_seq (u_dd_engine.u_seq) | 0.368 | 0.095 | 0.006 | 0.469 | 0% | 18% | 99% |
-| ovf_dd_lane (u_dd_engine.g_lane[0].u_lane) | 0.553 | 0.178 | 0.006 | 0.737 | 0% | 29% | 99% |
-| ovf_dd_lane (u_dd_engine.g_lane[1].u_lane) | 0.551 | 0.175 | 0.006 | 0.732 | 0% | 29% | 99% |
-| ovf_dd_lane (u_dd_engine.g_lane[2].u_lane) | 0.549 | 0.175 | 0.006 | 0.730 | 0% | 29% | 99% |
-| ovf_dd_lane (u_dd_engine.g_lane[3].u_lane) | 0.551 | 0.177 | 0.006 | 0.735 | 0% | 29% | 99% |
-| ovf_trigger | 0.067 | 0.017 | 0.001 | 0.086 | 0% | 33% | 100% |
-| sum of the nine rows | 41.644 | 3.507 | 2.689 | 47.840 | 72.9% | | |
+| Unit | Source | Internal (mW) | Switching (mW) | Leakage (mW) | Total (mW) | Macros' share | Drivers from the dump | Flops from the dump |
+|---|---|---|---|---|---|---|---|---|
+| ovf_ingest | netlist | 3.041 | 0.009 | 0.064 | 3.115 | 0% | 22% | 100% |
+| ovf_norm_stats | netlist | 2.345 | 0.215 | 0.309 | 2.869 | 21.6% | 14% | 100% |
+| ovf_norm_requant | netlist | 1.484 | 0.040 | 0.039 | 1.562 | 0% | 17% | 100% |
+| ovf_rfi | netlist | 3.783 | 0.046 | 1.391 | 5.220 | 31.8% | 15% | 100% |
+| ovf_decimator | netlist | 5.827 | 0.251 | 0.130 | 6.208 | 0% | 20% | 100% |
+| ovf_dd_engine | netlist | 36.740 | 4.864 | 4.593 | 46.197 | 30.6% | 19% | 100% |
+| ovf_state_mem | netlist | 13.239 | 1.232 | 8.422 | 22.893 | 62.5% | 13% | 100% |
+| ovf_mf | netlist | 55.043 | 2.337 | 19.550 | 76.929 | 30.8% | 25% | 98% |
+| ovf_peak | netlist | 2.167 | 0.093 | 1.303 | 3.562 | 75.7% | 26% | 100% |
+| ovf_cluster | netlist | 2.130 | 0.021 | 0.176 | 2.328 | 0% | 22% | 100% |
+| ovf_trigger | netlist | 0.060 | 0.000 | 0.001 | 0.061 | 0% | 57% | 100% |
+| ovf_dma | netlist | 0.878 | 0.000 | 1.310 | 2.188 | 58.9% | 27% | 100% |
+| ovf_regs | netlist | 0.938 | 0.000 | 0.018 | 0.957 | 0% | 25% | 100% |
+| the block at the test size | | 127.675 | 9.108 | 37.306 | 174.089 | 33.6% | | |
 
-Earlier releases gave, from their own dumps and layouts, ovf_ingest 6.204, ovf_norm_stats 7.468, ovf_norm_requant 2.973 and ovf_regs 1.743 mW (RTL unchanged since), and ovf_decimator 8.145 mW on its layout with the BC hold miss. Those layouts are no longer at hand, so these units have no figure from this release's dump.
+The macro clock gates were measured on ovf_peak and ovf_dma against the same dump, with netlists of the RTL before and after the gates. ovf_peak went from 18.310 to 3.562 mW and ovf_dma from 18.323 to 2.188 mW, because their ten macros each had drawn 1.61 mW of clock power whatever their traffic. In the dump the block's 272 macros at the test size see 14.4 clock edges per cycle, 5.3% of the edges of a free clock. At the chip size the 3,835 macros would draw about 6.19 W of clock power without the gates, and about 56 mW with them, from the access rates of the dump (doc/implementation.rst, Macro clocks). The block's chip-size total is estimated there at about 764 mW: about 214 mW in cells, scaled from each unit's test-size netlist by its cell counts and doubled for wires and the clock tree, 494 mW of macro leakage and 56 mW of macro clocks. Earlier releases measured the units with a clean layout on their layouts, which gave their cells 1.4 to 2.0 times the power of the netlists here.
 
 The state memory uses 36% of its macro bits, because 14-bit words sit in fakeram7_2048x39 macros, and the flow's macro set forces this. Of the nine ASAP7 fakeram7 macros only the 2048x39 is deep. The 64-word and 256-word macros that waste fewer bits would need 103,680 or 25,920 instances instead of 3,264, each with its halo. Packing two words into one row would make every write a read-modify-write, because the macros have no write mask. A 2048x14 macro at the platform's 0.042 um^2 per bit would take 1,204 um^2 instead of 3,354 um^2, saving 7.0 of the 11.0 mm^2 of state-memory macros (64%). The fakeram Liberty files give every macro the same 128.9 uW of leakage whatever its size, so the model puts the state memory at 420.7 mW in either case. A real array, whose leakage follows its bit count, would save the same 64%.
 
@@ -188,7 +192,7 @@ Each line gives an issue and its reason. Top-level scenarios that fail on a dete
 
     The flat run (`make synth`, 2 h 7 min, technology mapping 3,101 s) fails 1,690 endpoints in nine units, worst -663.04 ps on the input path from s_axis_tvalid into ovf_ingest. ABC maps the flat top as one network with one delay budget and recovers area on every path that is not its critical one, up to that budget, and OpenSTA then times those paths later than ABC estimated. On the previous release's netlists the ovf_mf path from the reciprocal square root to the sigma multiplier arrived at 1,258 ps over 28 cells in ovf_mf's own synthesis and at 1,938 ps over 41 weaker cells in the flat chip, and every flat failing group but the clusterer's view met with the hierarchy kept (+73 to +848 ps). A copy of ovf_ingest with one single-stage 32 by 32 multiplier beside it dropped ovf_ingest's worst slack from +172 to -184 ps on paths the multiplier does not touch. The flat figure therefore follows the mapping more than the RTL. Its groups on this release's RTL are the ingest input and time paths (-663 and -224 ps), ovf_mf's factor copy select into the ten product multipliers (182 endpoints, -196 ps, for which one registered select per width is written and tested but not in this release), the APB address into the counters (-191 ps), ovf_mf's squarer (-167 ps), the spectrum limit of the RFI stage (-166 ps), the clusterer's view (185 endpoints, -158 ps), the normalizer's reciprocal square root (-119 ps), the matched filter's output FIFO into the peak finder through a chain of 23 buffers (87 endpoints, -80 ps) and six smaller groups. This is the third attempt on the chip figure and stays a miss, with -16.26 ps as its best figure.
 11. `make pnr` does not pass. Of the 13 units, ovf_peak (this release), ovf_dma and ovf_trigger (previous release), and ovf_regs, ovf_norm_requant, ovf_norm_stats and ovf_ingest (earlier, RTL unchanged) are laid out clean at WC and BC. ovf_state_mem's third attempt, with a port latency of its own (600 ps, from its clock tree's insertion delays of 668 to 847 ps at WC and 462 to 614 ps at BC) and its 16 macros placed by hand in one row with their clock and address pins towards the cells, is clean at both corners through global routing (WC setup 59.9 ps, hold 19.5 ps, TNS 0, 860 hold buffers against 5,501 before), but its detailed router grew by about 0.6 GB a minute from 10% of its first pass, with 0 violations, until it ran out of memory at 10.3 GB on one thread and 8.2 GB on two. The cause of that growth was not found. A single port latency covers both corners, so at BC an input from a neighbour on the earliest sink of this tree would be about 2.4 ps short of hold. ovf_decimator's third attempt was stopped in detailed routing to free memory for the whole-chip runs, so its best figure stays the routed layout of two releases ago with a BC hold miss of 4.77 ps. ovf_rfi (45,236 cells) and ovf_cluster (48,805) were not run, because each needs about 17 to 19 GB on one router thread and several hours with the machine to itself, which this release gave to the whole-chip syntheses and the gate-level run. Splitting them along their hierarchy would leave 45% of ovf_rfi's cells (9 of its 10 macros) and 28% of ovf_cluster's outside layout. Of the split units, ovf_mf_stats, ovf_mf_box, ovf_dd_seq and ovf_dd_lane are clean, ovf_dd_plan was stopped in the second pass of detailed routing when this release was cut, ovf_dd_jobbuf (4.7 GB at one thread) was not started for lack of time, and ovf_dd_bank_fifo, ovf_dd_issue, ovf_dd_trial_out, ovf_mf_ram, ovf_mf_snr and ovf_mf_tables were not run (6.3 to 27 GB at one thread). With the present hierarchy those two units cannot get every flop through layout on this machine: ovf_mf_tables alone is 70,459 cells at the layout size. Each module is timed against the SDC's port delays, so the paths between modules inside a unit are not timed at layout. ovf_mf_stats and ovf_dd_seq keep only 17.7 and 18.7 ps of WC setup slack. The glue of their own top modules stays outside layout. The layout figure stays a miss, with the best figure of each unit in the table above.
-12. Power from this release's dump is reported for the six blocks whose clean layouts are at hand: ovf_dma, ovf_peak and ovf_trigger, and the modules ovf_mf_stats, ovf_dd_seq and ovf_dd_lane (four instances) of the split units. The layouts of ovf_regs, ovf_norm_requant, ovf_norm_stats and ovf_ingest from the previous release are no longer kept, so their figures are the previous release's. ovf_state_mem, ovf_decimator, ovf_rfi, ovf_cluster and the other modules of ovf_dd_engine and ovf_mf have no clean layout and so no figure, and the sum leaves out the state memory's macros, which the Liberty models put at 420.7 mW of leakage alone. The fakeram models charge the same energy on every clock edge whatever the macro's enable, so macro power does not follow traffic. ovf_mf_stats takes only 39% of its flops from the dump, because its pipeline arrays start at a non-zero index, synthesis names them in chunks that the dump's names do not match, and at the reduced layout size their elements are one bit narrower. In the dump's window only four records reach the DMA, so its switching power is that of a nearly idle host ring.
+12. Power is reported for every unit from its netlist at the test size before placement, because no unit has a clean layout at hand in this release. Netlist figures have no wires and no clock tree, so they count the cells' switching and clock power low (the layouts of earlier releases gave 1.4 to 2.0 times the netlists' power for the cells of ovf_peak, ovf_dma and ovf_trigger). The chip-size figures are estimates from the test-size dump and the macro and cell counts of `make synth`, not a simulation of the chip. In the dump's window only four records reach the DMA, and none passes its record RAM, so its power is that of a nearly idle host ring. ovf_mf takes 98% of its flops from the dump, and every other unit all of them.
 13. The gate-level test's four rounds reach no dedispersion job (the model queues the first data job at round 16), so on the netlist it checks the registers, plan and table loading, the commit and ingest counting, not the engine, matched filter, peak finder, clusterer, trigger or DMA. A longer test of at least 20 rounds, with its counters compared with the model, would cost about 33 s a round in Verilator. The Icarus run checks reset only, because Icarus ran about one cycle per second on the netlist and had not finished the plan writes after 71 minutes. Verilator builds the five largest modules as libraries and sees a combinational loop across the wrappers of ovf_dd_engine and ovf_state_mem (eng_sm_rd_valid to sm_rd_stall), which it settles by iterating, because a wrapper hides that sm_rd_stall is a register.
 14. Before placement the state memory meets 1,667 ps with 46 ps to spare in its own synthesis, on the input path from eng_sm_wr_addr to sm_rd_stall, which now starts at the engine's registered head row. ovf_rfi's buffer RAM address net drives 17 macros with a 1.18 ns slew, which will likely need a request stage after placement. In ovf_dd_engine the widest nets after chip-size unit synthesis were the row FIFO's read pointer (2,421 loads behind 269 buffers, 10 deep), the issue queue's read pointer (1,327 to 1,678 loads) and the sm_rd_stall input (1,565 loads), before the registered head row; they were not measured again.
 15. The decimator's worst path (68 ps of slack) is an input-to-output path from nrq_epoch through nrq_ready to rtq_ready, and dec_time is also combinational from its inputs. A registered ready or a skid buffer would remove them.
