@@ -72,11 +72,11 @@ module ovf_sram_macro_chk (
 
   // The enable latch and the flops behind ce start random, so the checks
   // start after two edges of clk.
-  reg [1:0] warmup = 2'b00;
-  reg       edge_toggle = 1'b0;
-  reg       toggle_before = 1'b0;
-  wire      armed = warmup[1];
-  wire      gated_edge;
+  reg  [1:0] warmup = 2'b00;
+  reg        edge_toggle = 1'b0;
+  reg        toggle_before = 1'b0;
+  wire       armed = warmup[1];
+  wire       gated_edge;
 
   always @(posedge clk) begin
     warmup <= {warmup[0], 1'b1};
