@@ -208,4 +208,4 @@ Each line gives an issue and its reason. Top-level scenarios that fail on a dete
 25. The targeted faults of `dv/mutants/targeted.tsv` were not run again in this release. Their COCOTB_TEST_FILTER matches every test whose name contains it, so a filter can select more than its named test. `xfail_strict = true` in pytest.ini makes every expected-failure mark strict.
 26. The follower clusters add records: two more in the narrow-first grid and three in the shuffled one on the model, and a bright burst with a long tail can give a second record (R-4).
 27. A wide pulse found at x4 can give several records, breaking one record per event: the second width-96 pulse of test_decimation_boundary gave four on the RTL before the previous release's clustering changes, because LINK_DELAY = 8 base samples spans only two x4 trials while its points lie 3 to 5 x4 trials apart along its ridge. It was not measured again on this release's RTL, whose accuracy check now takes the record that spans the pulse's delay.
-28. The macro clock gates sit in the macro mapping of the RAM wrapper, which simulation uses only with `OVF_SRAM_MACROS`. `make test` runs that mapping in the macro cases of test_sram_sp alone, where the macro clock checker is bound. The unit tests of ovf_peak, ovf_norm, ovf_rfi, ovf_state_mem, ovf_dd_engine, ovf_mf, ovf_dma and ovf_ram_fifo passed in that mapping with the checker bound (with `-DOVF_SRAM_MACROS=1`, the macro models and the checker file added through `OVF_EXTRA_BUILD_ARGS` as absolute paths, the checker left out where the bench already lists it), but that run is not part of CI. Clock tree synthesis and the gate-level test have not run on the gated macro clocks.
+28. The macro clock gates sit in the macro mapping of the RAM wrapper, which simulation uses only with `OVF_SRAM_MACROS`. `make test` runs that mapping in the macro cases of test_sram_sp alone, where the macro clock checker is bound. The unit tests of ovf_peak, ovf_norm, ovf_rfi, ovf_state_mem, ovf_dd_engine, ovf_mf, ovf_dma and ovf_ram_fifo passed in that mapping with the checker bound (with `-DOVF_SRAM_MACROS=1`, the macro models and the checker file added through `OVF_EXTRA_BUILD_ARGS` as absolute paths, the checker left out where the bench already lists it), and so did the top-level test_beam_sleep_and_wake, while test_pulses_full_rate failed as in issue 2, with a log equal line for line to that of the flop mapping (same triggers, records and cycles). Those runs are not part of CI. Clock tree synthesis and the gate-level test have not run on the gated macro clocks.
