@@ -35,7 +35,10 @@ ovf_rfi_front          rtl/rfi/ovf_rfi_front.v               masks, channel clip
 ovf_rfi_spec           rtl/rfi/ovf_rfi_spec.v                zero-DM spectrum statistics and clip
 ovf_rfi_sk             rtl/rfi/ovf_rfi_sk.v                  spectral-kurtosis sums and channel flags
 ovf_norm_requant       rtl/norm/ovf_norm_requant.v           zero-DM subtraction, 4-bit requantization
-ovf_decimator          rtl/decim/ovf_decimator.v             resolution sums, jobs, time table
+ovf_decimator          rtl/decim/ovf_decimator.v             input skid buffers and decimator wiring
+ovf_decim_round        rtl/decim/ovf_decim_round.v           round state, slot and tag credits
+ovf_decim_sums         rtl/decim/ovf_decim_sums.v            running sums, requantization, job words
+ovf_decim_jobs         rtl/decim/ovf_decim_jobs.v            job issue, time table
 ovf_dd_engine          rtl/engine/ovf_dd_engine.v            plan-driven FDMT
 ovf_dd_seq             rtl/engine/ovf_dd_seq.v               job sequencer and plan fetch
 ovf_dd_stream_state    rtl/engine/ovf_dd_stream_state.v      step, warm-up and gap count per stream
@@ -105,7 +108,7 @@ rfi_masked     1           the sample is masked (rfi bus)
 nrq_q          4           requantized sample, signed (nrq bus)
 =============  ==========  =================================================================
 
-Within a round the spectra of the enabled beams come in beam order, each with its channels in order, then the round marker. gap and blank are constant across a spectrum. The round marker is accepted only while the round time queue can take the round's time, which the ingest pushes on ``ing_rt_valid``/``ing_rt_ready``/``ing_rt_time`` when the round marker is accepted. The queue (an ``ovf_fifo`` of ROUND_QUEUE_DEPTH entries in ``ovf_top``) presents it to the decimator as ``rtq_valid``/``rtq_ready``/``rtq_time``, and the decimator pops it when it accepts the round marker.
+Within a round the spectra of the enabled beams come in beam order, each with its channels in order, then the round marker. gap and blank are constant across a spectrum. The round marker is accepted only while the round time queue can take the round's time, which the ingest pushes on ``ing_rt_valid``/``ing_rt_ready``/``ing_rt_time`` when the round marker is accepted. The queue (an ``ovf_fifo`` of ROUND_QUEUE_DEPTH entries in ``ovf_top``) presents it to the decimator as ``rtq_valid``/``rtq_ready``/``rtq_time``. The decimator takes beats and round times into two-entry skid buffers of its own, and consumes a round time together with the round marker that it belongs to.
 
 Job interface
 -------------
@@ -136,7 +139,7 @@ dec_job_cfg        1           the job stands for a configuration marker
 eng_slot_free      1           one slot released, in queue order
 =================  ==========  ===================================================================
 
-Tags are allocated in job order, one per job including empty jobs, and retired in the same order by ``clu_tag_retire`` when the clusterer has processed the job's end marker. The decimator holds the 64-bit time of each live tag in a table and returns it combinationally on ``dec_time`` for the tag on ``clu_time_tag``.
+Tags are allocated in job order, one per job including empty jobs, and retired in the same order by ``clu_tag_retire`` when the clusterer has processed the job's end marker. The decimator holds the 64-bit time of each live tag in a table and returns it on ``dec_time`` through a flop, so ``dec_time`` gives the time of the tag that ``clu_time_tag`` held in the previous cycle.
 
 The decimator-to-engine interface is an observation point: the testbench checks at ``dec_jb_*`` and ``dec_job_*`` that every spectrum enters dedispersion once per enabled resolution.
 
@@ -246,6 +249,23 @@ clu_tag_retire     1           the oldest live tag is retired
 clu_time_tag       TAG_W       tag whose time is wanted
 dec_time           TIME_W      time of that tag (from the decimator)
 =================  ==========  =============================================================
+
+Decimator
+=========
+
+The decimator accepts one beat per cycle. Beats and round times first enter two-entry skid buffers (``ovf_fifo``), whose readies depend only on their own fill level, so the epoch compare, the credit checks and the round-time test act on the buffered beat and never reach ``nrq_ready`` or ``rtq_ready``. This adds one cycle of latency and changes nothing else at the ports. The stages behind the buffers are given below.
+
+=========  ==========================================================================================
+Stage      Work
+=========  ==========================================================================================
+d0         beat taken from the skid buffer, credits checked, slots of a new round allocated, sum RAM read
+d1         running sum of every coarse resolution (previous sum, or zero for the first spectrum of a period)
+d2         sums written back, requantization of every resolution
+d3         samples staged into 16-channel job-buffer words, one register set per resolution
+d4         one finished word per cycle to the job buffer, lowest resolution first
+=========  ==========================================================================================
+
+The running sums of one beam and channel share one RAM word, split into two banks by channel parity. A write-back that meets a read on its bank waits one cycle in that bank's hold register. A round marker records the round's jobs, and they are queued only after the marker has passed stage d3 and every staged word has reached the job buffer, so a job never overtakes its samples.
 
 Dedispersion engine
 ===================
@@ -398,7 +418,7 @@ ovf_ingest_skid    sk_ready_q   ``s_axis_tready`` (the ready register itself)
 ovf_norm_stats     nst_live_q   ``ing_ready``
 ovf_rfi            rfi_live_q   ``nst_ready``
 ovf_norm_requant   nrq_live_q   ``rfi_ready``
-ovf_decimator      dec_live_q   ``nrq_ready``, and through it ``rtq_ready``
+ovf_decimator      dec_live_q   ``nrq_ready``, ``rtq_ready``
 ovf_dd_engine      eng_live_q   ``dec_job_ready``, job buffer writes
 ovf_dma            dma_live_q   ``m_axi_bready``
 =================  ===========  ==============================================

@@ -19,6 +19,12 @@ module ovf_decimator_chk #(
     nrq_payload,
     rtq_valid,
     rtq_ready,
+    in_valid,
+    in_ready,
+    in_mark,
+    in_cfg,
+    rt_valid,
+    rt_ready,
     dec_job_valid,
     dec_job_ready,
     dec_job_payload,
@@ -46,6 +52,12 @@ module ovf_decimator_chk #(
   input [IN_W-1:0] nrq_payload;
   input rtq_valid;
   input rtq_ready;
+  input in_valid;
+  input in_ready;
+  input in_mark;
+  input in_cfg;
+  input rt_valid;
+  input rt_ready;
   input dec_job_valid;
   input dec_job_ready;
   input [JOB_W-1:0] dec_job_payload;
@@ -63,7 +75,7 @@ module ovf_decimator_chk #(
   input job_push;
   input job_in_ready;
 
-  wire nrq_take = nrq_valid & nrq_ready;
+  wire in_take = in_valid & in_ready;
 
   // ==========================================================================
   // Reset and handshakes
@@ -97,14 +109,20 @@ module ovf_decimator_chk #(
       dec_job_payload
   ));
 
-  // the round time is popped exactly with a round marker
-  a_rtq_with_round_marker :
+  // Behind the skid buffers, the round time is taken exactly with a round
+  // marker.
+  a_time_with_round_marker :
   assert property (@(posedge clk) disable iff (!armed)
-      rtq_ready |-> rtq_valid && nrq_take && nrq_mark && !nrq_cfg);
+      rt_ready |-> rt_valid && in_take && in_mark && !in_cfg);
 
-  a_round_marker_pops_rtq :
+  a_round_marker_takes_time :
   assert property (@(posedge clk) disable iff (!armed)
-      nrq_take && nrq_mark && !nrq_cfg |-> rtq_ready);
+      in_take && in_mark && !in_cfg |-> rt_ready);
+
+  // no ready in the first cycle after reset
+  a_no_ready_after_reset :
+  assert property (@(posedge clk) disable iff (!armed)
+      $rose(rst_n) |-> !nrq_ready && !rtq_ready);
 
   // ==========================================================================
   // Credits
@@ -143,10 +161,10 @@ bind ovf_decimator ovf_decimator_chk #(
     .N_RES     (N_RES),
     .JOB_SLOTS (JOB_SLOTS),
     .JOB_TAGS  (JOB_TAGS),
-    .SLOT_CNT_W(SLOT_CNT_W),
-    .TAG_CNT_W (TAG_CNT_W),
-    .IN_W      (5 + BEAM_W + CHAN_W + EPOCH_W + Q_W),
-    .JOB_W     (JOB_W)
+    .SLOT_CNT_W($clog2(JOB_SLOTS + 1)),
+    .TAG_CNT_W ($clog2(JOB_TAGS + 1)),
+    .IN_W      (4 + BEAM_W + CHAN_W + EPOCH_W + Q_W),
+    .JOB_W     (SLOT_W + RES_W + RND_W + TAG_W + EPOCH_W + 3 * N_BEAM + 1)
 ) u_decimator_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -157,6 +175,12 @@ bind ovf_decimator ovf_decimator_chk #(
     .nrq_payload({nrq_mark, nrq_cfg, nrq_gap, nrq_blank, nrq_beam, nrq_chan, nrq_epoch, nrq_q}),
     .rtq_valid(rtq_valid),
     .rtq_ready(rtq_ready),
+    .in_valid(in_valid),
+    .in_ready(in_ready),
+    .in_mark(in_mark),
+    .in_cfg(in_cfg),
+    .rt_valid(rt_valid),
+    .rt_ready(rt_ready),
     .dec_job_valid(dec_job_valid),
     .dec_job_ready(dec_job_ready),
     .dec_job_payload({
@@ -172,15 +196,15 @@ bind ovf_decimator ovf_decimator_chk #(
     }),
     .eng_slot_free(eng_slot_free),
     .clu_tag_retire(clu_tag_retire),
-    .free_slots(free_slots),
-    .free_tags(free_tags),
-    .stage_done({N_RES{valid_d3 & word_end_d3}} & wmask_d3),
-    .hold_valid(hold_valid),
-    .hold_pick(hold_pick),
+    .free_slots(u_round.free_slots),
+    .free_tags(u_round.free_tags),
+    .stage_done({N_RES{u_sums.valid_d3 & u_sums.word_end_d3}} & u_sums.wmask_d3),
+    .hold_valid(u_sums.hold_valid),
+    .hold_pick(u_sums.hold_pick),
     .rec_busy(rec_busy),
-    .ram_rd(ram_rd),
-    .ram_wr(ram_wr),
-    .hold_wr_valid(hold_wr_valid),
-    .job_push(issue_go),
-    .job_in_ready(job_in_ready)
+    .ram_rd(u_sums.ram_rd),
+    .ram_wr(u_sums.ram_wr),
+    .hold_wr_valid(u_sums.hold_wr_valid),
+    .job_push(u_jobs.issue_go),
+    .job_in_ready(u_jobs.job_in_ready)
 );

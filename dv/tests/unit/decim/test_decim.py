@@ -122,6 +122,7 @@ async def run(dut, beats, times, n_jobs, rng, engine, valid_rate=0.9, phases=Non
     next_slot = None
     live_tags = deque()
     time_seen = {}
+    shown_tag = None
     max_cycles = max_cycles or 6 * len(beats) + 4000
     while len(jobs) < n_jobs or engine.tag_queue or live_tags:
         await FallingEdge(dut.clk)
@@ -150,10 +151,15 @@ async def run(dut, beats, times, n_jobs, rng, engine, valid_rate=0.9, phases=Non
         dut.dec_job_ready.value = int(job_ready)
         free = bool(engine.slot_queue) and not engine.hold_slots and engine.slot_queue[0] <= cycles
         dut.eng_slot_free.value = int(free)
-        retire = bool(engine.tag_queue) and not engine.hold_tags and engine.tag_queue[0][0] <= cycles
+        # dec_time follows clu_time_tag by one cycle, so the oldest tag is
+        # presented a cycle ahead and retired only once its time is out.
+        head_tag = engine.tag_queue[0][1] if engine.tag_queue else None
+        retire = (head_tag is not None and head_tag == shown_tag and not engine.hold_tags
+                  and engine.tag_queue[0][0] <= cycles)
         dut.clu_tag_retire.value = int(retire)
-        if retire:
-            dut.clu_time_tag.value = engine.tag_queue[0][1]
+        if head_tag is not None:
+            dut.clu_time_tag.value = head_tag
+        shown_tag = head_tag
 
         await ReadOnly()
         if presented and int(dut.nrq_ready.value):
