@@ -255,15 +255,15 @@ Decimator
 
 The decimator accepts one beat per cycle. Beats and round times first enter two-entry skid buffers (``ovf_fifo``), whose readies depend only on their own fill level, so the epoch compare, the credit checks and the round-time test act on the buffered beat and never reach ``nrq_ready`` or ``rtq_ready``. This adds one cycle of latency and changes nothing else at the ports. The stages behind the buffers are given below.
 
-=========  ==========================================================================================
+=========  ============================================================================================================
 Stage      Work
-=========  ==========================================================================================
+=========  ============================================================================================================
 d0         beat taken from the skid buffer, credits checked, slots of a new round allocated, sum RAM read
 d1         running sum of every coarse resolution (previous sum, or zero for the first spectrum of a period)
 d2         sums written back, requantization of every resolution
 d3         samples staged into 16-channel job-buffer words, one register set per resolution
 d4         one finished word per cycle to the job buffer, lowest resolution first
-=========  ==========================================================================================
+=========  ============================================================================================================
 
 The running sums of one beam and channel share one RAM word, split into two banks by channel parity. A write-back that meets a read on its bank waits one cycle in that bank's hold register. A round marker records the round's jobs, and they are queued only after the marker has passed stage d3 and every staged word has reached the job buffer, so a job never overtakes its samples.
 
