@@ -60,9 +60,11 @@ ovf_mf_snr             rtl/detect/ovf_mf_snr.v               width products, bes
 ovf_mf_mult            rtl/detect/ovf_mf_mult.v              pipelined multiplier
 ovf_peak               rtl/detect/ovf_peak.v                 local maxima over DM and their runs
 ovf_cluster            rtl/detect/ovf_cluster.v              friends-of-friends clustering, trigger hold
+ovf_cluster_view       rtl/detect/ovf_cluster_view.v         selected beam's slots, registered selects
 ovf_cluster_merge      rtl/detect/ovf_cluster_merge.v        linking test, merge, estimate point
 ovf_cluster_order      rtl/detect/ovf_cluster_order.v        creation order of the open clusters
 ovf_cluster_slots      rtl/detect/ovf_cluster_slots.v        one beam's slots behind a clock gate
+ovf_cluster_scan       rtl/detect/ovf_cluster_scan.v         hold and close marks of the scan
 ovf_cluster_emit       rtl/detect/ovf_cluster_emit.v         trigger and record packing
 ovf_oldest             rtl/detect/ovf_oldest.v               first set entry under a pairwise order
 ovf_trigger            rtl/output/ovf_trigger.v              trigger port
@@ -360,7 +362,7 @@ WRITE    slot write, valid bits, creation order, record of an early close
 
 The slots of each beam sit in their own ``ovf_cluster_slots`` behind a clock gate, which runs while the beam is enabled in the active or pending configuration or holds an open cluster. Inside it every slot has a second gate, opened for one cycle by the slot's write strobe, so the entry flops take the write as a gated clock and carry no enable. Valid bits and the creation order sit outside the gates. The creation order is one bit per pair of the N_BEAM x CLUSTER_SLOTS slots, set when the lower-numbered slot was opened first, so the other half of the relation is its complement. Instances of ``ovf_oldest`` find the kept slot or the victim, the winning peak and the best estimate within a beam, each under its own order, and the next pick of the scan across every beam.
 
-Every select and strobe that reaches the slots of all beams starts at a flop. The beam view, the emission select (one bit per slot of every beam), the trigger and record strobes, the point FIFO's pop slot and the per-slot write, trigger-set and creation-order strobes are decoded a cycle early from the next state and the inputs that decide it, and registered. Each register holds exactly the value that the decode of the current state would give, so the cycle behaviour at the ports is that of the decoded state. MERGE always follows SELECT and WRITE always follows MERGE, so the trigger of an early-close victim is decided in SELECT and the slot write in MERGE. The beam view has its own registered select for every slot of every beam, which also carries the slot's valid bit, so an invalid slot reads as zero in the view. No stage uses the fields of an invalid slot.
+Every select and strobe that reaches the slots of all beams starts at a flop. The beam view, the emission select (one bit per slot of every beam), the trigger and record strobes, the point FIFO's pop slot and the per-slot write, trigger-set and creation-order strobes are decoded a cycle early from the next state and the inputs that decide it, and registered. Each register holds exactly the value that the decode of the current state would give, so the cycle behaviour at the ports is that of the decoded state. MERGE always follows SELECT and WRITE always follows MERGE, so the trigger of an early-close victim is decided in SELECT and the slot write in MERGE. The beam view (``ovf_cluster_view``) has its own registered select for every slot of every beam, which also carries the slot's valid bit, so an invalid slot reads as zero in the view. No stage uses the fields of an invalid slot. The select is held in eight equal copies, each driving the AND-OR of one eighth of the slot entry's bits, so that no select flop fans out over a whole entry on its way into the merge. The copies carry the keep attribute, because synthesis would otherwise merge them into one.
 
 COMPARE holds no adder chain. When the item register is loaded, it also takes the point's delay D, the window R - LINK_T on the last round, the window D - LINK_DELAY to D + LINK_DELAY on the delay span, the point's reach w x 2^r - 1 and its extent reach + D. The reach and the extent are both (x << r) OR (2^r - 1), so only the extent needs a small adder. The round window holds when the last round less R - LINK_T is not negative. Each slot holds its peak's round P and key P - D_P, written with the peak. The box starts after P when P + reach - R is negative, and after P + max(0, D - D_P) when that holds and P - D_P + extent - R is negative as well, so each slot takes two three-input sums in parallel with the linking test. The linked slots then split into those that have not triggered and those that have, an ``ovf_oldest`` under the creation order picks the earliest triggered one, and a follower among the untriggered ones drops the triggered ones. The follower bit of a slot is written with the entry, set when the point was late for any triggered slot or a joined slot was a follower.
 
@@ -368,7 +370,7 @@ Each slot holds an estimate point (S/N, resolution, own trial, width, round, tim
 
 The ridge ends follow the estimate. COMPARE tests every slot's estimate against the point for the same resolution and a round no more than 2^r back, with the point's S/N floor for an estimate beside the point and the estimate's own floor for the point beside it. SELECT reduces the ends of the joined estimates beside the point over pairs of slots, and forms for every slot its ends widened by the point's when the point lies beside it. MERGE takes the point's run widened by the first set when the point is the estimate, and otherwise the second set's entry of the estimate's slot. The reported trial is formed from the merged ends with one adder in WRITE, or taken as the estimate's own trial when the ridge reaches an end of the trial range, and ``ovf_cluster_emit`` reads it from its own field. ``ovf_cluster_emit`` selects the emitted slot with the registered one-hot select and packs the trigger and the record.
 
-The scan spends one cycle per beam marking the held peaks and the expired clusters. It then takes the marked clusters one at a time in creation order, held peaks first, with a pick cycle and an emit cycle each and one more cycle for a record after a trigger at close. The next item waits for the scan, so the longest scan is N_BEAM + 5 x N_BEAM x CLUSTER_SLOTS + 2 cycles.
+The scan (``ovf_cluster_scan``) spends one cycle per beam marking the held peaks and the expired clusters. It then takes the marked clusters one at a time in creation order, held peaks first, with a pick cycle and an emit cycle each and one more cycle for a record after a trigger at close. The next item waits for the scan, so the longest scan is N_BEAM + 5 x N_BEAM x CLUSTER_SLOTS + 2 cycles.
 
 DMA
 ===

@@ -7,6 +7,7 @@
 lint_off -rule UNUSEDPARAM -file "*ovf_params.vh" -match "*"
 lint_off -rule UNUSEDPARAM -file "*ovf_regs.vh" -match "*"
 lint_off -rule UNUSEDPARAM -file "*ovf_norm_sizes.vh" -match "*"
+lint_off -rule UNUSEDPARAM -file "*ovf_cluster_entry.vh" -match "*"
 
 // The enable latch of the clock gate is the one intended latch.
 lint_off -rule LATCH -file "*ovf_clock_gate.v" -match "*enable_latch*"

@@ -59,6 +59,7 @@ module ovf_cluster_chk #(
 );
 
   `include "ovf_params.vh"
+  `include "ovf_cluster_entry.vh"
 
   localparam integer SLOTS = CLUSTER_SLOTS;
   localparam integer SLOT_IDX_W = $clog2(SLOTS);
@@ -120,7 +121,7 @@ module ovf_cluster_chk #(
   input logic mg_any_hit;
   input logic clu_pop_slot;
   input logic [N_BEAM-1:0] clu_sel_onehot;
-  input logic [NS-1:0] clu_view;
+  input logic [8*NS-1:0] clu_view;
   input logic [NS-1:0] em_select;
   input logic em_trg_fire;
   input logic em_rec_fire;
@@ -252,8 +253,10 @@ module ovf_cluster_chk #(
       clu_state != ST_IDLE |-> clu_sel_beam == ref_sel_beam);
   assert property (@(posedge clk) disable iff (!armed)
       clu_sel_onehot == (N_BEAM'(1) << clu_sel_beam));
-  assert property (@(posedge clk) disable iff (!armed)
-      clu_view == (clu_valid & (NS'({SLOTS{1'b1}}) << (clu_sel_beam * SLOTS))));
+  for (genvar copy = 0; copy < 8; copy++) begin : g_view
+    assert property (@(posedge clk) disable iff (!armed)
+        clu_view[copy*NS+:NS] == (clu_valid & (NS'({SLOTS{1'b1}}) << (clu_sel_beam * SLOTS))));
+  end
   assert property (@(posedge clk) disable iff (!armed) clu_pop_slot == ref_pop_slot);
   assert property (@(posedge clk) disable iff (!armed) em_trg_fire == ref_trg_fire);
   assert property (@(posedge clk) disable iff (!armed) em_rec_fire == ref_rec_fire);
@@ -348,9 +351,9 @@ bind ovf_cluster ovf_cluster_chk #(
     .cfg_beam_en    (cfg_beam_en),
     .it_beam        (it_beam),
     .clu_scan_beam  (clu_scan_beam),
-    .sc_pick        (sc_pick),
-    .sc_pick_hold   (sc_pick_hold),
-    .sc_needs       (sc_needs),
+    .sc_pick        (u_scan.sc_pick_reg),
+    .sc_pick_hold   (u_scan.sc_pick_hold_reg),
+    .sc_needs       (u_scan.sc_needs),
     .clu_trig_act   (clu_trig_act),
     .v_slots        (v_slots),
     .v_trig         (v_trig),
@@ -362,7 +365,7 @@ bind ovf_cluster ovf_cluster_chk #(
     .mg_any_hit     (mg_any_hit),
     .clu_pop_slot   (clu_pop_slot),
     .clu_sel_onehot (clu_sel_onehot),
-    .clu_view       (clu_view),
+    .clu_view       (u_view.vw_select),
     .em_select      (em_select),
     .em_trg_fire    (em_trg_fire),
     .em_rec_fire    (em_rec_fire),

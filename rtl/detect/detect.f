@@ -11,6 +11,8 @@ rtl/detect/ovf_peak.v
 rtl/detect/ovf_oldest.v
 rtl/detect/ovf_cluster_slots.v
 rtl/detect/ovf_cluster_order.v
+rtl/detect/ovf_cluster_view.v
+rtl/detect/ovf_cluster_scan.v
 rtl/detect/ovf_cluster_merge.v
 rtl/detect/ovf_cluster_emit.v
 rtl/detect/ovf_cluster.v

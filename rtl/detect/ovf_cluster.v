@@ -46,6 +46,7 @@ module ovf_cluster #(
 );
 
   `include "ovf_params.vh"
+  `include "ovf_cluster_entry.vh"
   `include "ovf_regs.vh"
   `include "ovf_box_width.vh"
 
@@ -73,7 +74,6 @@ module ovf_cluster #(
   localparam [3:0] ST_SCAN_RECORD = 4'd8;
   localparam [3:0] ST_RETIRE = 4'd9;
 
-  localparam [RND_W-1:0] RES_LAG = (1 << (N_RES - 1)) - 1;
   localparam [SCAN_BEAM_W-1:0] LAST_BEAM = N_BEAM[SCAN_BEAM_W-1:0] - 1'b1;
 
   input clk;
@@ -307,15 +307,14 @@ module ovf_cluster #(
   wire [    NS*CE_W-1:0] clu_slots_flat;
   wire [         NS-1:0] clu_trig_all;
   reg  [SCAN_BEAM_W-1:0] clu_scan_beam;
-  reg  [     FLAT_W-1:0] sc_pick;
   wire [      NS*NS-1:0] clu_older;
   reg  [     BEAM_W-1:0] clu_sel_beam;
   reg  [     N_BEAM-1:0] clu_sel_onehot;
-  reg  [         NS-1:0] clu_view;
-  reg  [ SLOTS*CE_W-1:0] v_slots;
-  reg  [      SLOTS-1:0] v_valid;
-  reg  [      SLOTS-1:0] v_trig;
+  wire [ SLOTS*CE_W-1:0] v_slots;
+  wire [      SLOTS-1:0] v_valid;
+  wire [      SLOTS-1:0] v_trig;
   wire [SLOTS*SLOTS-1:0] v_older;
+  wire [     BEAM_W-1:0] nx_sel_beam;
 
   // write-back controls, decided below
   wire                   wb_write;
@@ -366,41 +365,22 @@ module ovf_cluster #(
     end
   endgenerate
 
-  // Selected beam's view. Each slot has its own registered select, which
-  // also carries the slot's valid bit, to split the select fan-out by slot.
-  // An invalid slot therefore reads as zero, and no consumer of the view
-  // uses the fields of an invalid slot.
-  integer view_beam;
-  integer view_slot;
-
-  always @(*) begin
-    v_slots = {(SLOTS * CE_W) {1'b0}};
-    v_valid = {SLOTS{1'b0}};
-    v_trig  = {SLOTS{1'b0}};
-    for (view_beam = 0; view_beam < N_BEAM; view_beam = view_beam + 1) begin
-      for (view_slot = 0; view_slot < SLOTS; view_slot = view_slot + 1) begin
-        v_slots[view_slot*CE_W+:CE_W] = v_slots[view_slot*CE_W+:CE_W] |
-            ({CE_W{clu_view[view_beam*SLOTS+view_slot]}} &
-            clu_beam_slots[view_beam][view_slot*CE_W+:CE_W]);
-      end
-      v_valid = v_valid | clu_view[view_beam*SLOTS+:SLOTS];
-      v_trig  = v_trig | (clu_view[view_beam*SLOTS+:SLOTS] & clu_trig_all[view_beam*SLOTS+:SLOTS]);
-    end
-  end
-
-  // per-slot fields of the view
-  wire [RND_W-1:0] v_last[0:SLOTS-1];
-  wire [ SN_W-1:0] v_snr [0:SLOTS-1];
-  wire [RND_W-1:0] v_prnd[0:SLOTS-1];
-
-  genvar slot;
-  generate
-    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_view
-      assign v_last[slot] = v_slots[slot*CE_W+CE_LAST+:RND_W];
-      assign v_snr[slot]  = v_slots[slot*CE_W+CE_SNR+:SN_W];
-      assign v_prnd[slot] = v_slots[slot*CE_W+CE_PRND+:RND_W];
-    end
-  endgenerate
+  ovf_cluster_view #(
+      .N_BEAM      (N_BEAM),
+      .N_CHAN      (N_CHAN),
+      .N_DM        (N_DM),
+      .STREAM_WORDS(STREAM_WORDS)
+  ) u_view (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .vw_sel_beam (nx_sel_beam),
+      .vw_valid    (clu_valid_next),
+      .vw_slots    (clu_slots_flat),
+      .vw_triggered(clu_trig_all),
+      .v_slots     (v_slots),
+      .v_valid     (v_valid),
+      .v_trig      (v_trig)
+  );
 
   // ==========================================================================
   // Creation order of every open cluster
@@ -479,57 +459,45 @@ module ovf_cluster #(
   // every marked cluster of every beam is taken in creation order, held
   // peaks first: a pick cycle, a trigger or record cycle, and a record
   // cycle after a trigger at close. The next item waits for the scan, so
-  // every point sees the table that the scan left. Whether a closing
-  // cluster still needs its trigger is marked with the rest, and cleared
-  // when its held peak triggers, to keep the slot view off the emit path.
-  reg  [    NS-1:0] sc_hold;
-  reg  [    NS-1:0] sc_close;
-  reg  [    NS-1:0] sc_needs;
-  reg               sc_pick_hold;
-  wire [ SLOTS-1:0] sc_needs_now;
-  wire [ SLOTS-1:0] sc_hold_now;
-  wire [ SLOTS-1:0] sc_close_now;
-  wire [    NS-1:0] sc_order_mask;
-  // only the index of the winner is used
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [    NS-1:0] sc_oldest;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [FLAT_W-1:0] sc_oldest_index;
-  wire [ SLOTS-1:0] sc_pick_onehot;
+  // every point sees the table that the scan left.
+  wire              sc_any_hold;
+  wire              sc_any_close;
+  wire              sc_pick_hold;
   wire              sc_pick_needs_trig;
+  wire [ SLOTS-1:0] sc_pick_onehot;
+  wire [FLAT_W-1:0] nx_pick;
+  wire              nx_pick_needs;
   wire              sc_last_beam;
-  wire [       8:0] sc_close_after;
 
-  assign sc_close_after = {1'b0, clu_link_t_act} + RES_LAG[8:0];
-
-  generate
-    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_scan
-      wire [RND_W-1:0] sc_since_peak;
-      wire [RND_W-1:0] sc_since_last;
-
-      assign sc_since_peak = clu_newest - v_prnd[slot];
-      assign sc_since_last = clu_newest - v_last[slot];
-      assign sc_needs_now[slot] = v_valid[slot] & ~v_trig[slot] & (v_snr[slot] >= clu_trig_act);
-      assign sc_hold_now[slot] = sc_needs_now[slot] &
-          (sc_since_peak >= {{(RND_W - 8) {1'b0}}, clu_hold_act});
-      assign sc_close_now[slot] = v_valid[slot] &
-          (sc_since_last > {{(RND_W - 9) {1'b0}}, sc_close_after});
-      assign sc_pick_onehot[slot] = (sc_pick[SLOT_IDX_W-1:0] == slot);
-    end
-  endgenerate
-
-  assign sc_order_mask = (|sc_hold) ? sc_hold : sc_close;
-
-  ovf_oldest #(
-      .N(NS)
-  ) u_scan_pick (
-      .ol_mask  (sc_order_mask),
-      .ol_older (clu_older),
-      .ol_oldest(sc_oldest),
-      .ol_index (sc_oldest_index)
+  ovf_cluster_scan #(
+      .N_BEAM      (N_BEAM),
+      .N_CHAN      (N_CHAN),
+      .N_DM        (N_DM),
+      .STREAM_WORDS(STREAM_WORDS)
+  ) u_scan (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sc_mark       (clu_state == ST_SCAN_MASK),
+      .sc_take       (clu_state == ST_SCAN_PICK),
+      .sc_emit       (clu_state == ST_SCAN_EMIT),
+      .sc_beam       (clu_scan_beam[BEAM_W-1:0]),
+      .sc_newest     (clu_newest),
+      .sc_trig_thresh(clu_trig_act),
+      .sc_hold_len   (clu_hold_act),
+      .sc_link_t     (clu_link_t_act),
+      .v_slots       (v_slots),
+      .v_valid       (v_valid),
+      .v_trig        (v_trig),
+      .sc_older      (clu_older),
+      .sc_any_hold   (sc_any_hold),
+      .sc_any_close  (sc_any_close),
+      .sc_pick_hold  (sc_pick_hold),
+      .sc_pick_needs (sc_pick_needs_trig),
+      .sc_pick_onehot(sc_pick_onehot),
+      .sc_next_pick  (nx_pick),
+      .sc_next_needs (nx_pick_needs)
   );
 
-  assign sc_pick_needs_trig = sc_needs[sc_pick];
   assign sc_last_beam = (clu_scan_beam == LAST_BEAM);
 
   // ==========================================================================
@@ -566,7 +534,7 @@ module ovf_cluster #(
       ST_SELECT:      clu_state_next = ST_MERGE;
       ST_MERGE:       clu_state_next = ST_WRITE;
       ST_SCAN_MASK:   clu_state_next = sc_last_beam ? ST_SCAN_PICK : ST_SCAN_MASK;
-      ST_SCAN_PICK:   clu_state_next = ((|sc_hold) || (|sc_close)) ? ST_SCAN_EMIT : ST_RETIRE;
+      ST_SCAN_PICK:   clu_state_next = (sc_any_hold | sc_any_close) ? ST_SCAN_EMIT : ST_RETIRE;
       ST_SCAN_EMIT: begin
         if (!sc_pick_hold && sc_pick_needs_trig) begin
           clu_state_next = ST_SCAN_RECORD;
@@ -583,38 +551,13 @@ module ovf_cluster #(
     if (!rst_n) begin
       clu_state     <= ST_IDLE;
       clu_scan_beam <= {SCAN_BEAM_W{1'b0}};
-      sc_hold       <= {NS{1'b0}};
-      sc_close      <= {NS{1'b0}};
-      sc_needs      <= {NS{1'b0}};
-      sc_pick       <= {FLAT_W{1'b0}};
-      sc_pick_hold  <= 1'b0;
     end else begin
       clu_state <= clu_state_next;
-      case (clu_state)
-        ST_SCAN_MASK: begin
-          sc_hold[clu_scan_beam[BEAM_W-1:0]*SLOTS+:SLOTS] <= sc_hold_now;
-          sc_close[clu_scan_beam[BEAM_W-1:0]*SLOTS+:SLOTS] <= sc_close_now;
-          sc_needs[clu_scan_beam[BEAM_W-1:0]*SLOTS+:SLOTS] <= sc_needs_now;
-          clu_scan_beam <= clu_scan_beam + 1'b1;
-        end
-        ST_SCAN_PICK: begin
-          sc_pick_hold <= |sc_hold;
-          sc_pick      <= sc_oldest_index;
-        end
-        ST_SCAN_EMIT: begin
-          if (sc_pick_hold) begin
-            sc_hold[sc_pick]  <= 1'b0;
-            sc_needs[sc_pick] <= 1'b0;
-          end else begin
-            sc_close[sc_pick] <= 1'b0;
-          end
-        end
-        default: begin
-          if (clu_pop) begin
-            clu_scan_beam <= {SCAN_BEAM_W{1'b0}};
-          end
-        end
-      endcase
+      if (clu_state == ST_SCAN_MASK) begin
+        clu_scan_beam <= clu_scan_beam + 1'b1;
+      end else if (clu_pop) begin
+        clu_scan_beam <= {SCAN_BEAM_W{1'b0}};
+      end
     end
   end
 
@@ -628,9 +571,6 @@ module ovf_cluster #(
   // WRITE always follow SELECT and MERGE, so their strobes are decoded from
   // the current state.
   wire    [    BEAM_W-1:0] nx_scan_beam;
-  wire    [    FLAT_W-1:0] nx_pick;
-  wire                     nx_pick_needs;
-  wire    [    BEAM_W-1:0] nx_sel_beam;
   wire    [SLOT_IDX_W-1:0] nx_em_index;
   wire    [    FLAT_W-1:0] nx_em_flat;
   wire    [    FLAT_W-1:0] nx_write_flat;
@@ -643,8 +583,6 @@ module ovf_cluster #(
 
   assign nx_scan_beam = (clu_state == ST_SCAN_MASK) ? clu_scan_beam[BEAM_W-1:0] + 1'b1 :
       (clu_pop ? {BEAM_W{1'b0}} : clu_scan_beam[BEAM_W-1:0]);
-  assign nx_pick = (clu_state == ST_SCAN_PICK) ? sc_oldest_index : sc_pick;
-  assign nx_pick_needs = sc_needs[sc_oldest_index];
 
   assign nx_sel_beam = (clu_state_next == ST_SCAN_MASK) ? nx_scan_beam :
       (((clu_state_next == ST_SCAN_EMIT) | (clu_state_next == ST_SCAN_RECORD)) ?
@@ -659,8 +597,8 @@ module ovf_cluster #(
 
   assign nx_scan_emit = (clu_state_next == ST_SCAN_EMIT);
   assign nx_trg_fire = ((clu_state == ST_SELECT) & mg_early_trig_now) |
-      (nx_scan_emit & ((|sc_hold) | nx_pick_needs));
-  assign nx_rec_fire = (nx_write & mg_early) | (nx_scan_emit & ~(|sc_hold) & ~nx_pick_needs) |
+      (nx_scan_emit & (sc_any_hold | nx_pick_needs));
+  assign nx_rec_fire = (nx_write & mg_early) | (nx_scan_emit & ~sc_any_hold & ~nx_pick_needs) |
       (clu_state_next == ST_SCAN_RECORD);
   assign nx_pop_slot = (clu_state_next == ST_IDLE) | (clu_state_next == ST_WRITE) |
       (clu_state_next == ST_RETIRE);
@@ -670,7 +608,6 @@ module ovf_cluster #(
       clu_pop_slot    <= 1'b1;
       clu_sel_beam    <= {BEAM_W{1'b0}};
       clu_sel_onehot  <= {{(N_BEAM - 1) {1'b0}}, 1'b1};
-      clu_view        <= {NS{1'b0}};
       em_select       <= {NS{1'b0}};
       em_trg_fire     <= 1'b0;
       em_rec_fire     <= 1'b0;
@@ -686,7 +623,6 @@ module ovf_cluster #(
         clu_sel_onehot[flat] <= (nx_sel_beam == flat[BEAM_W-1:0]);
       end
       for (flat = 0; flat < NS; flat = flat + 1) begin
-        clu_view[flat]        <= (nx_sel_beam == flat[FLAT_W-1:SLOT_IDX_W]) & clu_valid_next[flat];
         em_select[flat]       <= (nx_em_flat == flat[FLAT_W-1:0]);
         wb_write_strobe[flat] <= nx_write & (nx_write_flat == flat[FLAT_W-1:0]);
         wb_young_strobe[flat] <= nx_write & ~mg_any_hit & (nx_write_flat == flat[FLAT_W-1:0]);

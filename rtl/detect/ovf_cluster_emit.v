@@ -30,6 +30,7 @@ module ovf_cluster_emit #(
 );
 
   `include "ovf_params.vh"
+  `include "ovf_cluster_entry.vh"
   `include "ovf_box_width.vh"
 
   // ==========================================================================

@@ -47,6 +47,7 @@ module ovf_cluster_merge #(
 );
 
   `include "ovf_params.vh"
+  `include "ovf_cluster_entry.vh"
 
   // ==========================================================================
   // Sizes
