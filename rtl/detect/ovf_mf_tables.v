@@ -104,14 +104,10 @@ module ovf_mf_tables #(
   // ==========================================================================
   reg tab_bank_s3;
   reg tab_bank_s4;
-  reg tab_bank_s7;
-  reg tab_bank_s8;
 
   always @(posedge clk) begin
     tab_bank_s3 <= tab_bank;
     tab_bank_s4 <= tab_bank_s3;
-    tab_bank_s7 <= tab_bank;
-    tab_bank_s8 <= tab_bank_s7;
   end
 
   // ==========================================================================
@@ -214,6 +210,29 @@ module ovf_mf_tables #(
   endgenerate
 
   assign seed_var = tab_seed_rdata[tab_bank_s4*MF_VAR_W+:MF_VAR_W];
-  assign factors  = tab_factor_rdata[tab_bank_s8*N_BOX*MF_FACT_W+:N_BOX*MF_FACT_W];
+
+  // ==========================================================================
+  // Factor copy select, one per width
+  // ==========================================================================
+  // Each width's product multiplier gets the select from its own flops,
+  // because one select flop for all ten widths failed timing on its fanout.
+  generate
+    for (width = 0; width < N_BOX; width = width + 1) begin : g_factor_out
+      localparam integer LOW = width * MF_FACT_W;
+      localparam integer HIGH = (N_BOX + width) * MF_FACT_W;
+      reg tab_factor_bank_s7;
+      reg tab_factor_bank_s8;
+
+      // keep stops synthesis from merging the copies back into one
+      (* keep *)
+      always @(posedge clk) begin
+        tab_factor_bank_s7 <= tab_bank;
+        tab_factor_bank_s8 <= tab_factor_bank_s7;
+      end
+
+      assign factors[width*MF_FACT_W+:MF_FACT_W] = tab_factor_bank_s8 ?
+          tab_factor_rdata[HIGH+:MF_FACT_W] : tab_factor_rdata[LOW+:MF_FACT_W];
+    end
+  endgenerate
 
 endmodule
