@@ -644,7 +644,9 @@ module ovf_mf #(
   // before the seed never leaves the unit.
   wire             mf_live_s18;
   wire [OUT_W-1:0] mf_out_in;
-  wire [OUT_W-1:0] mf_out_data;
+  wire             mf_fifo_valid;
+  wire             mf_head_free;
+  wire [OUT_W-1:0] mf_fifo_data;
 
   assign mf_live_s18 = mf_side_pipe[S_OUT][0];
   assign mf_out_in = {
@@ -662,13 +664,39 @@ module ovf_mf #(
       .in_valid (mf_push),
       .in_ready (mf_fifo_in_ready),
       .in_data  (mf_out_in),
-      .out_valid(mf_valid),
-      .out_ready(mf_ready),
-      .out_data (mf_out_data),
+      .out_valid(mf_fifo_valid),
+      .out_ready(mf_head_free),
+      .out_data (mf_fifo_data),
       .count    (mf_fifo_count)
   );
 
+  // ==========================================================================
+  // Output head register
+  // ==========================================================================
+  // The FIFO's read multiplexer ends at this register, so the peak finder's
+  // first stage starts at a flop. The head adds one word of room that the
+  // credit does not count.
+  reg             mf_head_valid;
+  reg [OUT_W-1:0] mf_head_data;
+
+  assign mf_head_free = ~mf_head_valid | mf_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mf_head_valid <= 1'b0;
+    end else if (mf_head_free) begin
+      mf_head_valid <= mf_fifo_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mf_head_free && mf_fifo_valid) begin
+      mf_head_data <= mf_fifo_data;
+    end
+  end
+
+  assign mf_valid = mf_head_valid;
   assign {mf_mark, mf_beam, mf_trial, mf_res, mf_rnd, mf_tag, mf_epoch, mf_since_gap, mf_live,
-          mf_snr, mf_box} = mf_out_data;
+          mf_snr, mf_box} = mf_head_data;
 
 endmodule
