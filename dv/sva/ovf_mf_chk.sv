@@ -35,6 +35,7 @@ module ovf_mf_chk #(
     mf_pending,
     mf_push,
     mf_fifo_in_ready,
+    mf_fifo_valid,
     mf_awake,
     mf_rd_valid,
     mf_use_s4,
@@ -80,6 +81,7 @@ module ovf_mf_chk #(
   input logic [PEND_W-1:0] mf_pending;
   input logic mf_push;
   input logic mf_fifo_in_ready;
+  input logic mf_fifo_valid;
   input logic [N_BEAM-1:0] mf_awake;
   input logic mf_rd_valid;
   input logic mf_use_s4;
@@ -128,6 +130,9 @@ module ovf_mf_chk #(
   assert property (@(posedge clk) disable iff (!armed) mf_push |-> mf_fifo_in_ready);
   assert property (@(posedge clk) disable iff (!armed) mf_pending <= S_OUT + 1);
   assert property (@(posedge clk) disable iff (!armed) mf_take && mf_switch |-> mf_vld_pipe == '0);
+
+  // an empty head register never waits while the FIFO holds a word
+  assert property (@(posedge clk) disable iff (!armed) !mf_valid && mf_fifo_valid |=> mf_valid);
 
   // a stream that is not live shows no S/N
   assert property (@(posedge clk) disable iff (!armed)
@@ -195,6 +200,7 @@ bind ovf_mf ovf_mf_chk #(
     .mf_pending      (mf_pending),
     .mf_push         (mf_push),
     .mf_fifo_in_ready(mf_fifo_in_ready),
+    .mf_fifo_valid   (mf_fifo_valid),
     .mf_awake        (mf_awake),
     .mf_rd_valid     (mf_rd_valid),
     .mf_use_s4       (mf_use_s4),
