@@ -218,8 +218,8 @@ module ovf_mf_tables #(
   // because one select flop for all ten widths failed timing on its fanout.
   generate
     for (width = 0; width < N_BOX; width = width + 1) begin : g_factor_out
-      localparam integer LOW = width * MF_FACT_W;
-      localparam integer HIGH = (N_BOX + width) * MF_FACT_W;
+      localparam integer COPY0_LSB = width * MF_FACT_W;
+      localparam integer COPY1_LSB = (N_BOX + width) * MF_FACT_W;
       reg tab_factor_bank_s7;
       reg tab_factor_bank_s8;
 
@@ -231,7 +231,7 @@ module ovf_mf_tables #(
       end
 
       assign factors[width*MF_FACT_W+:MF_FACT_W] = tab_factor_bank_s8 ?
-          tab_factor_rdata[HIGH+:MF_FACT_W] : tab_factor_rdata[LOW+:MF_FACT_W];
+          tab_factor_rdata[COPY1_LSB+:MF_FACT_W] : tab_factor_rdata[COPY0_LSB+:MF_FACT_W];
     end
   endgenerate
 
