@@ -81,3 +81,44 @@ class WriteMonitor:
                 beat["cycle"] = cycle()
                 self.beats.append(beat)
                 await RisingEdge(self.clock)
+
+
+class CrossingMonitor:
+    """Trigger-threshold crossings and job end markers at the matched filter's output.
+
+    The bound module ovf_mf_crossing_mon filters the bus in the simulator, so
+    Python wakes only for a live trial at or above the deposited threshold and
+    for an end marker. Each event holds its cycle.
+    """
+
+    FIELDS = ("mark", "beam", "res", "rnd", "trial", "snr", "epoch")
+
+    def __init__(self, dut, clock):
+        self.clock = clock
+        self.unit = dut.u_mf_crossing_mon
+        self.valid = self.unit.mon_valid
+        self.signals = {name: getattr(self.unit, "mon_" + name) for name in self.FIELDS}
+        self.events = []
+        self.threshold = None
+        self.running = False
+
+    def set_threshold(self, threshold):
+        """Lower the reporting threshold to threshold; it is never raised within a run."""
+        if self.threshold is None or threshold < self.threshold:
+            self.threshold = threshold
+            self.unit.mon_threshold.value = threshold
+
+    def live_beats(self):
+        return value(self.unit.mon_live_beats)
+
+    async def run(self):
+        self.running = True
+        while True:
+            if not value(self.valid):
+                await RisingEdge(self.valid)
+            await RisingEdge(self.clock)
+            while value(self.valid):
+                event = {name: value(sig) for name, sig in self.signals.items()}
+                event["cycle"] = cycle()
+                self.events.append(event)
+                await RisingEdge(self.clock)

@@ -20,8 +20,9 @@ from ovf_apb_master import ApbMaster                                  # noqa: E4
 from ovf_axi_slave import AxiWriteSlave                               # noqa: E402
 from ovf_axis_source import AxisSource                                # noqa: E402
 from ovf_bfm_util import CLOCK_PS, cycle, value, wait_cycles          # noqa: E402
-from ovf_monitors import HandshakeMonitor, TriggerMonitor, WriteMonitor  # noqa: E402
-from ovfmodel.consts import N_RES, R, TEST_SIZE                       # noqa: E402
+from ovf_monitors import (CrossingMonitor, HandshakeMonitor, TriggerMonitor,  # noqa: E402
+                          WriteMonitor)
+from ovfmodel.consts import N_RES, P, R, TEST_SIZE                    # noqa: E402
 from ovfmodel.detect import Record                                    # noqa: E402
 from ovfmodel.dma import DmaModel                                     # noqa: E402
 from ovfmodel.frontend import SHADOWED, Config                        # noqa: E402
@@ -40,7 +41,13 @@ RING_LOG2 = 10
 N_BEAM = TEST_SIZE.n_beam
 N_DM = TEST_SIZE.n_dm
 SNR_ONE = 256
+SNR_W = P["SN_W"]
 LINK_DELAY = 8
+
+# Bench modules compiled into every top-level build, and the modules whose signals
+# are public to VPI
+TOP_MONITORS = [REPO / "dv" / "bfm" / "ovf_mf_crossing_mon.sv"]
+TOP_PUBLIC_MODULES = ["ovf_top", "ovf_mf_crossing_mon"]
 
 # Deployed register values (interface specification, section Deployed values)
 DEPLOYED_NORM_SHIFT = 12
@@ -69,6 +76,7 @@ class Bench:
     def __init__(self, dut, seed=1, axi=None, source_gaps=0.0):
         self.dut = dut
         self.seed = seed
+        self.ledger = None
         self.model = TopModel(TEST_SIZE, Config(), seed)
         self.apb = ApbMaster(dut, dut.clk)
         self.source = AxisSource(dut, dut.clk, seed, gap_rate=source_gaps)
@@ -81,6 +89,8 @@ class Bench:
         self.trials = HandshakeMonitor(dut, dut.clk, "eng_tr",
                                        ("mark", "beam", "trial", "value", "res", "rnd", "epoch",
                                         "warm", "since_gap"))
+        self.crossings = CrossingMonitor(dut, dut.clk)
+        self.trig_threshold = {0: R["RST_THRESH"] >> R["THR_TRIG_LSB"]}
         self.round_cycle = {}
         self.time_cycle = {}               # cycle at which the round of each time was sent
         self.period = ROUND_CYCLES
@@ -102,8 +112,20 @@ class Bench:
         if monitors:
             self.start_monitors()
 
+    @property
+    def model(self):
+        return self._model
+
+    @model.setter
+    def model(self, model):
+        # A fresh model after a reset in traffic gets a fresh ledger, as its rounds,
+        # jobs and clusters count from zero again.
+        self._model = model
+        self.ledger = ClusterLedger(model)
+        self.round_sent = {}
+
     def start_monitors(self):
-        for monitor in (self.triggers, self.jobs, self.job_writes, self.axi):
+        for monitor in (self.triggers, self.jobs, self.job_writes, self.axi, self.crossings):
             cocotb.start_soon(monitor.run())
 
     async def reset(self, cycles=5):
@@ -142,8 +164,11 @@ class Bench:
         for name in SHADOWED:
             await self.apb.write(reg(name), config.regs[name])
         go = (1 << R["COMMIT_GO"]) | (int(config.plan_swap) << R["COMMIT_PLAN_SWAP"])
+        trig = config.reg_field("THRESH", R["THR_TRIG_LSB"], 16)
+        self.crossings.set_threshold(trig)
         await self.apb.write(reg("COMMIT"), go)
         self.model.commit(config)
+        self.trig_threshold[config.epoch] = trig
         if wait:
             await self.wait_commit()
 
@@ -184,7 +209,14 @@ class Bench:
                 await self.source.send_packet(spectrum_beats(beam, seq, data[index, beam]))
                 if feed_model:
                     self.model.packet(beam, seq, data[index, beam])
+                    self.note_rounds()
                 self.sent_packets += 1
+
+    def note_rounds(self):
+        """Give every round the model has emitted since the last call the present cycle."""
+        emitted = len(self.model.trace.rounds)
+        for index in range(len(self.round_sent), emitted):
+            self.round_sent[index] = cycle()
 
     async def drain(self, rounds=80):
         """Let the pipeline empty; the last partial RFI block stays held, as in the block."""
@@ -343,6 +375,140 @@ class Bench:
                          f"after their peak, first {late[0]}"
         return worst
 
+    def check_crossings(self):
+        """Fail on the first breach of the third invariant (see crossing_failures)."""
+        failures = self.crossing_failures()
+        assert not failures, f"{len(failures)} breaches of the third invariant, first " \
+                             f"{failures[0]}"
+
+    def crossing_failures(self):
+        """Third invariant: a trigger follows every trigger-threshold crossing within the bound.
+
+        Every live S/N at or above the THRESH.TRIG of its epoch at the matched
+        filter's output must equal the model's, and the model's crossings of the
+        jobs whose end markers have passed the matched filter must all be seen.
+        Each crossing is charged to the model's point that holds it (see
+        holding_point) and so to that point's cluster after every merge. The
+        cluster's trigger, paired with the block's trigger of the same payload,
+        must come before round R + TRIGGER_BOUND_ROUNDS is sent, R being the
+        crossing's round. Logs the figures and returns the breaches, so that a
+        scenario can log its own figures before it fails.
+        """
+        monitor = self.crossings
+        assert monitor.running, "the crossing monitor was never started"
+        width = len(self.dut.mf_snr)
+        assert width == SNR_W, f"mf_snr has {width} bits, the specification gives {SNR_W}"
+        model, ledger = self.model, self.ledger
+        jobs = model.trace.jobs
+        marks = [event for event in monitor.events if event["mark"]]
+        assert len(marks) <= len(jobs), \
+            f"{len(marks)} end markers at the matched filter, the model queued {len(jobs)} jobs"
+        for index, (event, job) in enumerate(zip(marks, jobs)):
+            assert not job.beams or (event["res"], event["rnd"]) == (job.res, job.rnd), \
+                f"end marker {index} at the matched filter for x{1 << event['res']} round " \
+                f"{event['rnd']}, model job x{1 << job.res} round {job.rnd}"
+        done = {(job.res, job.rnd) for job in jobs[:len(marks)] if job.beams}
+
+        # model steps of every stream, and the crossings of the jobs done
+        steps, previous_step, newest = {}, {}, {}
+        for block, out in zip(model.trace.blocks, model.trace.mf):
+            key = (block.beam, block.res, block.rnd)
+            steps[key] = (out, block.epoch)
+            previous_step[key] = newest.get((block.beam, block.res))
+            newest[(block.beam, block.res)] = key
+        expected, live_trials = {}, 0
+        for key, (out, epoch) in steps.items():
+            if key[1:] not in done or not out.live:
+                continue
+            live_trials += len(out.snr)
+            for trial in np.nonzero(out.snr >= self.trig_threshold[epoch])[0]:
+                expected[key + (int(trial),)] = int(out.snr[trial])
+        beats = monitor.live_beats()
+        assert beats >= live_trials, \
+            f"{beats} live trials at the matched filter, the model has {live_trials}"
+
+        observed = {}
+        for event in monitor.events:
+            key = (event["beam"], event["res"], event["rnd"], event["trial"])
+            if event["mark"] or key[1:3] not in done:
+                continue
+            threshold = self.trig_threshold.get(event["epoch"])
+            assert threshold is not None, f"crossing {key} in epoch {event['epoch']}, never " \
+                                          f"committed"
+            if event["snr"] >= threshold:
+                observed[key] = event["snr"]
+        wrong = [f"{_crossing_name(key)}: S/N {observed[key] / SNR_ONE:.2f}, model "
+                 + (f"{expected[key] / SNR_ONE:.2f}" if key in expected else "below THRESH.TRIG")
+                 for key in sorted(observed) if observed[key] != expected.get(key)]
+        wrong += [f"{_crossing_name(key)}: model S/N {expected[key] / SNR_ONE:.2f}, "
+                  f"not seen at the matched filter" for key in sorted(set(expected) - set(observed))]
+
+        # the cluster of every crossing and its trigger
+        fired = {}
+        for index, order in enumerate(ledger.trigger_cluster):
+            fired.setdefault(ledger.final(order), index)
+        trigger_cycles = self._paired_trigger_cycles()
+        late, pending, worst = [], 0, None
+        for key in sorted(observed):
+            step, trial = key[:3], key[3]
+            rnd = key[2]
+            name = f"{_crossing_name(key)} S/N {observed[key] / SNR_ONE:.2f}"
+            holder = holding_point(steps, previous_step, ledger.point_cluster, step, trial)
+            if holder is None:
+                late.append(f"{name}: no point of the model holds it")
+                continue
+            cluster = ledger.final(ledger.point_cluster[holder])
+            name += f", cluster {cluster}"
+            if rnd not in self.round_sent:
+                late.append(f"{name}: round {rnd} was never sent")
+                continue
+            deadline = self.round_deadline(rnd)
+            index = fired.get(cluster)
+            if index is None:
+                if model.clusterer.newest is not None and \
+                        model.clusterer.newest >= rnd + TRIGGER_BOUND_ROUNDS:
+                    late.append(f"{name}: the model's cluster never triggered")
+                else:
+                    pending += 1
+                continue
+            when = trigger_cycles[index]
+            if when is None:
+                late.append(f"{name}: no trigger on trig_* for the model's {model.triggers[index]}")
+                continue
+            latency = (when - self.round_sent[rnd]) / self.period
+            worst = latency if worst is None else max(worst, latency)
+            if when > deadline:
+                late.append(f"{name}: trigger {latency:.1f} spectra after round {rnd}")
+        self.dut._log.info("third invariant: %d crossings of THRESH.TRIG at the matched filter "
+                           "in %d jobs, %d live trials, %d differ from the model, %d without a "
+                           "trigger in time, %d not yet due, largest latency after a crossing "
+                           "%s spectra", len(observed), len(done), beats, len(wrong), len(late),
+                           pending, "-" if worst is None else f"{worst:.1f}")
+        for line in wrong[:20] + late[:20]:
+            self.dut._log.error("%s", line)
+        self.crossing_figures = (len(observed), worst)
+        return wrong + late
+
+    def round_deadline(self, rnd):
+        """Cycle at which round index rnd + TRIGGER_BOUND_ROUNDS was, or would be, emitted."""
+        target = rnd + TRIGGER_BOUND_ROUNDS
+        if target in self.round_sent:
+            return self.round_sent[target]
+        return self.round_sent[rnd] + TRIGGER_BOUND_ROUNDS * self.period
+
+    def _paired_trigger_cycles(self):
+        """Cycle of the block trigger of each model trigger, paired in order by payload."""
+        cycles = {}
+        for event in self.triggers.events:
+            key = tuple(event[name] for name in ("beam", "res", "trial", "width", "snr", "time"))
+            cycles.setdefault(key, []).append(event["cycle"])
+        paired = []
+        for trigger in self.model.triggers:
+            key = (trigger.beam, trigger.res, trigger.trial, trigger.width, trigger.snr,
+                   trigger.time)
+            paired.append(cycles[key].pop(0) if cycles.get(key) else None)
+        return paired
+
     def check_accuracy(self, pulses, trial_scale, slack=48, until=None):
         """Pulses whose reported point is off by more than one trial or one sample.
 
@@ -411,6 +577,85 @@ def _first_difference(observed, expected):
         if a != b:
             return f"job {index}: observed {a}, model {b}"
     return "length differs"
+
+
+def _crossing_name(key):
+    beam, res, rnd, trial = key
+    return f"beam {beam} x{1 << res} trial {trial} round {rnd}"
+
+
+def holding_point(steps, previous_step, points, step, trial):
+    """The model's point that holds a crossing at trial of step, as a point key, or None.
+
+    A crossing that is not a point lies below a neighbour over DM or below the
+    same trial at the stream's previous step, either of which fails the peak
+    finder's tests. The walk goes to the lower trial while it is at least as
+    high, to the higher trial while that is strictly higher, and otherwise to
+    the previous step while it was higher. Each move goes to an S/N at least as
+    high, so it ends at a point of the model or, where the model's peak finder
+    disagrees with its own tests, at a trial that is none.
+    """
+    while True:
+        key = step + (trial,)
+        if key in points:
+            return key
+        out = steps[step][0]
+        snr = out.snr
+        if trial > 0 and snr[trial - 1] >= snr[trial]:
+            trial -= 1
+        elif trial < len(snr) - 1 and snr[trial + 1] > snr[trial]:
+            trial += 1
+        elif out.previous is not None and out.previous[trial] > snr[trial] \
+                and previous_step.get(step) is not None:
+            step = previous_step[step]
+        else:
+            return None
+
+
+class ClusterLedger:
+    """Cluster of every point and every trigger of the model's clusterer.
+
+    A cluster is named by its opening order. A merge keeps the cluster opened
+    first, so final() follows a cluster's name through the merges it went into.
+    """
+
+    def __init__(self, model):
+        clusterer = model.clusterer
+        self.clusterer = clusterer
+        self.point_cluster = {}       # (beam, res, rnd, trial) -> cluster that took the point
+        self.merged_into = {}
+        self.trigger_cluster = []     # cluster of each model trigger
+        self.trigger_round = []       # newest processed round as each trigger was raised
+        take, fire = clusterer.point, clusterer._trigger
+
+        def point(new, config):
+            before = {c.order: c.members for c in clusterer.slots[new.beam]}
+            take(new, config)
+            after = clusterer.slots[new.beam]
+            holder = [c for c in after if before.get(c.order) != c.members]
+            assert len(holder) == 1, f"point {new} taken by {len(holder)} clusters"
+            holder = holder[0]
+            if holder.order in before:
+                kept = {c.order for c in after}
+                for gone in before:
+                    if gone not in kept:
+                        self.merged_into[gone] = holder.order
+            self.point_cluster[(new.beam, new.res, new.rnd, new.trial)] = holder.order
+
+        def trigger(cluster, config):
+            count = len(clusterer.triggers)
+            fire(cluster, config)
+            if len(clusterer.triggers) > count:
+                self.trigger_cluster.append(cluster.order)
+                self.trigger_round.append(clusterer.newest)
+
+        clusterer.point = point
+        clusterer._trigger = trigger
+
+    def final(self, order):
+        while order in self.merged_into:
+            order = self.merged_into[order]
+        return order
 
 
 def _field(event, name):

@@ -13,9 +13,9 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
-from ovf_top_bench import (LIGHT_ROUND_CYCLES, RING_BASE, ROUND_CYCLES, Bench,  # noqa: E402
-                           DmaChecker, config_for, event_near, live_round, noise_rounds,
-                           pulse_scenario, q88, reg)
+from ovf_top_bench import (LIGHT_ROUND_CYCLES, RING_BASE, ROUND_CYCLES,  # noqa: E402
+                           TOP_MONITORS, TOP_PUBLIC_MODULES, Bench, DmaChecker, config_for,
+                           event_near, live_round, noise_rounds, pulse_scenario, q88, reg)
 import ovf_top_scenarios as recipes                                          # noqa: E402
 from ovf_bfm_util import CLOCK_PS, cycle, value, wait_cycles                           # noqa: E402
 from ovfmodel import search                                                  # noqa: E402
@@ -72,6 +72,11 @@ def log_accuracy(dut, wrong):
         dut._log.warning("reported point off for %s: %s", pulse, reason)
 
 
+def assert_invariant(breaches):
+    assert not breaches, f"{len(breaches)} crossings of THRESH.TRIG without their trigger in " \
+                         f"time, first {breaches[0]}"
+
+
 def judge(dut, bench, recipe, **options):
     """Judged pulses without a trigger in time, and those reported off, both logged."""
     misses = bench.check_pulses(recipe.pulses, recipe.trial_scale)
@@ -125,6 +130,7 @@ async def test_register_reset_and_access(dut):
     assert await bench.apb.read(R["WIN_PLAN"]) == 0
     await bench.apb.write(reg("IRQ_ENABLE"), 0xFF)
     assert await bench.apb.read(reg("IRQ_ENABLE")) == 0xFF
+    bench.check_crossings()
     log_time(dut, "registers", start)
 
 
@@ -160,6 +166,7 @@ async def test_commit_rules(dut):
     assert await bench.apb.read(reg("THRESH")) == 0x01000100
     await bench.drain(8)
     bench.check_jobs()
+    bench.check_crossings()
     assert not bench.triggers.events
     log_time(dut, "commit rules", start)
 
@@ -178,6 +185,7 @@ async def test_pulses_full_rate(dut):
     jobs = bench.check_jobs()
     compared = bench.check_trials()
     assert compared > 0, "no warm trial block was compared"
+    breaches = bench.crossing_failures()
     bench.check_triggers()
     records = bench.check_records()
     spectra = await bench.read_counter("CNT_SPECTRA")
@@ -199,6 +207,7 @@ async def test_pulses_full_rate(dut):
     assert dropped == 0, f"{dropped} records dropped"
     assert not misses, f"{len(misses)} of {len(pulses)} pulses missed"
     assert not wrong, f"{len(wrong)} of {len(pulses)} pulses reported off in DM or time"
+    assert_invariant(breaches)
 
 
 # ============================================================================
@@ -212,6 +221,7 @@ async def test_dm0_burst_on_pulse(dut):
     pulses = recipe.pulses
     bench = await recipes.run(dut, recipe)
     bench.check_jobs()
+    breaches = bench.crossing_failures()
     bench.check_triggers()
     bench.check_records()
     misses, wrong = judge(dut, bench, recipe)
@@ -224,6 +234,7 @@ async def test_dm0_burst_on_pulse(dut):
     assert not low_dm, f"{len(low_dm)} records at DM 0"
     assert not misses, f"{len(misses)} of {len(pulses)} pulses missed"
     assert not wrong, f"{len(wrong)} of {len(pulses)} pulses reported off in DM or time"
+    assert_invariant(breaches)
 
 
 @cocotb.test(**watchdog("test_decimation_boundary"))
@@ -235,6 +246,7 @@ async def test_decimation_boundary(dut):
     bench = await recipes.run(dut, recipe)
     bench.check_jobs()
     compared = bench.check_trials()
+    breaches = bench.crossing_failures()
     bench.check_triggers()
     bench.check_records()
     misses, wrong = judge(dut, bench, recipe, until=until)
@@ -263,6 +275,7 @@ async def test_decimation_boundary(dut):
                           f"{wrong_res}"
     assert not weak, f"pulses below 75% of the optimum: {weak}"
     assert not wrong, f"{len(wrong)} of {len(pulses)} pulses reported off in DM or time"
+    assert_invariant(breaches)
 
 
 @cocotb.test(**watchdog("test_every_trial_crosses"))
@@ -286,6 +299,7 @@ async def test_every_trial_crosses(dut):
     await bench.send(data, rounds=range(212, 300))
     await bench.drain()
     bench.check_jobs()
+    breaches = bench.crossing_failures()
     bench.check_triggers()
     written = bench.check_records(allow_drops=True)
     counts = bench.model.clusterer.counts
@@ -305,6 +319,7 @@ async def test_every_trial_crosses(dut):
                                            f"{counts['EARLY_CLOSE']}"
     assert records + dropped == clusters, "a closed record was neither written nor dropped"
     assert spectra == bench.sent_packets, f"CNT_SPECTRA {spectra}, sent {bench.sent_packets}"
+    assert_invariant(breaches)
 
 
 # ============================================================================
@@ -357,6 +372,8 @@ async def test_dma_ring_and_errors(dut):
     await bench.write_read_index(written)
     await bench.drain(20)
 
+    bench.check_jobs()
+    breaches = bench.crossing_failures()
     bench.check_triggers()
     bench.check_records(allow_drops=True)
     wrong = bench.check_accuracy(pulses, recipe.trial_scale, slack=recipe.slack)
@@ -393,6 +410,7 @@ async def test_dma_ring_and_errors(dut):
     assert records + dropped == clusters, "a closed record was neither written nor dropped"
     assert irq_status >> R["IRQ_AXI_ERR"] & 1, "IRQ_AXI_ERR not latched"
     assert not wrong, f"{len(wrong)} of {len(pulses)} pulses reported off in DM or time"
+    assert_invariant(breaches)
 
 
 # ============================================================================
@@ -406,6 +424,7 @@ async def test_gaps_and_restart(dut):
     judged = recipe.pulses
     bench = await recipes.run(dut, recipe, source_gaps=0.05)
     bench.check_jobs()
+    breaches = bench.crossing_failures()
     bench.check_triggers()
     bench.check_records()
     resyncs = await bench.read_counter("CNT_RESYNC")
@@ -417,6 +436,7 @@ async def test_gaps_and_restart(dut):
     assert judged, "no pulse in a live stretch"
     assert not misses, f"{len(misses)} of {len(judged)} pulses missed"
     assert not wrong, f"{len(wrong)} of {len(judged)} pulses reported off in DM or time"
+    assert_invariant(breaches)
 
 
 @cocotb.test(**watchdog("test_plan_change_in_flight"))
@@ -428,6 +448,7 @@ async def test_plan_change_in_flight(dut):
     bench = await recipes.run(dut, recipe, dma=False)
     bench.check_jobs()
     bench.check_trials()
+    breaches = bench.crossing_failures()
     bench.check_triggers()
     misses, wrong = judge(dut, bench, recipe)
     dut._log.info("%d of %d pulses judged after the swap", len(judged), len(recipe.injected))
@@ -435,6 +456,7 @@ async def test_plan_change_in_flight(dut):
     assert judged, "no pulse after the new plan's streams are live"
     assert not misses, f"{len(misses)} of {len(judged)} pulses missed"
     assert not wrong, f"{len(wrong)} of {len(judged)} pulses reported off in DM or time"
+    assert_invariant(breaches)
 
 
 @cocotb.test(**watchdog("test_beam_sleep_and_wake"))
@@ -446,12 +468,14 @@ async def test_beam_sleep_and_wake(dut):
     bench = await recipes.run(dut, recipe, dma=False)
     bench.check_jobs()
     bench.check_trials()
+    breaches = bench.crossing_failures()
     bench.check_triggers()
     misses, wrong = judge(dut, bench, recipe)
     log_time(dut, "sleep and wake", start)
     assert not misses, f"{len(misses)} of {len(pulses)} pulses missed, " \
                        f"{sum(p.beam == 2 for p in misses)} of them in beam 2"
     assert not wrong, f"{len(wrong)} of {len(pulses)} pulses reported off in DM or time"
+    assert_invariant(breaches)
 
 
 # ============================================================================
@@ -465,6 +489,7 @@ async def test_repeat_pulse(dut):
     plan, pulses, data = recipe.plan, recipe.pulses, recipe.data
     bench = await recipes.run(dut, recipe)
     bench.check_jobs()
+    breaches = bench.crossing_failures()
     bench.check_triggers()
     bench.check_records()
     misses, wrong = judge(dut, bench, recipe)
@@ -481,6 +506,7 @@ async def test_repeat_pulse(dut):
     assert not misses, f"{len(misses)} of {len(pulses)} pulses missed"
     assert not weak, f"second pulses below 75% of the optimum: {weak}"
     assert not wrong, f"{len(wrong)} of {len(pulses)} pulses reported off in DM or time"
+    assert_invariant(breaches)
 
 
 # ============================================================================
@@ -502,13 +528,18 @@ async def test_beams_without_plan(dut):
     data = noise_rounds(live + 260, plan.freqs, pulses, seed=81)
     await bench.setup_dma()
 
+    # A job whose plan copy is not loaded runs no operation. The model's engine is given
+    # that rule here, because it holds no plan until the first swap.
+    engine = bench.model.engine
+    run_job = engine.run_job
+    engine.run_job = lambda job: [] if engine.plan is None else run_job(job)
+
     # no plan or mask word written since reset, static masks read as zero
     unloaded = config_for(plan, resolutions=0x1, cand=3.0, trig=3.0, rfi_ctrl=0)
     unloaded.plan_swap = False
     await bench.commit(unloaded)
     bench.watch_trials(0, settle)
-    await bench.send(data, rounds=range(0, settle), period=LIGHT_ROUND_CYCLES,
-                     feed_model=False)
+    await bench.send(data, rounds=range(0, settle), period=LIGHT_ROUND_CYCLES)
     await bench.drain(40)
     values = [beat for beat in bench.trials.beats if not beat["mark"]]
     jobs = [beat for beat in bench.jobs.beats if beat["beams"] and not beat["cfg"]]
@@ -529,14 +560,15 @@ async def test_beams_without_plan(dut):
 
     # a plan swap then runs the written plan and finds the later pulses
     await bench.commit(config_for(plan, resolutions=0x1))
-    await bench.send(data, rounds=range(settle, data.shape[0]), period=LIGHT_ROUND_CYCLES,
-                     feed_model=False)
+    await bench.send(data, rounds=range(settle, data.shape[0]), period=LIGHT_ROUND_CYCLES)
     await bench.drain(80)
     later = pulses[TEST_SIZE.n_beam:]
     misses = bench.check_pulses(later, recipes.FULL_SCALE)
     log_misses(dut, misses)
+    breaches = bench.crossing_failures()
     log_time(dut, "beams without a plan", start)
     assert not misses, f"{len(misses)} of {len(later)} pulses missed after the plan swap"
+    assert_invariant(breaches)
 
 
 # ============================================================================
@@ -714,8 +746,10 @@ async def test_reset_release(dut):
     dut.m_axi_wready.value = 1
     beats = spectrum_beats(0, 5, data[0, 0])
     await leave_reset(dut, beats[0][0], apb_setup_edge=FIRST_CYCLE_EDGE - 1)
+    cocotb.start_soon(bench.crossings.run())
     for tdata, tlast in beats[1:]:
         await bench.source.send_beat(tdata, tlast)
+    bench.model.packet(0, 5, data[0, 0])
     await wait_cycles(200)
     assert await bench.read_counter("CNT_SPECTRA") == 1
     assert await bench.read_counter("CNT_DISABLED") == 1
@@ -724,9 +758,11 @@ async def test_reset_release(dut):
     # a commit with no beam completes at once and raises irq
     await bench.apb.write(reg("IRQ_ENABLE"), 0xFF)
     await bench.apb.write(reg("COMMIT"), 1 << R["COMMIT_GO"])
+    bench.model.commit(Config())
     await bench.wait_commit(limit_rounds=4)
     await wait_cycles(4)
     assert value(dut.irq) == 1, "no irq for COMMIT_DONE"
+    bench.check_crossings()
 
     # a reset shorter than one clock period, with irq high and the APB setup phase in
     # the second cycle after it
@@ -741,8 +777,11 @@ async def test_reset_release(dut):
     await FallingEdge(dut.clk)
     beats = spectrum_beats(1, 9, data[1, 1])
     await leave_reset(dut, beats[0][0], apb_setup_edge=READY_EDGE)
+    bench.model = TopModel(TEST_SIZE, Config(), 18)
+    bench.crossings.events.clear()
     for tdata, tlast in beats[1:]:
         await bench.source.send_beat(tdata, tlast)
+    bench.model.packet(1, 9, data[1, 1])
     await wait_cycles(200)
     assert await bench.apb.read(reg("IRQ_ENABLE")) == 0
     assert await bench.apb.read(reg("IRQ_STATUS")) == 0
@@ -750,6 +789,7 @@ async def test_reset_release(dut):
     assert await bench.read_counter("CNT_SPECTRA") == 1
     assert await bench.read_counter("CNT_DISABLED") == 1
     assert value(dut.irq) == 0
+    bench.check_crossings()
     log_time(dut, "reset release", start)
 
 
@@ -788,6 +828,7 @@ async def test_reset_in_traffic(dut):
     await hold_reset(dut, 4)
     bench.model = TopModel(TEST_SIZE, Config(), 14)
     bench.triggers.events.clear()
+    bench.crossings.events.clear()
     bench.jobs.beats.clear()
     bench.job_writes.beats.clear()
     bench.axi.bursts.clear()
@@ -817,6 +858,7 @@ async def test_reset_in_traffic(dut):
     await bench.send(data, rounds=range(1, 200), first_seq=999)
     await bench.drain(40)
     bench.check_jobs()
+    bench.check_crossings()
     bench.check_triggers()
     bench.check_records(allow_drops=True)
     log_time(dut, "reset in traffic", start)
@@ -925,7 +967,8 @@ def top_runs(request):
     checkers = sorted((HERE.parents[1] / "sva").glob("*.sv")) \
         if os.environ.get("OVF_TOP_CHECKERS", "1") != "0" else []
     build_sim("ovf_top", ["rtl/ovf_top.f"], BUILD_NAME, parameters=BUILD_SIZE,
-              extra_sources=checkers, public_modules=["ovf_top"], timing=False)
+              extra_sources=checkers + TOP_MONITORS, public_modules=TOP_PUBLIC_MODULES,
+              timing=False)
     jobs = int(os.environ.get("OVF_TOP_JOBS", min(8, os.cpu_count() or 1)))
     order = sorted(selected, key=lambda name: -RUN_CYCLES.get(name, 0))
     with ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:

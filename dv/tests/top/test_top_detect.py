@@ -59,9 +59,12 @@ async def run_grid(dut, name, recipe):
     log_time(dut, name, start)
 
     bench.check_jobs()
+    breaches = bench.crossing_failures()
     bench.check_triggers()
     bench.check_trigger_latency()
     bench.check_records()
+    assert not breaches, f"{len(breaches)} crossings of THRESH.TRIG without their trigger in " \
+                         f"time, first {breaches[0]}"
     assert ratios.mean() >= 0.90, f"mean S/N ratio {ratios.mean():.3f} below 0.90"
     assert not weak, f"{len(weak)} pulses below 75% of the optimum"
     assert not misplaced, f"{len(misplaced)} pulses reported outside one trial and one sample"
@@ -128,6 +131,7 @@ async def test_false_alarm_rate(dut):
     log_time(dut, "false alarm rate", start)
 
     bench.check_jobs()
+    bench.check_crossings()
     bench.check_triggers()
     bench.check_trigger_latency()
     bench.check_records()

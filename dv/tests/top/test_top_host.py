@@ -17,8 +17,9 @@ from cocotb.triggers import FallingEdge, Lock, RisingEdge
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
 sys.path.insert(0, str(HERE.parents[0] / "common"))
-from ovf_top_bench import (LIGHT_ROUND_CYCLES, RING_BASE, Bench, DmaChecker,  # noqa: E402
-                           config_for, counter, noise_rounds, reg)
+from ovf_top_bench import (LIGHT_ROUND_CYCLES, RING_BASE, TOP_MONITORS,  # noqa: E402
+                           TOP_PUBLIC_MODULES, Bench, DmaChecker, config_for, counter,
+                           noise_rounds, reg)
 from ovf_bfm_util import CLOCK_PS, cycle, value, wait_cycles                  # noqa: E402
 from ovf_build import TEST_SIZE as BUILD_SIZE, build_dir_of, build_sim, run_sim  # noqa: E402
 from ovfmodel.consts import R                                                 # noqa: E402
@@ -417,6 +418,7 @@ async def test_host_ring_stress(dut):
     publish_cycles = [c for c, resp in bench.axi.b_events if resp == 0]
     trigger_cycles = [event["cycle"] for event in bench.triggers.events]
     errors = list(host.errors) + list(bench.axi.protocol_errors)
+    errors += bench.crossing_failures()
 
     # Ring order, exactly once, and what software read from each slot
     if any(b <= a for a, b in zip(seqs, seqs[1:])):
@@ -556,7 +558,8 @@ def host_runs(request):
         checkers = sorted((HERE.parents[1] / "sva").glob("*.sv")) \
             if os.environ.get("OVF_TOP_CHECKERS", "1") != "0" else []
         build_sim("ovf_top", ["rtl/ovf_top.f"], BUILD_NAME, parameters=BUILD_SIZE,
-                  extra_sources=checkers, public_modules=["ovf_top"], timing=False)
+                  extra_sources=checkers + TOP_MONITORS, public_modules=TOP_PUBLIC_MODULES,
+                  timing=False)
     jobs = int(os.environ.get("OVF_TOP_JOBS", min(8, os.cpu_count() or 1)))
     with ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
         yield {seed: pool.submit(_run_seed, seed) for seed in seeds}
