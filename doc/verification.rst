@@ -4,7 +4,7 @@ Ovalle-FRB verification plan
 
 .. sectnum::
 
-The block is verified against one transaction-level reference model, described in the model document and written from the interface specification. The model tests run in seconds with pytest in ``dv/model/tests``. The top-level tests in ``dv/tests/top`` drive ``ovf_top`` at the test size with cocotb on Verilator, from random initial state with assertions on, and compare it with the model at the ports and at the observation points ``dec_job_*``, ``dec_jb_*`` and ``eng_tr_*``. Expected values come from the model only.
+The block is verified against one transaction-level reference model, described in the model document and written from the interface specification. The model tests run in seconds with pytest in ``dv/model/tests``. The top-level tests in ``dv/tests/top`` drive ``ovf_top`` at the test size with cocotb on Verilator, from random initial state with assertions on, and compare it with the model at the ports and at the observation points ``dec_job_*``, ``dec_jb_*``, ``eng_tr_*`` and ``mf_*``. Expected values come from the model only.
 
 Bus models
 ==========
@@ -21,6 +21,9 @@ AxiWriteSlave          host memory, random AWREADY, WREADY and BVALID, BVALID he
                        ring checker, reset with the block, and optionally stalls of each channel on
                        their own, long response delays and checks of the AW and W handshakes
 TriggerMonitor         every ``trig_valid`` cycle with its payload
+CrossingMonitor        every live ``mf_*`` trial at or above the run's lowest THRESH.TRIG, and every
+                       job end marker, filtered in the simulator by the bound module
+                       ``ovf_mf_crossing_mon``
 HandshakeMonitor       accepted beats of a valid/ready bus (``dec_job``, and ``eng_tr`` in a window)
 WriteMonitor           every write of the job buffer (``dec_jb``)
 =====================  ==========================================================================
@@ -72,7 +75,17 @@ Each pulse must also be reported within one trial and one sample at the reported
 Trigger latency
 ---------------
 
-``Bench.check_pulses`` measures the latency of each pulse from the round that completes the pulse at the resolution of its trigger to the first trigger that matches the pulse in beam, DM and time. It logs the largest value in spectra, so every scenario that checks pulses reports it. ``Bench.check_trigger_latency`` checks the third invariant on every trigger, including those of noise. The model gives each trigger the round of its cluster's peak point, which is the crossing of the trigger threshold that the trigger answers, and every block trigger, paired in order with the model trigger of equal payload, must come within 64 spectra of that round. Every cluster whose peak reaches the trigger threshold triggers in the model, and ``Bench.check_triggers`` requires the same triggers from the block. The grid and false-alarm scenarios run this check. The bound is taken from the peak and not from the first crossing, because a dispersed pulse already crosses the threshold at partial sweeps while it is still arriving, and a wide one does so for longer than the bound.
+``Bench.check_pulses`` measures the latency of each pulse from the round that completes the pulse at the resolution of its trigger to the first trigger that matches the pulse in beam, DM and time. It logs the largest value in spectra, so every scenario that checks pulses reports it. The latency is always taken from the injected pulse, never from a position that the block reports.
+
+``Bench.check_crossings`` checks the third invariant at the matched filter's output. The bound module ``ovf_mf_crossing_mon`` is compiled into every top-level build and passes to Python every live trial whose ``mf_snr`` is at or above the lowest THRESH.TRIG committed in the run, together with every job end marker, so the bench wakes only for those beats. The S/N is taken at its full width (SNR_FULL_W bits, section Parameters of the interface specification), and the check fails if ``mf_snr`` has another width. A trial is a crossing when its S/N is at or above the THRESH.TRIG of its job's epoch. The check runs over the jobs whose end markers have passed the matched filter and applies the rules below.
+
+* Every crossing equals the model's S/N for its beam, resolution, round and trial, and every crossing of the model is seen.
+* Each crossing is held by a point of the model. A crossing that is not itself a point fails one of the peak finder's tests, so it is charged to the trial or step that beat it: trial d - 1 while its S/N is at least that of d, otherwise trial d + 1 while its S/N is higher, otherwise trial d at the stream's previous step while that S/N was higher. Each move goes to an S/N at least as high, so the walk ends at a point.
+* The cluster that holds the point, after every merge it went through, must raise its trigger on ``trig_*`` before round R + 64 is sent, where R is the round index of the crossing's job. Its trigger is the model's trigger of that cluster, paired in order with the block's trigger of the same payload.
+
+The number of crossings and the largest latency from a crossing's round to its trigger are logged. A crossing whose cluster has not triggered in the model is not yet due while the model has processed fewer than 64 rounds after it, and is a breach otherwise. Every top-level scenario runs this check except ``test_sim_speed``, which feeds no model. ``test_beams_without_plan`` feeds the model from reset, and gives the model's engine the rule that a job whose plan copy is not loaded runs no operation.
+
+``Bench.check_trigger_latency`` checks every trigger, including those of noise, against the round of its cluster's peak point. Every block trigger, paired in order with the model trigger of equal payload, must come within 64 spectra of that round. The grid and false-alarm scenarios run this check as well.
 
 The table below gives the figures of the grid runs. The first two rows were measured on the RTL that reported each point's own trial, and the next two on the RTL with the run-centre estimate, all with the matched-filter and normalizer settings at their reset values. The next two come from the reference model with the run-centre estimate, the deployed register values and the matched filter's S/N from the largest product. The next two were measured on the RTL two releases ago (``make test-long``), which adds the peak finder's test over time and gives the same figures. The last two were measured on the previous release's RTL, with the sixteenth run floor, the ridge ends and the follower clusters, and again on this release's RTL with the same figures. Model figures stand for the RTL's because the block's records equal the model's in every grid run, but the latency needs the RTL.
 

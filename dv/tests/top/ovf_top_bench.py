@@ -520,7 +520,7 @@ class Bench:
         pulse_matches. until maps id(pulse) to a time from which no record or
         trigger belongs to that pulse (see next_arrivals).
         """
-        wrong = []
+        wrong, errors = [], []
         for pulse in pulses:
             limit = until.get(id(pulse)) if until else None
             best = reported_point(self.model, pulse, trial_scale, slack, limit)
@@ -530,9 +530,15 @@ class Bench:
             step = 1 << best.res
             trial_error = best.trial - pulse.dm_delay / step / trial_scale
             time_error = (best.time - completing_round(pulse, best.res)) / step
+            errors.append((abs(trial_error), abs(time_error)))
             if abs(trial_error) > max(1.0, 1.0 / trial_scale) or abs(time_error) > 1.0:
                 wrong.append((pulse, f"x{step} trial {best.trial} ({trial_error:+.2f}), "
                                      f"time {best.time} ({time_error:+.2f} samples)"))
+        if hasattr(self, "dut"):
+            self.dut._log.info("largest error of a reported point %.2f trials and %.2f samples "
+                               "over %d of %d pulses", max((e[0] for e in errors), default=0.0),
+                               max((e[1] for e in errors), default=0.0), len(errors),
+                               len(pulses))
         return wrong
 
     def unmatched_triggers(self, pulses, trial_scale):
