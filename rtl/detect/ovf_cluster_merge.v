@@ -184,7 +184,7 @@ module ovf_cluster_merge #(
   reg  [SLOTS*SLOTS-1:0] cm_beats;
   reg  [SLOTS*SLOTS-1:0] cm_est_rank;
   reg  [      SLOTS-1:0] cm_est_over_point;
-  reg  [     TIME_W-1:0] cm_time;
+  reg  [     TIME_W-1:0] se_time;
   wire [      SLOTS-1:0] cm_hit_now;
   wire [SLOTS*SLOTS-1:0] cm_beats_now;
   wire [SLOTS*SLOTS-1:0] cm_est_rank_now;
@@ -307,7 +307,6 @@ module ovf_cluster_merge #(
       cm_beats          <= cm_beats_now;
       cm_est_rank       <= cm_est_rank_now;
       cm_est_over_point <= cm_est_over_point_now;
-      cm_time           <= dec_time;
     end
   end
 
@@ -408,6 +407,7 @@ module ovf_cluster_merge #(
       se_full       <= &v_valid;
       se_point_wins <= se_point_wins_now;
       se_floor      <= se_peak_snr_now - (se_peak_snr_now >> EST_SHIFT);
+      se_time       <= dec_time;
       se_peak_res   <= se_point_wins_now ? it_res : v_res[se_win_index];
       for (pair = 0; pair < SLOTS / 2; pair = pair + 1) begin
         se_pair[pair] <= (cm_hit[2*pair] ? {1'b0, v_members[2*pair]} : {PAIR_W{1'b0}}) +
@@ -535,7 +535,7 @@ module ovf_cluster_merge #(
   wire [SLOT_IDX_W-1:0] mg_pick_index;
 
   assign mg_point_peak = {cm_key, it_rnd, it_res, it_snr};
-  assign mg_point_est  = {cm_time, it_epoch, it_rnd, it_box, it_res, it_trial, it_snr};
+  assign mg_point_est  = {se_time, it_epoch, it_rnd, it_box, it_res, it_trial, it_snr};
   assign mg_win_index  = se_win_slot;
   assign mg_pick_index = se_pick_slot;
 
