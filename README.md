@@ -105,7 +105,7 @@ Every figure below names the make target or test that measured it. Targets are t
 | targeted faults in logic added after the mutant draw (information, outside the drawn 30) |  | T07 and T08 (clusterer) killed in the previous release, the other six in the release before; none run again in this release | `scripts/run_mutants.py --table dv/mutants/targeted.tsv --id <row>` |
 | unit timing at 1,667 ps, slow corner, chip size | no negative slack | every unit meets, tightest ovf_state_mem with 46 ps (table below); ovf_dd_engine, ovf_mf, ovf_ingest, ovf_rfi and ovf_cluster measured again on this release's RTL | `make synth TOP=<unit> FILELIST=<its file list>` |
 | whole-chip synthesis | no negative slack | missed on this release's final RTL, by 16.26 ps with the hierarchy kept and by 663.04 ps flat. With the hierarchy kept: 955,741 cells with 3,835 macros, 11,981,390 um^2, worst slack -16.26 ps, TNS -968.43 ps, minimum period 1,683.26 ps, worst path from u_cluster/clu_view[1] to u_cluster/u_merge/mg_rhi[2], and all 144 failing endpoints on that group. Flat: 943,832 cells with 3,835 macros, 11,855,378 um^2, worst slack -663.04 ps on the input path from s_axis_tvalid to u_ingest.u_parse.rnd_seq[47], TNS -73,602.88 ps, minimum period 1,966.19 ps between registers, 1,690 failing endpoints in nine units that each meet in their own synthesis (known issue 10) | `make synth SYNTH_HIERARCHICAL=1`, `make synth` |
-| layout at the test size, or at a reduced size past 40,000 cells | every unit routed, clean | 7 of 13 units clean at WC and BC with 0 DRC (ovf_peak in this release, ovf_dma and ovf_trigger in the previous one, ovf_regs, ovf_norm_requant, ovf_norm_stats and ovf_ingest earlier, RTL unchanged since), and 4 modules of the two split units (ovf_mf_stats, ovf_mf_box, ovf_dd_seq, ovf_dd_lane); ovf_state_mem clean through global routing and out of memory in detailed routing, ovf_decimator's third attempt stopped, ovf_dd_issue routed with 0 DRC and a WC setup miss of 25.3 ps on a feed-through path, ovf_rfi, ovf_cluster and seven modules of the split units not laid out; the layouts of ovf_peak and ovf_dma are of the RTL before the macro clock gates (table below, known issue 11) | `make pnr-<unit>` |
+| layout at the test size, or at a reduced size past 40,000 cells | every unit routed, clean | 7 of 13 units clean at WC and BC with 0 DRC (ovf_peak in this release, ovf_dma and ovf_trigger in the previous one, ovf_regs, ovf_norm_requant, ovf_norm_stats and ovf_ingest earlier, RTL unchanged since), and 4 modules of the two split units (ovf_mf_stats, ovf_mf_box, ovf_dd_seq, ovf_dd_lane); ovf_state_mem clean through global routing and out of memory in detailed routing, ovf_decimator's third attempt stopped, ovf_dd_issue routed with 0 DRC and a WC setup miss of 25.3 ps on a feed-through path, ovf_dd_trial_out in detailed routing, ovf_rfi, ovf_cluster and six modules of the split units not laid out; the layouts of ovf_peak and ovf_dma are of the RTL before the macro clock gates (table below, known issue 11) | `make pnr-<unit>` |
 | power, WC, activity of test_pulses_full_rate from 0 to 2,700.5 us | reported | 174.089 mW for the 13 units at the test size, every unit from its netlist before placement (table below); ovf_peak 18.310 to 3.562 mW and ovf_dma 18.323 to 2.188 mW with the macro clocks gated; at the chip size an estimated 764 mW, of which 56 mW of macro clocks against 6.19 W without the gates (doc/implementation.rst, Power) | `make power` (`make power-activity`, `make power-<unit>`, `make power-summary`) |
 | gate-level test from X | control outputs known after reset, one top-level test on the netlist | passed on the test-size netlist of this release's final RTL (816,679 combinational and 177,452 sequential cells): started from X in Icarus, every control output (trig_valid, irq, pready, pslverr, s_axis_tready, m_axi_awvalid, m_axi_wvalid, m_axi_bready) was known from the first cycle of reset; the whole test (register reads and errors, 2,250 plan writes, commit, four rounds of spectra, CNT_SPECTRA 16 and CNT_DISABLED 0) passed in Verilator on the two-state form of the same netlist, 16,327 cycles in 236 s, 30 min for the whole target on the shared machine; the test reaches no dedispersion job (known issue 13) | `make gls` (synthesis), `make gls-sim GLS_ARGS=--verilator` |
 | macro memory at the chip size | reported | 278.4 Mbit in 3,809 fakeram macros, of which 3,321 fakeram7_2048x39 | `make synth` |
@@ -143,7 +143,7 @@ Layout gave the following (`make pnr-<unit>`, 1,667 ps, slack in ps, cell counts
 | ovf_state_mem | layout | 18,819 after global routing |  | 59.9 / 19.5 after global routing | 494.8 / 19.8 after global routing |  | third attempt, with its own port latency (600 ps) and a hand-placed macro row: clean at both corners through global routing (860 hold buffers, TNS 0), then detailed routing ran out of memory 10% into its first pass with 0 violations, at 10.3 GB on one thread and 8.2 GB on two |
 | ovf_rfi | test | 45,236 after synthesis |  |  |  |  | not run: about 17 GB at one router thread, which needs the machine alone for several hours |
 | ovf_cluster | layout | 48,805 after synthesis |  |  |  |  | not run: about 19 GB at one router thread, which needs the machine alone for several hours |
-| ovf_dd_engine | sub-blocks | 93,535 whole |  |  |  |  | laid out as the modules of its hierarchy (`make pnr-sub-ovf_dd_engine`); ovf_dd_seq and ovf_dd_lane clean (rows below), ovf_dd_plan stopped in the second pass of detailed routing when this release was cut (425 violations, 4.0 GB at two threads); ovf_dd_issue routed with a WC setup miss (row below); ovf_dd_jobbuf (12,238 cells, 4.7 GB at one router thread) not started for lack of time, and ovf_dd_bank_fifo (17,931) and ovf_dd_trial_out (21,042) not run, 6.8 to 8.0 GB at one thread; the unit's own top module (about 9% of its cells, from the modules' syntheses) stays outside layout |
+| ovf_dd_engine | sub-blocks | 93,535 whole |  |  |  |  | laid out as the modules of its hierarchy (`make pnr-sub-ovf_dd_engine`); ovf_dd_seq and ovf_dd_lane clean (rows below), ovf_dd_plan stopped in the second pass of detailed routing when this release was cut (425 violations, 4.0 GB at two threads); ovf_dd_issue routed with a WC setup miss (row below); ovf_dd_jobbuf (12,238 cells, 4.7 GB at one router thread) not started for lack of time, ovf_dd_trial_out (21,042) in the first pass of detailed routing when this release was cut (50% with 1,183 violations, 5.2 GB at one thread), and ovf_dd_bank_fifo (17,931) not run, 6.8 to 8.0 GB at one thread; the unit's own top module (about 9% of its cells, from the modules' syntheses) stays outside layout |
 | ovf_dd_seq (module) | layout | 3,587 | 468 | 18.7 / 28.9 | 338.1 / 26.4 | 0 | clean (this release, 22.5 min, 1.96 GB at two threads) |
 | ovf_dd_lane (module, four instances) | layout | 2,491 | 393 | 372.9 / 25.8 | 752.8 / 20.0 | 0 | clean (this release, 25.7 min, 1.79 GB at two threads) |
 | ovf_dd_issue (module) | layout | 19,451 | 2,325 | -25.3 / 59.4 | 323.0 / 27.7 | 0 | routed in this release, first attempt (1 h 43 min, detailed routing 88 min and 5.75 GB at one thread): WC setup missed by 25.3 ps (TNS -42.3 ps) on the combinational path from the input lf_total[8] to the output lf_pop[0], which crosses the module and so gets both port budgets of 500 ps; every register path meets (172.4 ps) |
@@ -192,7 +192,7 @@ Each line gives an issue and its reason. Top-level scenarios that fail on a dete
 10. The whole chip misses 1,667 ps before placement, although every unit meets in its own chip-size synthesis. Both runs were started at the beginning of this release on its final RTL. With the hierarchy kept (`make synth SYNTH_HIERARCHICAL=1`, 2 h 32 min, technology mapping 2,392 s) the worst slack is -16.26 ps and the TNS -968.43 ps, and every one of the 144 failing endpoints lies on the paths from the clusterer's beam view (clu_view) into the estimate and ridge-end registers of ovf_cluster_merge (14 buffers on the worst path). A change that reads the slot fields through eight registered copies of the view, one per eighth of the slot entry, is written and has passed the clusterer's unit test and lint, but is not in this release, because it came after the whole-chip runs had started. In ovf_cluster's own synthesis with its hierarchy kept it takes the worst slack from -63.52 ps (145 failing endpoints) to +256.06 ps (`make synth TOP=ovf_cluster FILELIST=rtl/detect/detect.f SYNTH_HIERARCHICAL=1`). The two paths between units that failed in the previous release's hierarchical run no longer fail. The engine's row FIFO read multiplexer drove the state memory's write hash, its stall and ready logic and the issue scoreboard (3,574 endpoints, -260.3 ps), and the register block's window write data reached every table copy of ovf_mf_tables and ovf_dd_plan through one inverter with 45 loads (632 endpoints, -72.1 ps). The engine now offers its ring writes from a registered head row, and both table units register the window bus on entry.
 
     The flat run (`make synth`, 2 h 7 min, technology mapping 3,101 s) fails 1,690 endpoints in nine units, worst -663.04 ps on the input path from s_axis_tvalid into ovf_ingest. ABC maps the flat top as one network with one delay budget and recovers area on every path that is not its critical one, up to that budget, and OpenSTA then times those paths later than ABC estimated. On the previous release's netlists the ovf_mf path from the reciprocal square root to the sigma multiplier arrived at 1,258 ps over 28 cells in ovf_mf's own synthesis and at 1,938 ps over 41 weaker cells in the flat chip, and every flat failing group but the clusterer's view met with the hierarchy kept (+73 to +848 ps). A copy of ovf_ingest with one single-stage 32 by 32 multiplier beside it dropped ovf_ingest's worst slack from +172 to -184 ps on paths the multiplier does not touch. The flat figure therefore follows the mapping more than the RTL. Its groups on this release's RTL are the ingest input and time paths (-663 and -224 ps), ovf_mf's factor copy select into the ten product multipliers (182 endpoints, -196 ps, for which one registered select per width is written and tested but not in this release), the APB address into the counters (-191 ps), ovf_mf's squarer (-167 ps), the spectrum limit of the RFI stage (-166 ps), the clusterer's view (185 endpoints, -158 ps), the normalizer's reciprocal square root (-119 ps), the matched filter's output FIFO into the peak finder through a chain of 23 buffers (87 endpoints, -80 ps) and six smaller groups. This is the third attempt on the chip figure and stays a miss, with -16.26 ps as its best figure.
-11. `make pnr` does not pass. Of the 13 units, ovf_peak (this release), ovf_dma and ovf_trigger (previous release), and ovf_regs, ovf_norm_requant, ovf_norm_stats and ovf_ingest (earlier, RTL unchanged) are laid out clean at WC and BC. ovf_state_mem's third attempt, with a port latency of its own (600 ps, from its clock tree's insertion delays of 668 to 847 ps at WC and 462 to 614 ps at BC) and its 16 macros placed by hand in one row with their clock and address pins towards the cells, is clean at both corners through global routing (WC setup 59.9 ps, hold 19.5 ps, TNS 0, 860 hold buffers against 5,501 before), but its detailed router grew by about 0.6 GB a minute from 10% of its first pass, with 0 violations, until it ran out of memory at 10.3 GB on one thread and 8.2 GB on two. The cause of that growth was not found. A single port latency covers both corners, so at BC an input from a neighbour on the earliest sink of this tree would be about 2.4 ps short of hold. ovf_decimator's third attempt was stopped in detailed routing to free memory for the whole-chip runs, so its best figure stays the routed layout of two releases ago with a BC hold miss of 4.77 ps. ovf_rfi (45,236 cells) and ovf_cluster (48,805) were not run, because each needs about 17 to 19 GB on one router thread and several hours with the machine to itself, which this release gave to the whole-chip syntheses and the gate-level run. Splitting them along their hierarchy would leave 45% of ovf_rfi's cells (9 of its 10 macros) and 28% of ovf_cluster's outside layout. Of the split units, ovf_mf_stats, ovf_mf_box, ovf_dd_seq and ovf_dd_lane are clean, ovf_dd_plan was stopped in the second pass of detailed routing when this release was cut, ovf_dd_issue was routed with 0 DRC violations and misses WC setup by 25.3 ps on its combinational path from lf_total to lf_pop, which crosses the module and is timed against both port delays, while every register path meets; in the unit that path runs between the level FIFO and the issue logic. ovf_dd_jobbuf (4.7 GB at one thread) was not started for lack of time, and ovf_dd_bank_fifo, ovf_dd_trial_out, ovf_mf_ram, ovf_mf_snr and ovf_mf_tables were not run (6.3 to 27 GB at one thread). With the present hierarchy those two units cannot get every flop through layout on this machine: ovf_mf_tables alone is 70,459 cells at the layout size. Each module is timed against the SDC's port delays, so the paths between modules inside a unit are not timed at layout. ovf_mf_stats and ovf_dd_seq keep only 17.7 and 18.7 ps of WC setup slack. The glue of their own top modules stays outside layout. The layout figure stays a miss, with the best figure of each unit in the table above.
+11. `make pnr` does not pass. Of the 13 units, ovf_peak (this release), ovf_dma and ovf_trigger (previous release), and ovf_regs, ovf_norm_requant, ovf_norm_stats and ovf_ingest (earlier, RTL unchanged) are laid out clean at WC and BC. ovf_state_mem's third attempt, with a port latency of its own (600 ps, from its clock tree's insertion delays of 668 to 847 ps at WC and 462 to 614 ps at BC) and its 16 macros placed by hand in one row with their clock and address pins towards the cells, is clean at both corners through global routing (WC setup 59.9 ps, hold 19.5 ps, TNS 0, 860 hold buffers against 5,501 before), but its detailed router grew by about 0.6 GB a minute from 10% of its first pass, with 0 violations, until it ran out of memory at 10.3 GB on one thread and 8.2 GB on two. The cause of that growth was not found. A single port latency covers both corners, so at BC an input from a neighbour on the earliest sink of this tree would be about 2.4 ps short of hold. ovf_decimator's third attempt was stopped in detailed routing to free memory for the whole-chip runs, so its best figure stays the routed layout of two releases ago with a BC hold miss of 4.77 ps. ovf_rfi (45,236 cells) and ovf_cluster (48,805) were not run, because each needs about 17 to 19 GB on one router thread and several hours with the machine to itself, which this release gave to the whole-chip syntheses and the gate-level run. Splitting them along their hierarchy would leave 45% of ovf_rfi's cells (9 of its 10 macros) and 28% of ovf_cluster's outside layout. Of the split units, ovf_mf_stats, ovf_mf_box, ovf_dd_seq and ovf_dd_lane are clean, ovf_dd_plan was stopped in the second pass of detailed routing when this release was cut, ovf_dd_issue was routed with 0 DRC violations and misses WC setup by 25.3 ps on its combinational path from lf_total to lf_pop, which crosses the module and is timed against both port delays, while every register path meets; in the unit that path runs between the level FIFO and the issue logic. ovf_dd_jobbuf (4.7 GB at one thread) was not started for lack of time, ovf_dd_trial_out was in the first pass of detailed routing when this release was cut, and ovf_dd_bank_fifo, ovf_mf_ram, ovf_mf_snr and ovf_mf_tables were not run (6.3 to 27 GB at one thread). With the present hierarchy those two units cannot get every flop through layout on this machine: ovf_mf_tables alone is 70,459 cells at the layout size. Each module is timed against the SDC's port delays, so the paths between modules inside a unit are not timed at layout. ovf_mf_stats and ovf_dd_seq keep only 17.7 and 18.7 ps of WC setup slack. The glue of their own top modules stays outside layout. The layout figure stays a miss, with the best figure of each unit in the table above.
 12. Power is reported for every unit from its netlist at the test size before placement, because no unit has a clean layout at hand in this release. Netlist figures have no wires and no clock tree, so they count the cells' switching and clock power low (the layouts of earlier releases gave 1.4 to 2.0 times the netlists' power for the cells of ovf_peak, ovf_dma and ovf_trigger). The chip-size figures are estimates from the test-size dump and the macro and cell counts of `make synth`, not a simulation of the chip. In the dump's window only four records reach the DMA, and none passes its record RAM, so its power is that of a nearly idle host ring. ovf_mf takes 98% of its flops from the dump, and every other unit all of them.
 13. The gate-level test's four rounds reach no dedispersion job (the model queues the first data job at round 16), so on the netlist it checks the registers, plan and table loading, the commit and ingest counting, not the engine, matched filter, peak finder, clusterer, trigger or DMA. A longer test of at least 20 rounds, with its counters compared with the model, would cost about 33 s a round in Verilator. The Icarus run checks reset only, because Icarus ran about one cycle per second on the netlist and had not finished the plan writes after 71 minutes. Verilator builds the five largest modules as libraries and sees a combinational loop across the wrappers of ovf_dd_engine and ovf_state_mem (eng_sm_rd_valid to sm_rd_stall), which it settles by iterating, because a wrapper hides that sm_rd_stall is a register.
 14. Before placement the state memory meets 1,667 ps with 46 ps to spare in its own synthesis, on the input path from eng_sm_wr_addr to sm_rd_stall, which now starts at the engine's registered head row. ovf_rfi's buffer RAM address net drives 17 macros with a 1.18 ns slew, which will likely need a request stage after placement. In ovf_dd_engine the widest nets after chip-size unit synthesis were the row FIFO's read pointer (2,421 loads behind 269 buffers, 10 deep), the issue queue's read pointer (1,327 to 1,678 loads) and the sm_rd_stall input (1,565 loads), before the registered head row; they were not measured again.
