@@ -77,7 +77,7 @@ Trigger latency
 
 ``Bench.check_pulses`` measures the latency of each pulse from the round that completes the pulse at the resolution of its trigger to the first trigger that matches the pulse in beam, DM and time. It logs the largest value in spectra, so every scenario that checks pulses reports it. The latency is always taken from the injected pulse, never from a position that the block reports.
 
-``Bench.check_crossings`` checks the third invariant at the matched filter's output. The bound module ``ovf_mf_crossing_mon`` is compiled into every top-level build and passes to Python every live trial whose ``mf_snr`` is at or above the lowest THRESH.TRIG committed in the run, together with every job end marker, so the bench wakes only for those beats. The S/N is taken at its full width (SNR_FULL_W bits, section Parameters of the interface specification), and the check fails if ``mf_snr`` has another width. A trial is a crossing when its S/N is at or above the THRESH.TRIG of its job's epoch. The check runs over the jobs whose end markers have passed the matched filter and applies the rules below.
+``Bench.check_crossings`` checks the third invariant at the matched filter's output. The bound module ``ovf_mf_crossing_mon`` is compiled into every top-level build and passes to Python every live trial whose ``mf_snr`` is at or above the lowest THRESH.TRIG committed in the run, together with every job end marker, so the bench wakes only for those beats. The S/N is taken at the width that the interface specification gives ``mf_snr`` (SN_W bits), and the check fails if ``mf_snr`` has another width. A trial is a crossing when its S/N is at or above the THRESH.TRIG of its job's epoch. The check runs over the jobs whose end markers have passed the matched filter and applies the rules below.
 
 * Every crossing equals the model's S/N for its beam, resolution, round and trial, and every crossing of the model is seen.
 * Each crossing is held by a point of the model. A crossing that is not itself a point fails one of the peak finder's tests, so it is charged to the trial or step that beat it: trial d - 1 while its S/N is at least that of d, otherwise trial d + 1 while its S/N is higher, otherwise trial d at the stream's previous step while that S/N was higher. Each move goes to an S/N at least as high, so the walk ends at a point.
