@@ -91,7 +91,8 @@ Every figure below names the make target or test that measured it. Targets are t
 | top-level simulation speed | 50,000 cycles per second (aim) | 19,400 cycles per CPU second at full rate in an earlier release's plain build (4,650 with the runner's defaults), not measured again; `make test` now runs a coverage build, 3% to 35% slower | test_top.test_sim_speed |
 | spectra dropped, four beams at full rate, random AW, W and B backpressure | none | none (input stall, late, bad-packet and gap counters zero) | test_top.test_pulses_full_rate |
 | host ring under random AW, W and B stalls with software service over APB | every record once in ring order, ring full honoured, at most four outstanding | seeds 1 and 2 pass in `make test`, seeds 3 to 6 in `make test-long` | test_top_host.test_host_ring_stress |
-| trigger latency after the spectrum completing the pulse at its widest box | 64 spectra | largest 21.8 spectra in test_repeat_pulse, 20.9 in test_pulses_full_rate, 20.8 in test_dm0_burst_on_pulse, 20.7 in test_beams_without_plan, 19.9 in test_beam_sleep_and_wake, 18.9 in test_gaps_and_restart, 18.7 in test_plan_change_in_flight and 17.6 in test_decimation_boundary (one pulse below THRESH.TRIG without a trigger, known issue 3); 35.5 spectra in both grids, where every trigger came within 35.5 spectra of its cluster's peak and 2 pulses of each grid had no matching trigger (known issue 1) | every top-level scenario with pulses; `make test-long` |
+| trigger latency after the spectrum completing the pulse at its widest box | 64 spectra | largest 21.7 spectra in test_repeat_pulse, 20.9 in test_pulses_full_rate, 20.8 in test_beams_without_plan, 20.7 in test_dm0_burst_on_pulse, 19.9 in test_beam_sleep_and_wake, 18.9 in test_gaps_and_restart, 18.7 in test_plan_change_in_flight and 17.6 in test_decimation_boundary (one pulse below THRESH.TRIG without a trigger, known issue 3); 35.5 spectra in both grids, where every trigger came within 35.5 spectra of its cluster's peak and 2 pulses of each grid had no matching trigger (known issue 1) | every top-level scenario with pulses; `make test-long` |
+| trigger after every S/N at or above THRESH.TRIG at the matched filter (third invariant) | within 64 spectra of the crossing's round | no breach in any short scenario, largest 48.3 spectra in test_repeat_pulse, 45.2 in test_beam_sleep_and_wake and 37.4 in test_beams_without_plan, 34.6 or less in the others (known issue 8) | every top-level scenario but test_sim_speed, in `make test` |
 | sensitivity, 38 pulses over DM, width and phase | mean at least 0.90 of the float64 optimum, none below 0.75 | narrow first: mean 0.920, lowest 0.777, none below 0.75, 2 pulses outside one trial or one sample and without a matching trigger; shuffled: mean 0.914, lowest 0.792, none below 0.75, 2 off and without a matching trigger (known issue 1) | test_top_detect.test_sensitivity_grid and test_sensitivity_grid_shuffled (`make test-long`) |
 | ratio to the exact-template matched filter (information, not a target) |  | mean 0.881 narrow first, 0.872 shuffled | test_top_detect.test_sensitivity_grid |
 | false events on pure noise | within a factor of two of about 100 expected | 134 against 100 at a threshold of 3.696 (28, 34 and 72 against 20, 27 and 53 by DM range, each within a factor of two); every one of 166 triggers within 20.3 spectra of its cluster's peak | test_top_detect.test_false_alarm_rate (`make test-long`) |
@@ -187,7 +188,7 @@ Each line gives an issue and its reason. Top-level scenarios that fail on a dete
 5. The review of the estimate and clustering rules left findings open, each listed in doc/design_review.rst: ER-2 (a diagonal ridge still moves the trial by 2 with the peak in its first or last round), ER-6 and R-7 (a cluster that links two events reports one event's position with the other's S/N), ER-7 (a passed-over coarser member is forgotten when the peak rises), R-2 (two maxima of one step within 1/32 merge their runs and report a trial between them), R-3 (a weak second burst whose trial's best box still holds a bright first burst joins the triggered cluster and gets no trigger), R-4 (a burst with a long scattering tail can give a follower with a second trigger and record), R-5 (peaks that keep rising within TRIG_HOLD restart the hold, so the trigger latency has no bound, which breaks the third invariant for such bursts), R-6 (S/N saturated at 65535 over more than 13 trials reports a trial biased low and can split one pulse into two records), R-8 and R-11 (wording of the merged peak's tie and of an early close). ER-2, ER-6 and ER-7 have strict expected-failure model tests; R-2, R-3, R-5 and R-6 have them in dv/model/tests/test_rule_review.py.
 6. Where a plan's trials are closer than one sample of delay (the 31-sample plan of the shorter scenarios), the accuracy check takes one sample of delay as the trial, because no plan resolves DM more finely than its sample.
 7. SEED and FACTOR leave out the decimator's rounding, so the block reports the S/N of low-DM boxes at x2 and coarser about 6% high (14% for the wide boundary pulses); the carry of issue 3 counted it. During its warm-up of 2^NORM_CTRL.SHIFT spectra after a blank the normalizer does not clip, so RFI in that time enters its statistics in full. A wide low-DM pulse has two S/N peaks after zero-DM subtraction, at its leading and trailing edges, and TRIG_HOLD = 16 is shorter than the gap between them, so the trigger can report the leading edge.
-8. Every top-level scenario now checks the third invariant at the matched filter's output (doc/verification.rst): the cluster that the model assigns to each S/N at or above THRESH.TRIG must raise its trigger within 64 spectra of the crossing's round. On the RTL at the start of this release every short scenario passed it with no breach, and the largest latency from a crossing to its trigger was 48.4 spectra (test_repeat_pulse), because the hold counts from the peak (R-5). A wide dispersed pulse can cross the threshold long before it completes, so under R-5 a rising peak could still push its trigger past the bound (an analysis of the model; no scenario shows it).
+8. Every top-level scenario now checks the third invariant at the matched filter's output (doc/verification.rst): the cluster that the model assigns to each S/N at or above THRESH.TRIG must raise its trigger within 64 spectra of the crossing's round. Every short scenario passes it with no breach in `make test`, and the largest latency from a crossing to its trigger is 48.3 spectra (test_repeat_pulse), because the hold counts from the peak (R-5). A wide dispersed pulse can cross the threshold long before it completes, so under R-5 a rising peak could still push its trigger past the bound (an analysis of the model; no scenario shows it).
 9. The top level simulates at 19,400 cycles per CPU second (an earlier release, plain build), short of the 50,000 aim. `make test` builds with coverage, which simulates 3% to 35% slower and needs about 2.8 times the memory per build, so test_sim_speed in `make test` reports less than the plain build.
 10. The whole chip misses 1,667 ps before placement, although every unit meets in its own chip-size synthesis. Both runs were started at the beginning of this release on its final RTL. With the hierarchy kept (`make synth SYNTH_HIERARCHICAL=1`, 2 h 32 min, technology mapping 2,392 s) the worst slack is -16.26 ps and the TNS -968.43 ps, and every one of the 144 failing endpoints lies on the paths from the clusterer's beam view (clu_view) into the estimate and ridge-end registers of ovf_cluster_merge (14 buffers on the worst path). This release reads the slot fields through eight registered copies of the view, one per eighth of the slot entry. An earlier version of that change took ovf_cluster's own synthesis with its hierarchy kept from -63.52 ps (145 failing endpoints) to +256.06 ps (`make synth TOP=ovf_cluster FILELIST=rtl/detect/detect.f SYNTH_HIERARCHICAL=1`); the version in this release was not synthesized alone. The two paths between units that failed in the previous release's hierarchical run no longer fail. The engine's row FIFO read multiplexer drove the state memory's write hash, its stall and ready logic and the issue scoreboard (3,574 endpoints, -260.3 ps), and the register block's window write data reached every table copy of ovf_mf_tables and ovf_dd_plan through one inverter with 45 loads (632 endpoints, -72.1 ps). The engine now offers its ring writes from a registered head row, and both table units register the window bus on entry.
 
