@@ -86,8 +86,8 @@ Every figure below names the make target or test that measured it. Targets are t
 |---|---|---|---|
 | lint at both sizes | clean | clean | `make lint` |
 | elaboration | no unintended latch, loop, undriven or multiply driven net | 45 latches, all in clock gates, 0 problems | `make elab` |
-| tests | pass | 183 passed and 11 strict expected failures (three top-level scenarios, known issues 2 to 4, and eight review-finding model tests, known issue 5), 1,195 s on 8 cores shared with layouts and the gate-level build, coverage build | `make test` |
-| CI run time on 8 cores | about half an hour | 2,159 s, passed: tools 3, lint 34, test 1,195, elab 12, coverage 15 (merge only), formal 196, mutants 704, each test run once, on a machine shared with layouts, a timing analysis and the gate-level build at a load of 10 to 20 | `.ci/run` on a fresh clone |
+| tests | pass | 183 passed and 11 strict expected failures (three top-level scenarios, known issues 2 to 4, and eight review-finding model tests, known issue 5), 781 s on 8 cores, coverage build | `make test` |
+| CI run time on 8 cores | about half an hour | 1,304 s, passed: tools 2, lint 54, test 781, elab 9, coverage 8 (merge only), formal 76, mutants 374, each test run once, on a fresh clone with an empty HOME, on a machine shared with one layout | `.ci/run` on a fresh clone |
 | top-level simulation speed | 50,000 cycles per second (aim) | 19,400 cycles per CPU second at full rate in an earlier release's plain build (4,650 with the runner's defaults), not measured again; `make test` now runs a coverage build, 3% to 35% slower | test_top.test_sim_speed |
 | spectra dropped, four beams at full rate, random AW, W and B backpressure | none | none (input stall, late, bad-packet and gap counters zero) | test_top.test_pulses_full_rate |
 | host ring under random AW, W and B stalls with software service over APB | every record once in ring order, ring full honoured, at most four outstanding | seeds 1 and 2 pass in `make test`, seeds 3 to 6 in `make test-long` | test_top_host.test_host_ring_stress |
@@ -100,9 +100,9 @@ Every figure below names the make target or test that measured it. Targets are t
 | trials equal to the model | every warm trial | equal in every scenario run | test_engine; top-level observation point |
 | plan path-delay error, largest and mean | reduce from 1.35 samples | 0.99 and 0.28 samples at the test size, 1.49 and 0.35 at the chip size | dv/model/tests/test_plan.py |
 | engine load from the compiled plan | within a round | 26,046 of 36,621 cycles (71%) at the chip size, 1,757 of 2,289 (77%) at the test size | plan compiler (doc/model.rst) |
-| coverage of the RTL | 90% of lines and of branches, every cover point hit | 99.2% of lines (3,556 of 3,584), 94.2% of branches (11,592 of 12,310), 15 of 15 cover points, 20 exclusions with reasons, from the data of the `make test` run | `make coverage` after `make test` |
-| formal proofs | pass, depth stated | 11 tasks pass: FIFO (4 depths), DMA ring and drop count, level FIFO count, and the state memory's flow (2 lanes), bank and return slots (4 lanes), each unbounded at read delay 10; level FIFO order and hazard scoreboard bounded at 8 cycles (196 s in CI; the state memory's flow, bank and slots tasks 180, 98 and 116 s) | `make formal` |
-| mutants | every mutant killed or proved equivalent | 27 killed, 1 proved equivalent by eqy, 2 waived with reasons (dv/mutants/waivers.tsv), every row's test first passing on the unmutated tree, 704 s | `make mutants` |
+| coverage of the RTL | 90% of lines and of branches, every cover point hit | 99.2% of lines (3,665 of 3,693), 94.2% of branches (12,047 of 12,782), 15 of 15 cover points, 20 exclusions with reasons, from the data of the `make test` run | `make coverage` after `make test` |
+| formal proofs | pass, depth stated | 11 tasks pass: FIFO (4 depths), DMA ring and drop count, level FIFO count, and the state memory's flow (2 lanes), bank and return slots (4 lanes), each unbounded at read delay 10; level FIFO order and hazard scoreboard bounded at 8 cycles (76 s in CI; the state memory's flow, bank and slots tasks 68, 49 and 59 s) | `make formal` |
+| mutants | every mutant killed or proved equivalent | 27 killed, 1 proved equivalent by eqy, 2 waived with reasons (dv/mutants/waivers.tsv), every row's test first passing on the unmutated tree, 374 s | `make mutants` |
 | targeted faults in logic added after the mutant draw (information, outside the drawn 30) |  | T07 and T08 (clusterer) killed in the previous release, the other six in the release before; none run again in this release | `scripts/run_mutants.py --table dv/mutants/targeted.tsv --id <row>` |
 | unit timing at 1,667 ps, slow corner, chip size | no negative slack | every unit meets, tightest ovf_state_mem with 46 ps (table below); ovf_dd_engine, ovf_mf, ovf_ingest, ovf_rfi and ovf_cluster measured again on this release's RTL | `make synth TOP=<unit> FILELIST=<its file list>` |
 | whole-chip synthesis | no negative slack | missed on this release's final RTL, by 16.26 ps with the hierarchy kept and by 663.04 ps flat. With the hierarchy kept: 955,741 cells with 3,835 macros, 11,981,390 um^2, worst slack -16.26 ps, TNS -968.43 ps, minimum period 1,683.26 ps, worst path from u_cluster/clu_view[1] to u_cluster/u_merge/mg_rhi[2], and all 144 failing endpoints on that group. Flat: 943,832 cells with 3,835 macros, 11,855,378 um^2, worst slack -663.04 ps on the input path from s_axis_tvalid to u_ingest.u_parse.rnd_seq[47], TNS -73,602.88 ps, minimum period 1,966.19 ps between registers, 1,690 failing endpoints in nine units that each meet in their own synthesis (known issue 10) | `make synth SYNTH_HIERARCHICAL=1`, `make synth` |
