@@ -92,10 +92,10 @@ Every figure below names the make target or test that measured it. Targets are t
 | spectra dropped, four beams at full rate, random AW, W and B backpressure | none | none (input stall, late, bad-packet and gap counters zero) | test_top.test_pulses_full_rate |
 | host ring under random AW, W and B stalls with software service over APB | every record once in ring order, ring full honoured, at most four outstanding | seeds 1 and 2 pass in `make test`, seeds 3 to 6 in `make test-long` | test_top_host.test_host_ring_stress |
 | trigger latency after the spectrum completing the pulse at its widest box | 64 spectra | largest 21.7 spectra in test_repeat_pulse, 20.9 in test_pulses_full_rate, 20.8 in test_beams_without_plan, 20.7 in test_dm0_burst_on_pulse, 19.9 in test_beam_sleep_and_wake, 18.9 in test_gaps_and_restart, 18.7 in test_plan_change_in_flight and 17.6 in test_decimation_boundary (one pulse below THRESH.TRIG without a trigger, known issue 3); 35.5 spectra in both grids, where every trigger came within 35.5 spectra of its cluster's peak and 2 pulses of each grid had no matching trigger (known issue 1) | every top-level scenario with pulses; `make test-long` |
-| trigger after every S/N at or above THRESH.TRIG at the matched filter (third invariant) | within 64 spectra of the crossing's round | no breach in any short scenario, largest 48.3 spectra in test_repeat_pulse, 45.2 in test_beam_sleep_and_wake and 37.4 in test_beams_without_plan, 34.6 or less in the others (known issue 8) | every top-level scenario but test_sim_speed, in `make test` |
+| trigger after every S/N at or above THRESH.TRIG at the matched filter (third invariant) | within 64 spectra of the crossing's round | no breach in any short scenario, largest 48.3 spectra in test_repeat_pulse, 45.2 in test_beam_sleep_and_wake and 37.4 in test_beams_without_plan, 34.6 or less in the others, none in test_false_alarm_rate (41.7) or host-ring seeds 3 to 6; missed in both sensitivity grids, 997 of 31,688 crossings narrow first and 844 of 30,550 shuffled without a trigger within 64 spectra, the latest 91.7 spectra after its crossing (known issue 8) | every top-level scenario but test_sim_speed, in `make test` |
 | sensitivity, 38 pulses over DM, width and phase | mean at least 0.90 of the float64 optimum, none below 0.75 | narrow first: mean 0.920, lowest 0.777, none below 0.75, 2 pulses outside one trial or one sample and without a matching trigger; shuffled: mean 0.914, lowest 0.792, none below 0.75, 2 off and without a matching trigger (known issue 1) | test_top_detect.test_sensitivity_grid and test_sensitivity_grid_shuffled (`make test-long`) |
 | ratio to the exact-template matched filter (information, not a target) |  | mean 0.881 narrow first, 0.872 shuffled | test_top_detect.test_sensitivity_grid |
-| false events on pure noise | within a factor of two of about 100 expected | 134 against 100 at a threshold of 3.696 (28, 34 and 72 against 20, 27 and 53 by DM range, each within a factor of two); every one of 166 triggers within 20.3 spectra of its cluster's peak | test_top_detect.test_false_alarm_rate (`make test-long`) |
+| false events on pure noise | within a factor of two of about 100 expected | 134 against 100 at a threshold of 3.696 (28, 34 and 72 against 20, 27 and 53 by DM range, each within a factor of two); every one of 166 triggers within 20.3 spectra of its cluster's peak (previous release); no crossing of THRESH.TRIG without its trigger, largest 41.7 spectra after a crossing | test_top_detect.test_false_alarm_rate (`make test-long`) |
 | DM within one trial and time within one sample at the reported resolution | every pulse | missed in two short scenarios: 2 of 16 pulses in test_pulses_full_rate and 2 of 8 in test_repeat_pulse (known issues 2 and 4); every pulse within the bound in test_dm0_burst_on_pulse, test_gaps_and_restart, test_decimation_boundary, test_dma_ring_and_errors, test_beam_sleep_and_wake and test_plan_change_in_flight, which now judges three pulses after its plan swap | every top-level scenario with pulses |
 | trials equal to the model | every warm trial | equal in every scenario run | test_engine; top-level observation point |
 | plan path-delay error, largest and mean | reduce from 1.35 samples | 0.99 and 0.28 samples at the test size, 1.49 and 0.35 at the chip size | dv/model/tests/test_plan.py |
@@ -181,14 +181,14 @@ The state memory uses 36% of its macro bits, because 14-bit words sit in fakeram
 
 Each line gives an issue and its reason. Top-level scenarios that fail on a detection target are marked strict expected failures in `dv/tests/top/test_top.py`, so that they stay in the suite without failing CI, and a scenario that starts to pass fails CI until its mark and its line here are removed. A crash, an assertion or the cycle watchdog still fails them. The scenario figures below come from a run of every short top-level scenario on this release's RTL (`python3 -m pytest dv/tests/top -m "not long"`), whose records, triggers and trials equal the model's.
 
-1. The sensitivity grids miss on this release's RTL (`make test-long`, 1,050 s for the whole target, every figure equal to the previous release's) through the estimate alone. Narrow first, the mean is 0.920 and the lowest 0.777, with no pulse below 0.75, but 2 of 38 pulses are reported outside one trial or one sample and so have no matching trigger. Shuffled, the mean is 0.914 and the lowest 0.792, with no pulse below 0.75 and 2 off. Every trigger came within 35.5 spectra of its cluster's peak. No pulse is merged into an earlier pulse's cluster any more (follower clusters).
+1. The sensitivity grids miss on this release's RTL (`make test-long`, 598 s for the whole target, every grid and false-event figure equal to the previous release's) through the estimate alone. Narrow first, the mean is 0.920 and the lowest 0.777, with no pulse below 0.75, but 2 of 38 pulses are reported outside one trial or one sample and so have no matching trigger. Shuffled, the mean is 0.914 and the lowest 0.792, with no pulse below 0.75 and 2 off. Every pulse's trigger came within 35.6 spectra of the spectrum that completes it, and both grids also break the third invariant (known issue 8). No pulse is merged into an earlier pulse's cluster any more (follower clusters).
 2. test_pulses_full_rate: two of 16 pulses are reported 1.15 and 1.20 trials off in DM at x4 (the second also one sample early), and their triggers match no pulse. The first is a low-DM width-12 pulse whose x1 and x2 points were within one trial but whose x4 member is the estimate; the second is an estimate one step early on a diagonal ridge. No spectrum is dropped.
 3. test_decimation_boundary: the second width-48 and width-96 pulses reach only 0.66 and 0.52 of the float64 optimum (the others 0.77 to 1.03), and the second width-96 pulse, at S/N 7.9 below THRESH.TRIG, has no trigger. Wide low-DM pulses lose this to three roundings that zero-DM subtraction does not cancel (doc/verification.rst, Loss attribution). A second rounding-error carry, built and measured in the previous release, raised these pulses to 0.84 to 1.01 on the RTL and the narrow-first grid to a mean of 0.971 with no pulse off on the model, but was not taken, because test_beam_sleep_and_wake, which passes, then reports a width-12 pulse 1.28 trials and 2 samples off on a ridge flat within 1%. With it the width-48 pulse's leading edge also needs TRIG_HOLD 20. This release built the carry again in the requantizer, the decimator, the model and the plan compiler, with the RTL equal to the model in every crossing, trigger and record. test_decimation_boundary then passed (0.84 to 1.01 of the optimum, every pulse triggered), but test_dm0_burst_on_pulse (one pulse 1.64 trials off) and test_beam_sleep_and_wake (one pulse 1.28 trials and 2 samples off), which pass without it, failed under every estimate rule tried (known issue 29), so the carry is again not in this release.
 4. test_repeat_pulse: both width-16 pulses are reported 2 and 3 trials off in DM and 3 samples early at x1, the only resolution the scenario enables. Their S/N ridge runs diagonally over trials and rounds and is flat within noise, so noise picks the estimate's step, and the ridge ends span only one sample around it (review finding ER-2, partly fixed). The pulses of a pair end 96 spectra apart.
 5. The review of the estimate and clustering rules left findings open, each listed in doc/design_review.rst: ER-2 (a diagonal ridge still moves the trial by 2 with the peak in its first or last round), ER-6 and R-7 (a cluster that links two events reports one event's position with the other's S/N), ER-7 (a passed-over coarser member is forgotten when the peak rises), R-2 (two maxima of one step within 1/32 merge their runs and report a trial between them), R-3 (a weak second burst whose trial's best box still holds a bright first burst joins the triggered cluster and gets no trigger), R-4 (a burst with a long scattering tail can give a follower with a second trigger and record), R-5 (peaks that keep rising within TRIG_HOLD restart the hold, so the trigger latency has no bound, which breaks the third invariant for such bursts), R-6 (S/N saturated at 65535 over more than 13 trials reports a trial biased low and can split one pulse into two records), R-8 and R-11 (wording of the merged peak's tie and of an early close). ER-2, ER-6 and ER-7 have strict expected-failure model tests; R-2, R-3, R-5 and R-6 have them in dv/model/tests/test_rule_review.py.
 6. Where a plan's trials are closer than one sample of delay (the 31-sample plan of the shorter scenarios), the accuracy check takes one sample of delay as the trial, because no plan resolves DM more finely than its sample.
 7. SEED and FACTOR leave out the decimator's rounding, so the block reports the S/N of low-DM boxes at x2 and coarser about 6% high (14% for the wide boundary pulses); the carry of issue 3 counted it. During its warm-up of 2^NORM_CTRL.SHIFT spectra after a blank the normalizer does not clip, so RFI in that time enters its statistics in full. A wide low-DM pulse has two S/N peaks after zero-DM subtraction, at its leading and trailing edges, and TRIG_HOLD = 16 is shorter than the gap between them, so the trigger can report the leading edge.
-8. Every top-level scenario now checks the third invariant at the matched filter's output (doc/verification.rst): the cluster that the model assigns to each S/N at or above THRESH.TRIG must raise its trigger within 64 spectra of the crossing's round. Every short scenario passes it with no breach in `make test`, and the largest latency from a crossing to its trigger is 48.3 spectra (test_repeat_pulse), because the hold counts from the peak (R-5). A wide dispersed pulse can cross the threshold long before it completes, so under R-5 a rising peak could still push its trigger past the bound (an analysis of the model; no scenario shows it).
+8. Every top-level scenario now checks the third invariant at the matched filter's output (doc/verification.rst): the cluster that the model assigns to each S/N at or above THRESH.TRIG must raise its trigger within 64 spectra of the crossing's round. Every short scenario passes it with no breach in `make test`, the largest latency from a crossing to its trigger being 48.3 spectra (test_repeat_pulse). Both sensitivity grids break it (`make test-long`): 997 of 31,688 crossings narrow first and 844 of 30,550 shuffled get their cluster's trigger later than 64 spectra after the crossing, up to 91.7 spectra, because the hold counts from the peak, and a wide or bright pulse crosses THRESH.TRIG long before its peak (R-5). The grids are already marked expected failures for known issue 1, so CI does not fail on this. The crossing hold of known issue 29 gave no breach in the same grids (largest 44.3 spectra).
 9. The top level simulates at 19,400 cycles per CPU second (an earlier release, plain build), short of the 50,000 aim. `make test` builds with coverage, which simulates 3% to 35% slower and needs about 2.8 times the memory per build, so test_sim_speed in `make test` reports less than the plain build.
 10. The whole chip misses 1,667 ps before placement, although every unit meets in its own chip-size synthesis. Both runs were started at the beginning of this release on its final RTL. With the hierarchy kept (`make synth SYNTH_HIERARCHICAL=1`, 2 h 32 min, technology mapping 2,392 s) the worst slack is -16.26 ps and the TNS -968.43 ps, and every one of the 144 failing endpoints lies on the paths from the clusterer's beam view (clu_view) into the estimate and ridge-end registers of ovf_cluster_merge (14 buffers on the worst path). This release reads the slot fields through eight registered copies of the view, one per eighth of the slot entry. An earlier version of that change took ovf_cluster's own synthesis with its hierarchy kept from -63.52 ps (145 failing endpoints) to +256.06 ps (`make synth TOP=ovf_cluster FILELIST=rtl/detect/detect.f SYNTH_HIERARCHICAL=1`); the version in this release was not synthesized alone. The two paths between units that failed in the previous release's hierarchical run no longer fail. The engine's row FIFO read multiplexer drove the state memory's write hash, its stall and ready logic and the issue scoreboard (3,574 endpoints, -260.3 ps), and the register block's window write data reached every table copy of ovf_mf_tables and ovf_dd_plan through one inverter with 45 loads (632 endpoints, -72.1 ps). The engine now offers its ring writes from a registered head row, and both table units register the window bus on entry.
 
