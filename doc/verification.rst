@@ -525,4 +525,4 @@ proved equivalent by eqy  1     M005
 waived with a reason      2     M018, M026
 ========================  ====  ============
 
-Logic added after the draw (the record FIFO on its SRAM in ``ovf_ram_fifo``, the issue window, same-word flag and delayed scoreboard add of ``ovf_dd_issue``, and the registered selects and strobes of ``ovf_cluster``) is reached by no drawn line. Eight faults written by hand for it are kept apart from the drawn table in ``dv/mutants/targeted.tsv``, rows T01 to T08, and run with ``scripts/run_mutants.py --table dv/mutants/targeted.tsv --all``. Each names the one cocotb test that kills it, selected with ``COCOTB_TEST_FILTER``. All eight were killed when run one at a time (420 s together), seven by checker assertions and one (T03, the full flag set one word late) by the testbench. T05, the level check reading the scoreboard without the writes of the previous cycle, survived the engine tests at first, because with every beam enabled no first-of-level operation met that case. The engine test ``one_beam_short_levels`` was added for it. The targeted rows are not run in CI.
+Logic added after the draw (the record FIFO on its SRAM in ``ovf_ram_fifo``, the issue window, same-word flag and delayed scoreboard add of ``ovf_dd_issue``, and the registered selects and strobes of ``ovf_cluster``) is reached by no drawn line. Eight faults written by hand for it are kept apart from the drawn table in ``dv/mutants/targeted.tsv``, rows T01 to T08, and run with ``scripts/run_mutants.py --table dv/mutants/targeted.tsv --all``. Each names the one cocotb test that kills it, selected with ``COCOTB_TEST_FILTER``. All eight were killed when run one at a time (420 s together), seven by checker assertions and one (T03, the full flag set one word late) by the testbench. T05, the level check reading the scoreboard without the writes of the previous cycle, survived the engine tests at first, because with every beam enabled no first-of-level operation met that case. The engine test ``one_beam_short_levels`` was added for it. Rows T11 and T12 were added for the matched filter's output head and its per-width factor-copy select, and were killed on a development tree that also carried a wider S/N, not on the final RTL. The targeted rows are not run in CI.
