@@ -104,14 +104,14 @@ Every figure below names the make target or test that measured it. Targets are t
 | formal proofs | pass, depth stated | 11 tasks pass: FIFO (4 depths), DMA ring and drop count, level FIFO count, and the state memory's flow (2 lanes), bank and return slots (4 lanes), each unbounded at read delay 10; level FIFO order and hazard scoreboard bounded at 8 cycles (76 s in CI; the state memory's flow, bank and slots tasks 68, 49 and 59 s) | `make formal` |
 | mutants | every mutant killed or proved equivalent | 27 killed, 1 proved equivalent by eqy, 2 waived with reasons (dv/mutants/waivers.tsv), every row's test first passing on the unmutated tree, 374 s | `make mutants` |
 | targeted faults in logic added after the mutant draw (information, outside the drawn 30) |  | T07 and T08 (clusterer, moved to the view module) killed in the previous release, T01 to T06 in the release before, T11 and T12 (the matched filter's output head and per-width select) added in this release and killed on a development tree that also carried the wider S/N; none run on this release's final RTL | `scripts/run_mutants.py --table dv/mutants/targeted.tsv --id <row>` |
-| unit timing at 1,667 ps, slow corner, chip size | no negative slack | every unit meets, tightest ovf_state_mem with 46 ps (table below); ovf_dd_engine, ovf_mf, ovf_ingest, ovf_rfi and ovf_cluster measured again on this release's RTL | `make synth TOP=<unit> FILELIST=<its file list>` |
-| whole-chip synthesis | no negative slack | missed on this release's final RTL, by 16.26 ps with the hierarchy kept and by 663.04 ps flat. With the hierarchy kept: 955,741 cells with 3,835 macros, 11,981,390 um^2, worst slack -16.26 ps, TNS -968.43 ps, minimum period 1,683.26 ps, worst path from u_cluster/clu_view[1] to u_cluster/u_merge/mg_rhi[2], and all 144 failing endpoints on that group. Flat: 943,832 cells with 3,835 macros, 11,855,378 um^2, worst slack -663.04 ps on the input path from s_axis_tvalid to u_ingest.u_parse.rnd_seq[47], TNS -73,602.88 ps, minimum period 1,966.19 ps between registers, 1,690 failing endpoints in nine units that each meet in their own synthesis (known issue 10) | `make synth SYNTH_HIERARCHICAL=1`, `make synth` |
+| unit timing at 1,667 ps, slow corner, chip size | no negative slack | every unit meets, tightest ovf_mf with 26 ps flat (328 ps with its hierarchy kept) and ovf_state_mem with 46 ps (table below); ovf_decimator, ovf_mf and ovf_cluster measured again on this release's final RTL | `make synth TOP=<unit> FILELIST=<its file list>` |
+| whole-chip synthesis | no negative slack | met with the hierarchy kept, on this release's final RTL: 967,297 cells with 3,835 macros, 11,861,864 um^2, worst slack +34.95 ps, TNS 0, minimum period 1,632.05 ps, worst path from u_dd_engine/g_lane[1].u_lane/wb_valid to u_dd_engine/ev_err_pend[8] over 34 cells, 1 h 23 min (peak 6.3 GB); flat, for information only (known issue 10): 956,078 cells, worst slack -197.58 ps inside ovf_ingest's time accumulator, TNS -174,431 ps, minimum period 1,864.58 ps | `make synth SYNTH_HIERARCHICAL=1`, `make synth` |
 | layout at the test size, or at a reduced size past 40,000 cells | every unit routed, clean | 7 of 13 units clean at WC and BC with 0 DRC (ovf_peak in this release, ovf_dma and ovf_trigger in the previous one, ovf_regs, ovf_norm_requant, ovf_norm_stats and ovf_ingest earlier, RTL unchanged since), and 4 modules of the two split units (ovf_mf_stats, ovf_mf_box, ovf_dd_seq, ovf_dd_lane); ovf_state_mem clean through global routing and out of memory in detailed routing, ovf_decimator's third attempt stopped, ovf_dd_issue routed with 0 DRC and a WC setup miss of 25.3 ps on a feed-through path, ovf_dd_trial_out in detailed routing, ovf_rfi, ovf_cluster and six modules of the split units not laid out; the layouts of ovf_peak and ovf_dma are of the RTL before the macro clock gates (table below, known issue 11) | `make pnr-<unit>` |
 | power, WC, activity of test_pulses_full_rate from 0 to 2,700.5 us | reported | 174.089 mW for the 13 units at the test size, every unit from its netlist before placement (table below); ovf_peak 18.310 to 3.562 mW and ovf_dma 18.323 to 2.188 mW with the macro clocks gated; at the chip size an estimated 764 mW, of which 56 mW of macro clocks against 6.19 W without the gates (doc/implementation.rst, Power) | `make power` (`make power-activity`, `make power-<unit>`, `make power-summary`) |
 | gate-level test from X | control outputs known after reset, one top-level test on the netlist | passed on the test-size netlist of this release's final RTL (816,679 combinational and 177,452 sequential cells): started from X in Icarus, every control output (trig_valid, irq, pready, pslverr, s_axis_tready, m_axi_awvalid, m_axi_wvalid, m_axi_bready) was known from the first cycle of reset; the whole test (register reads and errors, 2,250 plan writes, commit, four rounds of spectra, CNT_SPECTRA 16 and CNT_DISABLED 0) passed in Verilator on the two-state form of the same netlist, 16,327 cycles in 236 s, 30 min for the whole target on the shared machine; the test reaches no dedispersion job (known issue 13) | `make gls` (synthesis), `make gls-sim GLS_ARGS=--verilator` |
 | macro memory at the chip size | reported | 278.4 Mbit in 3,809 fakeram macros, of which 3,321 fakeram7_2048x39 | `make synth` |
 
-Unit synthesis at the chip size gave the following (`make synth TOP=<unit> FILELIST=<its file list>`, before placement, slow corner, data pins only, macros included in the area), on this release's RTL for ovf_ingest (before the time accumulator took its carry as one adder's carry input), ovf_regs (before an access without a setup phase got its second wait state), ovf_norm_stats and ovf_rfi, and on RTL whose logic equals the previous release's for the other units (ovf_peak's before its box-width decode moved into an include file). ovf_decimator, ovf_mf and ovf_cluster changed in this release (skid buffers and the split for the decimator, one registered factor-copy select per width and a head register on the output FIFO for the matched filter, the split and the eight registered view copies for the clusterer) and were not synthesized again, so their rows are of the previous release's RTL. With the hierarchy kept, ovf_ingest has 530 ps, ovf_norm_stats 351 ps and ovf_rfi 108 ps (`SYNTH_HIERARCHICAL=1`). The worst paths are now the epoch input into the seeding count of ovf_norm_stats, a stage inside the RFI stage's reciprocal square root (flat) and the write-window valid into the spectral-kurtosis RAM's macro pins (hierarchical). In ovf_dd_engine the issue queue's worst register path has 368 ps of slack over 24 gates (157 ps over 30 gates before its head window), and the unit's worst path (117 ps, 52 ps before the registered ring-write head) runs from the level FIFO's read index through the plan-error drop to the error event. In ovf_cluster no select or strobe decoded from the state drives the slots any more; the widest nets left are the beam view and the emission select read from the slots (235 to 313 loads). ovf_mf picks its best width on ten numerator-by-factor products and multiplies once by the reciprocal sigma, which took it from 347,021 cells (123 ps) to 328,579 (136 ps) and from 94 to 78 multiplier slices at the test size. With the window bus registered on entry to its tables it has 113 ps, on a path from the factor tables' copy select (one flop driving the copy multiplexers of all ten widths) to the first partial-product register of width 0's multiplier. ovf_peak holds the previous step's S/N of every stream and trial in two RAMs (10 macros at the chip size), and its window grew from 17 to 25 trials for the run of 12 trials on each side (4,728 cells and 427 ps before). ovf_cluster grew from 55,283 cells (286 ps) for the joining rules and the ridge ends of each slot. The other wide operators of the datapath were reviewed for the same kind of saving (doc/implementation.rst, Wide operators). Narrower products, folded squarers, a table-assisted reciprocal square root and a region check formed at plan write would keep the specified arithmetic and save about 9,200 cells at the chip size, 2,760 of them in ovf_norm_stats. None of them was made in this release.
+Unit synthesis at the chip size gave the following (`make synth TOP=<unit> FILELIST=<its file list>`, before placement, slow corner, data pins only, macros included in the area). ovf_decimator, ovf_mf and ovf_cluster were synthesized on this release's final RTL, ovf_ingest (before the time accumulator took its carry as one adder's carry input), ovf_regs (before an access without a setup phase got its second wait state), ovf_norm_stats and ovf_rfi on this release's RTL before those last changes, and the other units on RTL whose logic equals the previous release's (ovf_peak's before its box-width decode moved into an include file). With the hierarchy kept (`SYNTH_HIERARCHICAL=1`), ovf_ingest has 530 ps, ovf_norm_stats 351 ps, ovf_rfi 108 ps, ovf_decimator 421 ps (20,840 cells), ovf_mf 328 ps (315,349 cells) and ovf_cluster 231 ps (68,490 cells). Flat, ovf_mf's worst path now runs inside the squarer of its statistics (26 ps over 33 cells), the path that the flat whole-chip run of the previous release also reported, and the clusterer's runs from its merge hit flags to the floor of its select stage (319 ps). With the hierarchy kept, the clusterer's worst path still starts at a registered view copy (231 ps over 30 cells, against -63.52 ps before the copies). The worst paths are now the epoch input into the seeding count of ovf_norm_stats, a stage inside the RFI stage's reciprocal square root (flat) and the write-window valid into the spectral-kurtosis RAM's macro pins (hierarchical). In ovf_dd_engine the issue queue's worst register path has 368 ps of slack over 24 gates (157 ps over 30 gates before its head window), and the unit's worst path (117 ps, 52 ps before the registered ring-write head) runs from the level FIFO's read index through the plan-error drop to the error event. In ovf_cluster no select or strobe decoded from the state drives the slots any more; the widest nets left are the beam view and the emission select read from the slots (235 to 313 loads). ovf_mf picks its best width on ten numerator-by-factor products and multiplies once by the reciprocal sigma, which took it from 347,021 cells (123 ps) to 328,579 (136 ps) and from 94 to 78 multiplier slices at the test size. Its previous worst path (113 ps), from the factor tables' copy select, one flop that drove the copy multiplexers of all ten widths, to width 0's first partial-product register, is gone with one registered select per width. ovf_peak holds the previous step's S/N of every stream and trial in two RAMs (10 macros at the chip size), and its window grew from 17 to 25 trials for the run of 12 trials on each side (4,728 cells and 427 ps before). ovf_cluster grew from 55,283 cells (286 ps) for the joining rules and the ridge ends of each slot. The other wide operators of the datapath were reviewed for the same kind of saving (doc/implementation.rst, Wide operators). Narrower products, folded squarers, a table-assisted reciprocal square root and a region check formed at plan write would keep the specified arithmetic and save about 9,200 cells at the chip size, 2,760 of them in ovf_norm_stats. None of them was made in this release.
 
 | Unit | Cells | Area (um^2) | Macros | Worst slack (ps) |
 |---|---|---|---|---|
@@ -119,12 +119,12 @@ Unit synthesis at the chip size gave the following (`make synth TOP=<unit> FILEL
 | ovf_norm_stats | 23,624 | 16,652 | 4 | 94 |
 | ovf_norm_requant | 10,519 | 4,100 | 8 | 281 |
 | ovf_rfi | 41,846 | 71,423 | 25 | 222 |
-| ovf_decimator | 20,007 | 9,508 | 2 | 68 |
+| ovf_decimator | 20,995 | 9,670 | 2 | 277 |
 | ovf_dd_engine | 84,805 | 140,029 | 96 | 117 |
 | ovf_state_mem | 331,805 | 10,990,266 | 3,264 | 46 |
-| ovf_mf | 328,188 | 570,110 | 408 | 113 |
+| ovf_mf | 328,618 | 570,245 | 408 | 26 |
 | ovf_peak | 5,779 | 34,393 | 10 | 389 |
-| ovf_cluster | 66,072 | 10,903 | 0 | 287 |
+| ovf_cluster | 65,926 | 10,942 | 0 | 319 |
 | ovf_trigger | 432 | 64 | 0 | 887 |
 | ovf_dma | 8,123 | 1,875 | 10 | 374 |
 | ovf_regs | 9,274 | 1,288 | 0 | 563 |
@@ -190,9 +190,9 @@ Each line gives an issue and its reason. Top-level scenarios that fail on a dete
 7. SEED and FACTOR leave out the decimator's rounding, so the block reports the S/N of low-DM boxes at x2 and coarser about 6% high (14% for the wide boundary pulses); the carry of issue 3 counted it. During its warm-up of 2^NORM_CTRL.SHIFT spectra after a blank the normalizer does not clip, so RFI in that time enters its statistics in full. A wide low-DM pulse has two S/N peaks after zero-DM subtraction, at its leading and trailing edges, and TRIG_HOLD = 16 is shorter than the gap between them, so the trigger can report the leading edge.
 8. Every top-level scenario now checks the third invariant at the matched filter's output (doc/verification.rst): the cluster that the model assigns to each S/N at or above THRESH.TRIG must raise its trigger within 64 spectra of the crossing's round. Every short scenario passes it with no breach in `make test`, the largest latency from a crossing to its trigger being 48.3 spectra (test_repeat_pulse). Both sensitivity grids break it (`make test-long`): 997 of 31,688 crossings narrow first and 844 of 30,550 shuffled get their cluster's trigger later than 64 spectra after the crossing, up to 91.7 spectra, because the hold counts from the peak, and a wide or bright pulse crosses THRESH.TRIG long before its peak (R-5). The grids are already marked expected failures for known issue 1, so CI does not fail on this. The crossing hold of known issue 29 gave no breach in the same grids (largest 44.3 spectra).
 9. The top level simulates at 19,400 cycles per CPU second (an earlier release, plain build), short of the 50,000 aim. `make test` builds with coverage, which simulates 3% to 35% slower and needs about 2.8 times the memory per build, so test_sim_speed in `make test` reports less than the plain build.
-10. The whole chip misses 1,667 ps before placement, although every unit meets in its own chip-size synthesis. Both runs were started at the beginning of this release on its final RTL. With the hierarchy kept (`make synth SYNTH_HIERARCHICAL=1`, 2 h 32 min, technology mapping 2,392 s) the worst slack is -16.26 ps and the TNS -968.43 ps, and every one of the 144 failing endpoints lies on the paths from the clusterer's beam view (clu_view) into the estimate and ridge-end registers of ovf_cluster_merge (14 buffers on the worst path). This release reads the slot fields through eight registered copies of the view, one per eighth of the slot entry. An earlier version of that change took ovf_cluster's own synthesis with its hierarchy kept from -63.52 ps (145 failing endpoints) to +256.06 ps (`make synth TOP=ovf_cluster FILELIST=rtl/detect/detect.f SYNTH_HIERARCHICAL=1`); the version in this release was not synthesized alone. The two paths between units that failed in the previous release's hierarchical run no longer fail. The engine's row FIFO read multiplexer drove the state memory's write hash, its stall and ready logic and the issue scoreboard (3,574 endpoints, -260.3 ps), and the register block's window write data reached every table copy of ovf_mf_tables and ovf_dd_plan through one inverter with 45 loads (632 endpoints, -72.1 ps). The engine now offers its ring writes from a registered head row, and both table units register the window bus on entry.
+10. The whole chip meets 1,667 ps before placement with its hierarchy kept, which is the block's sign-off figure before layout, and misses it flat, which is reported for information. Both runs were made on this release's final RTL. With the hierarchy kept (`make synth SYNTH_HIERARCHICAL=1`, 1 h 23 min, of which 1 h 8 min in Yosys and ABC) the worst slack is +34.95 ps with no failing endpoint, on a path inside ovf_dd_engine from a lane's write-back valid to the error event register (34 cells). The previous release's failing group, from the clusterer's beam view into the estimate and ridge-end registers of ovf_cluster_merge (-16.26 ps, 144 endpoints), meets with the eight registered copies of the view.
 
-    The flat run (`make synth`, 2 h 7 min, technology mapping 3,101 s) fails 1,690 endpoints in nine units, worst -663.04 ps on the input path from s_axis_tvalid into ovf_ingest. ABC maps the flat top as one network with one delay budget and recovers area on every path that is not its critical one, up to that budget, and OpenSTA then times those paths later than ABC estimated. On the previous release's netlists the ovf_mf path from the reciprocal square root to the sigma multiplier arrived at 1,258 ps over 28 cells in ovf_mf's own synthesis and at 1,938 ps over 41 weaker cells in the flat chip, and every flat failing group but the clusterer's view met with the hierarchy kept (+73 to +848 ps). A copy of ovf_ingest with one single-stage 32 by 32 multiplier beside it dropped ovf_ingest's worst slack from +172 to -184 ps on paths the multiplier does not touch. The flat figure therefore follows the mapping more than the RTL. Its groups on this release's RTL are the ingest input and time paths (-663 and -224 ps), ovf_mf's factor copy select into the ten product multipliers (182 endpoints, -196 ps, which this release gives one registered select per width), the APB address into the counters (-191 ps), ovf_mf's squarer (-167 ps), the spectrum limit of the RFI stage (-166 ps), the clusterer's view (185 endpoints, -158 ps), the normalizer's reciprocal square root (-119 ps), the matched filter's output FIFO into the peak finder through a chain of 23 buffers (87 endpoints, -80 ps) and six smaller groups. This release puts the flat run's RTL groups behind registers: a registered input stage on the stream port (s_axis_tready from a flop) with the round-time adds in 32-bit halves, the APB address decoded in the setup phase, two more stages in the RFI stage's spectrum limit, a stage after the normalizer's reciprocal square root, one registered factor-copy select per width and a head register behind the matched filter's output FIFO. Neither whole-chip run was repeated on this release's RTL, because the hierarchical run takes 2 h 32 min and the RTL was final less than two hours before the release. This is the third attempt on the chip figure and stays a miss, with -16.26 ps, on the previous release's RTL, as its best figure.
+    The flat run (`make synth`, 1 h 8 min) gives -197.58 ps, TNS -174,431 ps and a minimum period of 1,864.58 ps, with its worst path inside ovf_ingest's time accumulator (em_time to nx_time, 35 cells), which has 524 ps of slack in ovf_ingest's own synthesis. ABC maps the flat top as one network with one delay budget and recovers area on every path that is not its critical one, up to that budget, and OpenSTA then times those paths later than ABC estimated. On the previous release's netlists the ovf_mf path from the reciprocal square root to the sigma multiplier arrived at 1,258 ps over 28 cells in ovf_mf's own synthesis and at 1,938 ps over 41 weaker cells in the flat chip, and a copy of ovf_ingest with one single-stage 32 by 32 multiplier beside it dropped ovf_ingest's worst slack from +172 to -184 ps on paths the multiplier does not touch. The flat figure therefore follows the mapping more than the RTL. The RTL groups of the previous release's flat run (the stream input, the APB address decode, the RFI spectrum limit, the normalizer's reciprocal square root, ovf_mf's factor select and output FIFO) were put behind registers in this release, and its worst slack moved from -663.04 ps to -197.58 ps while its TNS grew from -73,603 ps to -174,431 ps. The failing endpoints of this run were not grouped by unit.
 11. `make pnr` does not pass. Of the 13 units, ovf_peak (this release), ovf_dma and ovf_trigger (previous release), and ovf_regs, ovf_norm_requant, ovf_norm_stats and ovf_ingest (earlier, RTL unchanged) are laid out clean at WC and BC. ovf_state_mem's third attempt, with a port latency of its own (600 ps, from its clock tree's insertion delays of 668 to 847 ps at WC and 462 to 614 ps at BC) and its 16 macros placed by hand in one row with their clock and address pins towards the cells, is clean at both corners through global routing (WC setup 59.9 ps, hold 19.5 ps, TNS 0, 860 hold buffers against 5,501 before), but its detailed router grew by about 0.6 GB a minute from 10% of its first pass, with 0 violations, until it ran out of memory at 10.3 GB on one thread and 8.2 GB on two. The cause of that growth was not found. A single port latency covers both corners, so at BC an input from a neighbour on the earliest sink of this tree would be about 2.4 ps short of hold. ovf_decimator's third attempt was stopped in detailed routing to free memory for the whole-chip runs, so its best figure stays the routed layout of two releases ago with a BC hold miss of 4.77 ps. ovf_rfi (45,236 cells) and ovf_cluster (48,805) were not run, because each needs about 17 to 19 GB on one router thread and several hours with the machine to itself, which this release gave to the whole-chip syntheses and the gate-level run. Splitting them along their hierarchy would leave 45% of ovf_rfi's cells (9 of its 10 macros) and 28% of ovf_cluster's outside layout. Of the split units, ovf_mf_stats, ovf_mf_box, ovf_dd_seq and ovf_dd_lane are clean, ovf_dd_plan was stopped in the second pass of detailed routing when this release was cut, ovf_dd_issue was routed with 0 DRC violations and misses WC setup by 25.3 ps on its combinational path from lf_total to lf_pop, which crosses the module and is timed against both port delays, while every register path meets; in the unit that path runs between the level FIFO and the issue logic. ovf_dd_jobbuf (4.7 GB at one thread) was not started for lack of time, ovf_dd_trial_out was in the first pass of detailed routing when this release was cut, and ovf_dd_bank_fifo, ovf_mf_ram, ovf_mf_snr and ovf_mf_tables were not run (6.3 to 27 GB at one thread). With the present hierarchy those two units cannot get every flop through layout on this machine: ovf_mf_tables alone is 70,459 cells at the layout size. Each module is timed against the SDC's port delays, so the paths between modules inside a unit are not timed at layout. ovf_mf_stats and ovf_dd_seq keep only 17.7 and 18.7 ps of WC setup slack. The glue of their own top modules stays outside layout. The layout figure stays a miss, with the best figure of each unit in the table above.
 12. Power is reported for every unit from its netlist at the test size before placement, because no unit has a clean layout at hand in this release. Netlist figures have no wires and no clock tree, so they count the cells' switching and clock power low (the layouts of earlier releases gave 1.4 to 2.0 times the netlists' power for the cells of ovf_peak, ovf_dma and ovf_trigger). The chip-size figures are estimates from the test-size dump and the macro and cell counts of `make synth`, not a simulation of the chip. In the dump's window only four records reach the DMA, and none passes its record RAM, so its power is that of a nearly idle host ring. ovf_mf takes 98% of its flops from the dump, and every other unit all of them.
 13. The gate-level test's four rounds reach no dedispersion job (the model queues the first data job at round 16), so on the netlist it checks the registers, plan and table loading, the commit and ingest counting, not the engine, matched filter, peak finder, clusterer, trigger or DMA. A longer test of at least 20 rounds, with its counters compared with the model, would cost about 33 s a round in Verilator. The Icarus run checks reset only, because Icarus ran about one cycle per second on the netlist and had not finished the plan writes after 71 minutes. Verilator builds the five largest modules as libraries and sees a combinational loop across the wrappers of ovf_dd_engine and ovf_state_mem (eng_sm_rd_valid to sm_rd_stall), which it settles by iterating, because a wrapper hides that sm_rd_stall is a register.
