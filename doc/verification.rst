@@ -525,4 +525,45 @@ proved equivalent by eqy  1     M005
 waived with a reason      2     M018, M026
 ========================  ====  ============
 
-Logic added after the draw (the record FIFO on its SRAM in ``ovf_ram_fifo``, the issue window, same-word flag and delayed scoreboard add of ``ovf_dd_issue``, and the registered selects and strobes of ``ovf_cluster``) is reached by no drawn line. Eight faults written by hand for it are kept apart from the drawn table in ``dv/mutants/targeted.tsv``, rows T01 to T08, and run with ``scripts/run_mutants.py --table dv/mutants/targeted.tsv --all``. Each names the one cocotb test that kills it, selected with ``COCOTB_TEST_FILTER``. All eight were killed when run one at a time (420 s together), seven by checker assertions and one (T03, the full flag set one word late) by the testbench. T05, the level check reading the scoreboard without the writes of the previous cycle, survived the engine tests at first, because with every beam enabled no first-of-level operation met that case. The engine test ``one_beam_short_levels`` was added for it. Rows T11 and T12 were added for the matched filter's output head and its per-width factor-copy select, and were killed on a development tree that also carried a wider S/N, not on the final RTL. The targeted rows are not run in CI.
+Targeted faults
+---------------
+
+Logic added after the draw is reached by no drawn line. Faults written by hand for it are kept apart from the drawn table in ``dv/mutants/targeted.tsv`` and run with ``scripts/run_mutants.py --table dv/mutants/targeted.tsv --all``, which applies each row to its own copy of the tree and runs a baseline of each test command first, as for the drawn rows. Each row names one unit test. Most rows select it with ``COCOTB_TEST_FILTER``, which matches every test whose name contains the filter. The RAM wrapper rows select one case of ``test_sram_sp`` by its pytest node. The normalizer rows run the ``ovf_norm_stats`` entry of ``test_norm``, which sets its own filter, so all seven of its tests run. A failing test kills the row, and a testbench cycle watchdog counts as a failure. A build error or a run past the wall-clock limit is no kill. The targeted rows are not run in CI.
+
+Rows T01 to T08 cover the record FIFO on its SRAM in ``ovf_ram_fifo``, the issue window, same-word flag and delayed scoreboard add of ``ovf_dd_issue``, and the registered selects and strobes of ``ovf_cluster``. T11 and T12 cover the matched filter's output head and its per-width factor-copy select. T13 to T27 cover the logic added in this release, and the table names the module of each.
+
+Every row was run on this release's RTL, two at a time, after each test command had passed on an unmutated copy. The rows took 1,473 s of wall time together. The table below gives each row's fault, its test and the first check that failed. A failure of the bound checker is given by the assertion's name, or by its subject where the assertion has no name.
+
+===  ==================================  ==================================================  =========================  ========================
+Row  Logic                               Fault                                               Test                       First failing check
+===  ==================================  ==================================================  =========================  ========================
+T01  ``ovf_ram_fifo`` head bypass        push bypasses the RAM with reads still pending      random_traffic             ``a_bypass_order``
+T02  ``ovf_ram_fifo`` read issue         read issued without counting reads in flight        random_traffic             ``a_head_bound``
+T03  ``ovf_ram_fifo`` full flag          full flag set one word late                         random_traffic             testbench (in_ready)
+T04  ``ovf_dd_issue`` window             entry picked by its own index, not its source       bit_exact_full_dm          ``a_head_window``
+T05  ``ovf_dd_issue`` level check        scoreboard read without last cycle's writes         one_beam_short_levels      ``a_level_hazard``
+T06  ``ovf_dd_issue`` same-word flag     key compared with the tail, not the previous entry  bit_exact_full_dm          ``a_move_word``
+T07  ``ovf_cluster`` emit strobe         strobe decoded from the current state               cluster_join_bridge        checker (record strobe)
+T08  ``ovf_cluster_view`` select         select without the slot's valid bit                 cluster_join_bridge        checker (view select)
+T11  ``ovf_mf`` output head              head loads only when empty                          mf_throughput              testbench watchdog
+T12  ``ovf_mf_tables`` copy select       copy 0 read for both banks                          mf_exact                   testbench (6,620 beats)
+T13  ``ovf_ingest_skid`` spare register  spare drops its beat while the output is held       test_random_traffic        testbench watchdog
+T14  ``ovf_regs`` decode                 decode loads only in a setup phase                  test_access_without_setup  testbench (PSLVERR)
+T15  ``ovf_regs`` decode flag            flag held through the response cycle                test_setup_in_reset        testbench (read data)
+T16  ``ovf_rfi`` RAM read latency        latency leaves out the request stage                test_mixed_traffic         testbench (beat 2)
+T17  ``ovf_sram_sp`` request copies      macro enables from the group, not the row           [14-6480-True-1-0]         testbench (read data)
+T18  ``ovf_sram_sp`` read data stage     row select loads with its own level's valid         [40-1500-True-1-1]         testbench (read data)
+T19  ``ovf_sram_macro`` clock gate       64x21 macro clocked by the free clock               [14-6480-True-1-0]         survived
+T20  ``ovf_norm_score`` stage 9          stage loads with its own valid                      ``ovf_norm_stats`` entry   ``a_out_spectrum_start``
+T21  ``ovf_norm_stats`` update fields    beam taken without the epoch field's offset         ``ovf_norm_stats`` entry   testbench (z)
+T22  ``ovf_decimator`` input skid        skid takes beats without the out-of-reset flag      decim_reset_mid_traffic    survived
+T23  ``ovf_decim_jobs`` time read        table read at the job queue's tag                   decim_every_resolution     testbench (dec_time)
+T24  ``ovf_cluster_view`` copies         view uses the select ahead of its register          cluster_random             checker (view select)
+T25  ``ovf_cluster`` time tag            tag taken from the point FIFO head                  cluster_random             survived
+T26  ``ovf_mf`` head register            head data loads while the head is held              mf_exact                   checker (output hold)
+T27  ``ovf_mf_tables`` bank stage        bank select one stage early                         mf_exact                   survived (equivalent)
+===  ==================================  ==================================================  =========================  ========================
+
+Four rows survive. T19 connects the clock pin of one macro size to the free clock. The data is unchanged, and ``ovf_sram_macro_chk`` counts the edges of the gate's output rather than those at the macro's clock pin, so it cannot see a macro wired around its gate. All eight macro cases of ``test_sram_sp`` pass with it. T22 lets the decimator's input skid buffer take a beat while the out-of-reset flag still holds ``nrq_ready`` low, so a beat offered in the first cycle after reset would enter twice. No decimator test offers a beat in that cycle, and all four pass. At the top level the requantizer's valid is itself a reset flop, so the case arises only at the unit boundary. T25 takes the clusterer's time tag from the head of the point FIFO rather than from the point being processed. The cluster tests refill the FIFO faster than the clusterer takes points, so the head always holds the same job's next point or its end marker, and all 14 tests pass. Their time source also answers ``clu_time_tag`` in the same cycle, one cycle earlier than ``dec_time`` does. T27 selects the factor copy with the bank one stage early. A new epoch, and with it a new plan bank, enters the matched filter only into an empty pipeline, so the fault is equivalent at the ports. This was argued from the RTL and not proved with eqy. T19, T22 and T25 have no test that kills them yet.
+
+T05 survived the engine tests when it was first written, because with every beam enabled no first-of-level operation met its case. The engine test ``one_beam_short_levels`` was added for it.
