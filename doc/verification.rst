@@ -528,7 +528,7 @@ waived with a reason      2     M018, M026
 Targeted faults
 ---------------
 
-Logic added after the draw is reached by no drawn line. Faults written by hand for it are kept apart from the drawn table in ``dv/mutants/targeted.tsv`` and run with ``scripts/run_mutants.py --table dv/mutants/targeted.tsv --all``, which applies each row to its own copy of the tree and runs a baseline of each test command first, as for the drawn rows. Each row names one unit test. Most rows select it with ``COCOTB_TEST_FILTER``, which matches every test whose name contains the filter. The RAM wrapper rows select one case of ``test_sram_sp`` by its pytest node. The normalizer rows run the ``ovf_norm_stats`` entry of ``test_norm``, which sets its own filter, so all seven of its tests run. A failing test kills the row, and a testbench cycle watchdog counts as a failure. A build error or a run past the wall-clock limit is no kill. The targeted rows are not run in CI.
+Logic added after the draw is reached by no drawn line. Faults written by hand for it are kept apart from the drawn table in ``dv/mutants/targeted.tsv`` and run with ``scripts/run_mutants.py --table dv/mutants/targeted.tsv --all``, which applies each row to its own copy of the tree and runs a baseline of each test command first, as for the drawn rows. Each row names one unit test. Most rows select it with ``COCOTB_TEST_FILTER``, which matches every test whose name contains the filter. The RAM wrapper rows also name one case of ``test_sram_sp`` by its pytest node. The normalizer rows run the ``ovf_norm_stats`` entry of ``test_norm``, which sets its own filter, so all seven of its tests run. A failing test kills the row, and a testbench cycle watchdog counts as a failure. A build error or a run past the wall-clock limit is no kill. The targeted rows are not run in CI.
 
 Rows T01 to T08 cover the record FIFO on its SRAM in ``ovf_ram_fifo``, the issue window, same-word flag and delayed scoreboard add of ``ovf_dd_issue``, and the registered selects and strobes of ``ovf_cluster``. T11 and T12 cover the matched filter's output head and its per-width factor-copy select. T13 to T27 cover the logic added in this release, and the table names the module of each.
 
