@@ -564,6 +564,6 @@ T26  ``ovf_mf`` head register            head data loads while the head is held 
 T27  ``ovf_mf_tables`` bank stage        bank select one stage early                         mf_exact                   survived (equivalent)
 ===  ==================================  ==================================================  =========================  ========================
 
-Four rows survive. T19 connects the clock pin of one macro size to the free clock. The data is unchanged, and ``ovf_sram_macro_chk`` counts the edges of the gate's output rather than those at the macro's clock pin, so it cannot see a macro wired around its gate. All eight macro cases of ``test_sram_sp`` pass with it. T22 lets the decimator's input skid buffer take a beat while the out-of-reset flag still holds ``nrq_ready`` low, so a beat offered in the first cycle after reset would enter twice. No decimator test offers a beat in that cycle, and all four pass. At the top level the requantizer's valid is itself a reset flop, so the case arises only at the unit boundary. T25 takes the clusterer's time tag from the head of the point FIFO rather than from the point being processed. The cluster tests refill the FIFO faster than the clusterer takes points, so the head always holds the same job's next point or its end marker, and all 14 tests pass. Their time source also answers ``clu_time_tag`` in the same cycle, one cycle earlier than ``dec_time`` does. At the top level, where the peak finder leaves the FIFO empty between a job's points and its end marker, the fault is killed by ``test_dm0_burst_on_pulse``. All eight of its triggers come two or three rounds early there, while the unmutated tree passed the same run. T27 selects the factor copy with the bank one stage early. A new epoch, and with it a new plan bank, enters the matched filter only into an empty pipeline, so the fault is equivalent at the ports. This was argued from the RTL and not proved with eqy. T19 and T22 have no test that kills them yet, and T25 has none at the unit level.
+Four rows survive. T19 connects the clock pin of one macro size to the free clock. The data is unchanged, and ``ovf_sram_macro_chk`` cannot see a macro wired around its gate, because it counts the edges of the gate's output rather than those at the macro's clock pin. All eight macro cases of ``test_sram_sp`` pass with it. T22 lets the decimator's input skid buffer take a beat while the out-of-reset flag still holds ``nrq_ready`` low, so a beat offered in the first cycle after reset would enter twice. No decimator test offers a beat in that cycle, and all four pass. The case arises only at the unit boundary, because at the top level the requantizer's valid is itself a reset flop. T25 takes the clusterer's time tag from the head of the point FIFO rather than from the point being processed. The cluster tests refill the FIFO faster than the clusterer takes points, so the head always holds the same job's next point or its end marker, and all 14 tests pass. Their time source also answers ``clu_time_tag`` in the same cycle, one cycle earlier than ``dec_time`` does. At the top level, where the point FIFO can run empty before a job's end marker arrives, the fault is killed by ``test_dm0_burst_on_pulse``. All eight of its triggers come two or three rounds early there, while the unmutated tree passed the same run. T27 selects the factor copy with the bank one stage early. A new epoch, and with it a new plan bank, enters the matched filter only into an empty pipeline, so the fault is equivalent at the ports. This was argued from the RTL and not proved with eqy. T19 and T22 have no test that kills them yet, and T25 has none at the unit level.
 
 T05 survived the engine tests when it was first written, because with every beam enabled no first-of-level operation met its case. The engine test ``one_beam_short_levels`` was added for it.
