@@ -88,7 +88,7 @@ class Engine:
         self.held_slots = deque()
 
 
-async def start(dut):
+async def start(dut, release=True):
     Clock(dut.clk, CLOCK_PS, unit="ps", period_high=CLOCK_PS // 2).start()
     dut.rst_n.value = 0
     dut.test_en.value = 0
@@ -101,7 +101,17 @@ async def start(dut):
     dut.cfg_res_en.value = 0
     for _ in range(3):
         await FallingEdge(dut.clk)
-    dut.rst_n.value = 1
+    if release:
+        dut.rst_n.value = 1
+
+
+def present(dut, beat):
+    if beat.get("config") is not None:
+        dut.cfg_res_en.value = beat["config"].regs["RES_EN"]
+    for name in IN_FIELDS:
+        handle = getattr(dut, f"nrq_{name}")
+        handle.value = beat.get(name, 0) & ((1 << len(handle)) - 1)
+    dut.nrq_valid.value = 1
 
 
 def words_to_samples(words):
@@ -113,10 +123,13 @@ def words_to_samples(words):
     return samples
 
 
-async def run(dut, beats, times, n_jobs, rng, engine, valid_rate=0.9, phases=None, max_cycles=None):
-    """Drive the sample bus and the round times, play the engine and clusterer, collect jobs."""
-    ins = {name: getattr(dut, f"nrq_{name}") for name in IN_FIELDS}
-    index, presented, rtq_index = 0, False, 0
+async def run(dut, beats, times, n_jobs, rng, engine, valid_rate=0.9, phases=None, max_cycles=None,
+              presented=False):
+    """Drive the sample bus and the round times, play the engine and clusterer, collect jobs.
+
+    presented tells that the first beat is already on the bus.
+    """
+    index, rtq_index = 0, 0
     buffer = {}
     jobs, stalls, cycles = [], [], 0
     next_slot = None
@@ -131,12 +144,7 @@ async def run(dut, beats, times, n_jobs, rng, engine, valid_rate=0.9, phases=Non
 
         # sample bus
         if not presented and index < len(beats) and rng.random() < valid_rate:
-            beat = beats[index]
-            if beat.get("config") is not None:
-                dut.cfg_res_en.value = beat["config"].regs["RES_EN"]
-            for name, handle in ins.items():
-                handle.value = beat.get(name, 0) & ((1 << len(handle)) - 1)
-            dut.nrq_valid.value = 1
+            present(dut, beats[index])
             presented = True
         elif not presented:
             dut.nrq_valid.value = 0
@@ -385,6 +393,43 @@ async def decim_reset_mid_traffic(dut):
     beats, times, expected = build(rounds)
     jobs, _, time_seen = await run(dut, beats, times, len(expected), pace, Engine(pace))
     compare(jobs, expected, time_seen)
+
+
+@cocotb.test()
+async def decim_first_cycle_after_reset(dut):
+    """A beat and a round time offered in the first cycle after reset are
+    refused in that cycle, held until taken, and enter exactly once."""
+    rng = np.random.default_rng(35)
+    pace = random.Random(35)
+    await start(dut, release=False)
+    config = res_config(1, 0x1F)
+    rounds = rounds_with(rng, 18, lambda number: config)
+    beats, times, expected = build(rounds)
+
+    # release and offer together
+    dut.rst_n.value = 1
+    present(dut, beats[0])
+    dut.rtq_valid.value = 1
+    dut.rtq_time.value = times[0]
+    await ReadOnly()
+    assert int(dut.nrq_ready.value) == 0, "nrq_ready in the first cycle after reset"
+    assert int(dut.rtq_ready.value) == 0, "rtq_ready in the first cycle after reset"
+
+    jobs, _, time_seen = await run(dut, beats, times, len(expected), pace, Engine(pace),
+                                   valid_rate=1.0, presented=True)
+    compare(jobs, expected, time_seen)
+
+    # no late job from a beat taken twice
+    await FallingEdge(dut.clk)
+    dut.nrq_valid.value = 0
+    dut.rtq_valid.value = 0
+    dut.eng_slot_free.value = 0
+    dut.clu_tag_retire.value = 0
+    dut.dec_job_ready.value = 1
+    for _ in range(200):
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        assert int(dut.dec_job_valid.value) == 0, "job beyond the model's"
 
 
 # ============================================================================
