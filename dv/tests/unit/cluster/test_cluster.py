@@ -9,7 +9,7 @@ import numpy as np
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, Edge, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1] / "common"))
@@ -62,7 +62,7 @@ class LoggedClusterer(Clusterer):
 
 
 class Job:
-    def __init__(self, epoch, config, res, rnd, tag, points, cfg=False):
+    def __init__(self, epoch, config, res, rnd, tag, points, cfg=False, lead=0, pause=0):
         self.epoch = epoch
         self.config = config
         self.res = res
@@ -70,6 +70,8 @@ class Job:
         self.tag = tag
         self.points = points       # (beam, trial, box, snr, gap[, (run_lo, run_hi)]), beam then trial order
         self.cfg = cfg             # the empty job of a configuration marker
+        self.lead = lead           # idle cycles before the first item
+        self.pause = pause         # idle cycles before the end marker
 
 
 def expected_events(jobs):
@@ -123,10 +125,15 @@ class Bench:
         cocotb.start_soon(self.monitor())
 
     async def time_server(self):
+        """dec_time answers the tag that clu_time_tag held in the previous cycle."""
         dut = self.dut
+        tag = None
         while True:
-            dut.dec_time.value = time_of(int(dut.clu_time_tag.value))
-            await Edge(dut.clu_time_tag)
+            await RisingEdge(dut.clk)
+            if tag is not None:
+                dut.dec_time.value = time_of(tag)
+            await ReadOnly()
+            tag = int(dut.clu_time_tag.value)
 
     async def monitor(self):
         dut = self.dut
@@ -169,6 +176,11 @@ class Bench:
             if taken:
                 break
 
+    async def idle(self, cycles):
+        if cycles:
+            self.dut.pk_valid.value = 0
+            await ClockCycles(self.dut.clk, cycles)
+
     async def drive(self, jobs, bubble=0.0):
         """Offer every point and marker. A new epoch's configuration is
         presented once the clusterer has taken up the previous epoch, as the
@@ -187,11 +199,13 @@ class Bench:
                 dut.cfg_beam_en.value = job.config.regs["BEAM_EN"]
             common = dict(pk_res=job.res, pk_rnd=job.rnd % RND_MOD, pk_tag=job.tag,
                           pk_epoch=job.epoch)
+            await self.idle(job.lead)
             for beam, trial, box, snr, gap, *run in job.points:
                 run_lo, run_hi = run[0] if run else (trial, trial)
                 await self.offer(dict(common, pk_mark=0, pk_beam=beam, pk_trial=trial, pk_box=box,
                                       pk_snr=snr, pk_gap=gap, pk_run_lo=run_lo, pk_run_hi=run_hi),
                                  bubble)
+            await self.idle(job.pause)
             await self.offer(dict(common, pk_mark=1, pk_beam=0, pk_trial=0, pk_box=0, pk_snr=0,
                                   pk_gap=0, pk_run_lo=0, pk_run_hi=0), bubble)
         dut.pk_valid.value = 0
@@ -210,11 +224,13 @@ class Bench:
 def describe(event):
     kind, body = event
     if kind == "trg":
-        return f"trigger beam {body[0]} res {body[1]} trial {body[2]} width {body[3]} snr {body[4]}"
+        return (f"trigger beam {body[0]} res {body[1]} trial {body[2]} width {body[3]} snr {body[4]} "
+                f"time {body[5]:#x}")
     record = Record.from_words(body)
     return (f"record beam {record.beam} res {record.res} trial {record.trial} snr {record.snr} "
             f"flags {record.flags} delay {record.delay_min}-{record.delay_max} "
-            f"t {record.t_before}/{record.t_after} members {record.members} seq {record.seq}")
+            f"t {record.t_before}/{record.t_after} members {record.members} seq {record.seq} "
+            f"time {record.time:#x}")
 
 
 def compare(dut, got, want):
@@ -700,6 +716,43 @@ async def cluster_ridge_ends(dut):
     assert [(r.beam, r.trial) for r in recs] == [(0, 42), (1, 52), (2, 63), (3, 2), (3, last - 2)]
     trgs = sorted(triggers(bench.events))
     assert [(t[0], t[2]) for t in trgs] == [(0, 42), (1, 52), (2, 63), (3, 2), (3, last - 2)]
+
+
+@cocotb.test()
+async def cluster_time_fifo_empty(dut):
+    """Points processed while the point FIFO runs empty, after it has wrapped
+    many times, report the time of their own job's tag."""
+    bench = Bench(dut, 45)
+    rng = random.Random(45)
+    await bench.start()
+    config = make_config(link_t=2, link_d=2, hold=0, cand=0x0600, trig=0x0800)
+
+    # a burst below the trigger threshold fills and wraps the point FIFO
+    burst = [(beam, trial, 0, 0x0700, 0) for beam in range(N_BEAM) for trial in range(1, N_DM, 2)]
+    jobs = [Job(1, config, 0, 100, 0, burst)] + flush_jobs(1, config, 101, 20, 1)
+
+    # Each job below offers its points after an idle stretch and its end
+    # marker long after them, so that the FIFO is empty while its last point
+    # is processed. One or two points a job keep the stale entries' tags
+    # apart from the job's own.
+    rnd = 121
+    for index in range(48):
+        res = rng.randrange(0, 3)
+        points = []
+        for beam in sorted(rng.sample(range(N_BEAM), rng.choice((1, 1, 2)))):
+            points.append((beam, (7 * index + 3 * beam) % (N_DM >> res), rng.randrange(0, 10),
+                           rng.choice((0x0900, 0x0C00, 0x1200)), 0))
+        jobs.append(Job(1, config, res, rnd, 0, points, lead=60, pause=rng.choice((10, 16, 24))))
+        rnd += 4
+    jobs += flush_jobs(1, config, rnd, 30, 0)
+    for index, job in enumerate(jobs):
+        job.tag = index % 32
+
+    expected, points, cycles = await bench.run(jobs)
+    compare(dut, bench.events, expected)
+    dut._log.info(f"{points} points, {len(triggers(expected))} triggers, "
+                  f"{len(records(expected))} records in {cycles} cycles")
+    assert len(triggers(expected)) >= 48
 
 
 # ============================================================================
