@@ -30,6 +30,9 @@ module ovf_fakeram_chk (
 
 endmodule
 
+// The top-level build compiles every checker but no macro model, so this bind
+// has no target there. Verilator accepts that without a message, while slang
+// reports an unknown module.
 bind ovf_fakeram_model ovf_fakeram_chk u_fakeram_chk (
     .clk  (clk),
     .ce_in(ce_in),
