@@ -389,7 +389,7 @@ A line leaves the figures only through a row of ``dv/coverage/exclusions.txt``, 
 Cover points
 ------------
 
-Every bound checker except that of ``ovf_sram_sp`` instantiates ``ovf_chk_arm``. Its armed output rises when ``rst_n`` is high after a clock edge with ``rst_n`` low, and falls with ``rst_n``. Every assertion is disabled while it is low, so random initial state before the first reset fires nothing. Checks of outputs in reset use ``reset_seen`` and hold from the second clock edge in reset. ``ovf_sram_sp`` has no reset, so its checker starts at the second clock edge. The checker of each macro wrapper (``ovf_sram_macro_chk``, bound to ``ovf_sram_macro`` in the macro mapping) starts at the third edge, because the clock gate's enable latch also starts random, and from then on asserts that the macro's gated clock has an edge in exactly the cycles in which its chip enable is high.
+Every bound checker except that of ``ovf_sram_sp`` instantiates ``ovf_chk_arm``. Its armed output rises when ``rst_n`` is high after a clock edge with ``rst_n`` low, and falls with ``rst_n``. Every assertion is disabled while it is low, so random initial state before the first reset fires nothing. Checks of outputs in reset use ``reset_seen`` and hold from the second clock edge in reset. ``ovf_sram_sp`` has no reset, so its checker starts at the second clock edge. The checker of each macro wrapper (``ovf_sram_macro_chk``, bound to ``ovf_sram_macro`` in the macro mapping) starts at the third edge, because the clock gate's enable latch also starts random, and from then on asserts that the macro's gated clock has an edge in exactly the cycles in which its chip enable is high. ``ovf_fakeram_chk`` is bound to the macro models themselves, so it sees the net at each macro's clock pin. It starts at the third edge of that pin and asserts that the macro's chip enable is high at every edge there.
 
 The cover points are ``cover property`` statements of the bound checkers, so they are counted wherever the checker is bound. The top-level build compiles every checker as well, so the unit tests and the top-level tests both count toward them. The longest TREADY stall, the most bursts outstanding and the resolution of every reported peak are also logged by the top-level tests. Every cover point of the table below was hit in the run of the figures above.
 
@@ -534,36 +534,44 @@ Rows T01 to T08 cover the record FIFO on its SRAM in ``ovf_ram_fifo``, the issue
 
 Every row was run on this release's RTL, two at a time, after each test command had passed on an unmutated copy. The rows took 1,473 s of wall time together. The table below gives each row's fault, its test and the first check that failed. A failure of the bound checker is given by the assertion's name, or by its subject where the assertion has no name.
 
-===  ==================================  ==================================================  =========================  ========================
-Row  Logic                               Fault                                               Test                       First failing check
-===  ==================================  ==================================================  =========================  ========================
-T01  ``ovf_ram_fifo`` head bypass        push bypasses the RAM with reads still pending      random_traffic             ``a_bypass_order``
-T02  ``ovf_ram_fifo`` read issue         read issued without counting reads in flight        random_traffic             ``a_head_bound``
-T03  ``ovf_ram_fifo`` full flag          full flag set one word late                         random_traffic             testbench (in_ready)
-T04  ``ovf_dd_issue`` window             entry picked by its own index, not its source       bit_exact_full_dm          ``a_head_window``
-T05  ``ovf_dd_issue`` level check        scoreboard read without last cycle's writes         one_beam_short_levels      ``a_level_hazard``
-T06  ``ovf_dd_issue`` same-word flag     key compared with the tail, not the previous entry  bit_exact_full_dm          ``a_move_word``
-T07  ``ovf_cluster`` emit strobe         strobe decoded from the current state               cluster_join_bridge        checker (record strobe)
-T08  ``ovf_cluster_view`` select         select without the slot's valid bit                 cluster_join_bridge        checker (view select)
-T11  ``ovf_mf`` output head              head loads only when empty                          mf_throughput              testbench watchdog
-T12  ``ovf_mf_tables`` copy select       copy 0 read for both banks                          mf_exact                   testbench (6,620 beats)
-T13  ``ovf_ingest_skid`` spare register  spare drops its beat while the output is held       test_random_traffic        testbench watchdog
-T14  ``ovf_regs`` decode                 decode loads only in a setup phase                  test_access_without_setup  testbench (PSLVERR)
-T15  ``ovf_regs`` decode flag            flag held through the response cycle                test_setup_in_reset        testbench (read data)
-T16  ``ovf_rfi`` RAM read latency        latency leaves out the request stage                test_mixed_traffic         testbench (beat 2)
-T17  ``ovf_sram_sp`` request copies      macro enables from the group, not the row           [14-6480-True-1-0]         testbench (read data)
-T18  ``ovf_sram_sp`` read data stage     row select loads with its own level's valid         [40-1500-True-1-1]         testbench (read data)
-T19  ``ovf_sram_macro`` clock gate       64x21 macro clocked by the free clock               [14-6480-True-1-0]         survived
-T20  ``ovf_norm_score`` stage 9          stage loads with its own valid                      ``ovf_norm_stats`` entry   ``a_out_spectrum_start``
-T21  ``ovf_norm_stats`` update fields    beam taken without the epoch field's offset         ``ovf_norm_stats`` entry   testbench (z)
-T22  ``ovf_decimator`` input skid        skid takes beats without the out-of-reset flag      decim_reset_mid_traffic    survived
-T23  ``ovf_decim_jobs`` time read        table read at the job queue's tag                   decim_every_resolution     testbench (dec_time)
-T24  ``ovf_cluster_view`` copies         view uses the select ahead of its register          cluster_random             checker (view select)
-T25  ``ovf_cluster`` time tag            tag taken from the point FIFO head                  cluster_random             survived
-T26  ``ovf_mf`` head register            head data loads while the head is held              mf_exact                   checker (output hold)
-T27  ``ovf_mf_tables`` bank stage        bank select one stage early                         mf_exact                   survived (equivalent)
-===  ==================================  ==================================================  =========================  ========================
+===  ==================================  ==================================================  =============================  ========================
+Row  Logic                               Fault                                               Test                           First failing check
+===  ==================================  ==================================================  =============================  ========================
+T01  ``ovf_ram_fifo`` head bypass        push bypasses the RAM with reads still pending      random_traffic                 ``a_bypass_order``
+T02  ``ovf_ram_fifo`` read issue         read issued without counting reads in flight        random_traffic                 ``a_head_bound``
+T03  ``ovf_ram_fifo`` full flag          full flag set one word late                         random_traffic                 testbench (in_ready)
+T04  ``ovf_dd_issue`` window             entry picked by its own index, not its source       bit_exact_full_dm              ``a_head_window``
+T05  ``ovf_dd_issue`` level check        scoreboard read without last cycle's writes         one_beam_short_levels          ``a_level_hazard``
+T06  ``ovf_dd_issue`` same-word flag     key compared with the tail, not the previous entry  bit_exact_full_dm              ``a_move_word``
+T07  ``ovf_cluster`` emit strobe         strobe decoded from the current state               cluster_join_bridge            checker (record strobe)
+T08  ``ovf_cluster_view`` select         select without the slot's valid bit                 cluster_join_bridge            checker (view select)
+T11  ``ovf_mf`` output head              head loads only when empty                          mf_throughput                  testbench watchdog
+T12  ``ovf_mf_tables`` copy select       copy 0 read for both banks                          mf_exact                       testbench (6,620 beats)
+T13  ``ovf_ingest_skid`` spare register  spare drops its beat while the output is held       test_random_traffic            testbench watchdog
+T14  ``ovf_regs`` decode                 decode loads only in a setup phase                  test_access_without_setup      testbench (PSLVERR)
+T15  ``ovf_regs`` decode flag            flag held through the response cycle                test_setup_in_reset            testbench (read data)
+T16  ``ovf_rfi`` RAM read latency        latency leaves out the request stage                test_mixed_traffic             testbench (beat 2)
+T17  ``ovf_sram_sp`` request copies      macro enables from the group, not the row           [14-6480-True-1-0]             testbench (read data)
+T18  ``ovf_sram_sp`` read data stage     row select loads with its own level's valid         [40-1500-True-1-1]             testbench (read data)
+T19  ``ovf_sram_macro`` clock gate       64x21 macro clocked by the free clock               [14-6480-True-1-0]             ``a_pin_edge_is_access``
+T20  ``ovf_norm_score`` stage 9          stage loads with its own valid                      ``ovf_norm_stats`` entry       ``a_out_spectrum_start``
+T21  ``ovf_norm_stats`` update fields    beam taken without the epoch field's offset         ``ovf_norm_stats`` entry       testbench (z)
+T22  ``ovf_decimator`` input skid        skid takes beats without the out-of-reset flag      decim_first_cycle_after_reset  testbench (job count)
+T23  ``ovf_decim_jobs`` time read        table read at the job queue's tag                   decim_every_resolution         testbench (dec_time)
+T24  ``ovf_cluster_view`` copies         view uses the select ahead of its register          cluster_random                 checker (view select)
+T25  ``ovf_cluster`` time tag            tag taken from the point FIFO head                  cluster_time_fifo_empty        testbench (trigger time)
+T26  ``ovf_mf`` head register            head data loads while the head is held              mf_exact                       checker (output hold)
+T27  ``ovf_mf_tables`` bank stage        bank select one stage early                         mf_exact                       survived (equivalent)
+===  ==================================  ==================================================  =============================  ========================
 
-Four rows survive. T19 connects the clock pin of one macro size to the free clock. The data is unchanged, and ``ovf_sram_macro_chk`` cannot see a macro wired around its gate, because it counts the edges of the gate's output rather than those at the macro's clock pin. All eight macro cases of ``test_sram_sp`` pass with it. T22 lets the decimator's input skid buffer take a beat while the out-of-reset flag still holds ``nrq_ready`` low, so a beat offered in the first cycle after reset would enter twice. No decimator test offers a beat in that cycle, and all four pass. The case arises only at the unit boundary, because at the top level the requantizer's valid is itself a reset flop. T25 takes the clusterer's time tag from the head of the point FIFO rather than from the point being processed. The cluster tests refill the FIFO faster than the clusterer takes points, so the head always holds the same job's next point or its end marker, and all 14 tests pass. Their time source also answers ``clu_time_tag`` in the same cycle, one cycle earlier than ``dec_time`` does. At the top level, where the point FIFO can run empty before a job's end marker arrives, the fault is killed by ``test_dm0_burst_on_pulse``. All eight of its triggers come two or three rounds early there, while the unmutated tree passed the same run. T27 selects the factor copy with the bank one stage early. A new epoch, and with it a new plan bank, enters the matched filter only into an empty pipeline, so the fault is equivalent at the ports. This was argued from the RTL and not proved with eqy. T19 and T22 have no test that kills them yet, and T25 has none at the unit level.
+T19, T22 and T25 survived that run. Each got a new test or checker, and the three rows were run again with the tests named in the table, which killed all three (T19 in 35 s, T22 in 20 s and T25 in 47 s). T27 still survives.
+
+T19 connects the clock pin of one macro size to the free clock. The data is unchanged, and ``ovf_sram_macro_chk`` cannot see a macro wired around its gate, because it counts the edges of the gate's output rather than those at the macro's clock pin. ``ovf_fakeram_chk`` is therefore bound to the macro models in the macro cases of ``test_sram_sp``. From the third edge at a macro's clock pin it asserts that every edge there comes with the macro's chip enable high, which the gate guarantees and a free clock breaks in the first idle cycle. All eight macro cases pass with it on this release's RTL.
+
+T22 lets the decimator's input skid buffer take a beat while the out-of-reset flag still holds ``nrq_ready`` low, so a beat offered in the first cycle after reset enters twice. The case arises only at the unit boundary, because at the top level the requantizer's valid is itself a reset flop. ``decim_first_cycle_after_reset`` offers a configuration marker on the sample bus and a round time on ``rtq`` in the cycle in which ``rst_n`` rises, checks that ``nrq_ready`` and ``rtq_ready`` are low in that cycle, holds both until they are taken, and compares 18 rounds of jobs with the model. It then checks that no further job follows. With the fault the marker enters twice and the unit emits 36 jobs against the model's 35.
+
+T25 takes the clusterer's time tag from the head of the point FIFO rather than from the point being processed. The older cluster tests refill the FIFO faster than the clusterer takes points, so the head always holds the same job's next point or its end marker. The bench's time source now answers ``clu_time_tag`` one cycle later, as ``dec_time`` does, and all 14 older tests pass with it. ``cluster_time_fifo_empty`` wraps the FIFO with a burst of 256 points, then sends 48 jobs of one or two points each. Every such job waits 60 idle cycles before its points and 10 to 24 cycles before its end marker, so the FIFO is empty while its points are processed. Its triggers and records, times included, are compared with the model. With the fault 94 of the 140 triggers and records differ, the first in a trigger's time. At the top level the fault is also killed by ``test_dm0_burst_on_pulse``, whose eight triggers come two or three rounds early with it.
+
+T27 selects the factor copy with the bank one stage early. A new epoch, and with it a new plan bank, enters the matched filter only into an empty pipeline, so the fault is argued to be equivalent at the ports of ``ovf_mf``. That argument was not proved. eqy was run between ``ovf_mf_tables`` of this release and the mutated copy, at the test size with the sat strategy of the drawn rows, and stopped after 987 of its 10,832 partitions had been proved equivalent. The partition of the bank register, run alone with the SymbiYosys task that eqy wrote for it, fails at step 2, because ``tab_bank`` is a free input at that boundary. The rule that makes the fault harmless lies in ``ovf_mf``, outside the compared module, and no proof over ``ovf_mf`` was run.
 
 T05 survived the engine tests when it was first written, because with every beam enabled no first-of-level operation met its case. The engine test ``one_beam_short_levels`` was added for it.
