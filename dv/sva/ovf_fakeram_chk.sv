@@ -15,8 +15,8 @@ module ovf_fakeram_chk (
 
   // The flops behind ce_in start random, so the checks start at the third
   // edge of the pin.
-  reg [1:0] warmup = 2'b00;
-  wire      armed = warmup[1];
+  reg  [1:0] warmup = 2'b00;
+  wire       armed = warmup[1];
 
   always @(posedge clk) begin
     warmup <= {warmup[0], 1'b1};

@@ -121,25 +121,20 @@ class Bench:
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
         await RisingEdge(dut.clk)
-        cocotb.start_soon(self.time_server())
         cocotb.start_soon(self.monitor())
-
-    async def time_server(self):
-        """dec_time answers the tag that clu_time_tag held in the previous cycle."""
-        dut = self.dut
-        tag = None
-        while True:
-            await RisingEdge(dut.clk)
-            if tag is not None:
-                dut.dec_time.value = time_of(tag)
-            await ReadOnly()
-            tag = int(dut.clu_time_tag.value)
 
     async def monitor(self):
         dut = self.dut
+        tag = None
         while self.running:
             await RisingEdge(dut.clk)
+
+            # time source, one cycle behind clu_time_tag as in the decimator
+            if tag is not None:
+                dut.dec_time.value = time_of(tag)
+
             await ReadOnly()
+            tag = int(dut.clu_time_tag.value)
             self.cycle += 1
             trg = int(dut.clu_trg_valid.value)
             rec = int(dut.clu_rec_valid.value)
