@@ -564,7 +564,7 @@ T26  ``ovf_mf`` head register            head data loads while the head is held 
 T27  ``ovf_mf_tables`` bank stage        bank select one stage early                         mf_exact                       survived (equivalent)
 ===  ==================================  ==================================================  =============================  ========================
 
-T19, T22 and T25 survived that run. Each got a new test or checker, and the three rows were run again with the tests named in the table, which killed all three (T19 in 35 s, T22 in 20 s and T25 in 47 s). T27 still survives.
+T19, T22 and T25 survived that run. Each got a new test or checker, and the three rows were run again with the tests named in the table, which killed all three (T19 in 35 s, T22 in 20 s and T25 in 62 s). T27 still survives.
 
 T19 connects the clock pin of one macro size to the free clock. The data is unchanged, and ``ovf_sram_macro_chk`` cannot see a macro wired around its gate, because it counts the edges of the gate's output rather than those at the macro's clock pin. ``ovf_fakeram_chk`` is therefore bound to the macro models in the macro cases of ``test_sram_sp``. From the third edge at a macro's clock pin it asserts that every edge there comes with the macro's chip enable high, which the gate guarantees and a free clock breaks in the first idle cycle. The eight macro cases of ``test_sram_sp`` reached only four of the nine macro sizes, so four cases were added whose shapes the wrapper maps to fakeram7_64x28, 256x32, 256x34 and 256x256. No shape that was tried maps to fakeram7_64x256, which no case reaches. All twelve macro cases pass with the checker on this release's RTL. The same fault, applied on a copy to the fakeram7_256x34 instance instead, was killed by ``a_pin_edge_is_access`` in case ``[34-256-True-1-1]``.
 
