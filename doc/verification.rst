@@ -566,7 +566,7 @@ T27  ``ovf_mf_tables`` bank stage        bank select one stage early            
 
 T19, T22 and T25 survived that run. Each got a new test or checker, and the three rows were run again with the tests named in the table, which killed all three (T19 in 35 s, T22 in 20 s and T25 in 62 s). T27 still survives.
 
-T19 connects the clock pin of one macro size to the free clock. The data is unchanged, and ``ovf_sram_macro_chk`` cannot see a macro wired around its gate, because it counts the edges of the gate's output rather than those at the macro's clock pin. ``ovf_fakeram_chk`` is therefore bound to the macro models in the macro cases of ``test_sram_sp``. From the third edge at a macro's clock pin it asserts that every edge there comes with the macro's chip enable high, which the gate guarantees and a free clock breaks in the first idle cycle. The eight macro cases of ``test_sram_sp`` reached only four of the nine macro sizes, so four cases were added whose shapes the wrapper maps to fakeram7_64x28, 256x32, 256x34 and 256x256. No shape that was tried maps to fakeram7_64x256, which no case reaches. All twelve macro cases pass with the checker on this release's RTL. The same fault, applied on a copy to the fakeram7_256x34 instance instead, was killed by ``a_pin_edge_is_access`` in case ``[34-256-True-1-1]``.
+T19 connects the clock pin of one macro size to the free clock. The data is unchanged, and ``ovf_sram_macro_chk`` cannot see a macro wired around its gate, because it counts the edges of the gate's output rather than those at the macro's clock pin. ``ovf_fakeram_chk`` is therefore bound to the macro models in the macro cases of ``test_sram_sp``. From the third edge at a macro's clock pin it asserts that every edge there comes with the macro's chip enable high, which the gate guarantees and a free clock breaks in the first idle cycle. The eight earlier macro cases of ``test_sram_sp`` reached only four of the nine macro sizes, so four cases were added whose shapes the wrapper maps to fakeram7_64x28, 256x32, 256x34 and 256x256. No shape that was tried maps to fakeram7_64x256, which no case reaches. All twelve macro cases pass with the checker on this release's RTL. The same fault, applied on a copy to the fakeram7_256x34 instance instead, was killed by ``a_pin_edge_is_access`` in case ``[34-256-True-1-1]``.
 
 T22 lets the decimator's input skid buffer take a beat while the out-of-reset flag still holds ``nrq_ready`` low, so a beat offered in the first cycle after reset enters twice. The case arises only at the unit boundary, because at the top level the requantizer's valid is itself a reset flop. ``decim_first_cycle_after_reset`` offers a configuration marker on the sample bus and a round time on ``rtq`` in the cycle in which ``rst_n`` rises, checks that ``nrq_ready`` and ``rtq_ready`` are low in that cycle, holds both until they are taken, and compares 18 rounds of jobs with the model. It then checks that no further job follows. With the fault the marker enters twice and the unit emits 36 jobs against the model's 35.
 
