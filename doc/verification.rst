@@ -389,7 +389,7 @@ A line leaves the figures only through a row of ``dv/coverage/exclusions.txt``, 
 Cover points
 ------------
 
-Every bound checker except that of ``ovf_sram_sp`` instantiates ``ovf_chk_arm``. Its armed output rises when ``rst_n`` is high after a clock edge with ``rst_n`` low, and falls with ``rst_n``. Every assertion is disabled while it is low, so random initial state before the first reset fires nothing. Checks of outputs in reset use ``reset_seen`` and hold from the second clock edge in reset. ``ovf_sram_sp`` has no reset, so its checker starts at the second clock edge. The checker of each macro wrapper (``ovf_sram_macro_chk``, bound to ``ovf_sram_macro`` in the macro mapping) starts at the third edge, because the clock gate's enable latch also starts random, and from then on asserts that the macro's gated clock has an edge in exactly the cycles in which its chip enable is high. ``ovf_fakeram_chk`` is bound to the macro models themselves, so it sees the net at each macro's clock pin. It starts at the third edge of that pin and asserts that the macro's chip enable is high at every edge there.
+Every bound checker except that of ``ovf_sram_sp`` instantiates ``ovf_chk_arm``. Its armed output rises when ``rst_n`` is high after a clock edge with ``rst_n`` low, and falls with ``rst_n``. Every assertion is disabled while it is low, so random initial state before the first reset fires nothing. Checks of outputs in reset use ``reset_seen`` and hold from the second clock edge in reset. ``ovf_sram_sp`` has no reset, so its checker starts at the second clock edge. The checker of each macro wrapper (``ovf_sram_macro_chk``, bound to ``ovf_sram_macro`` in the macro mapping) starts at the third edge, because the clock gate's enable latch also starts random, and from then on asserts that the macro's gated clock has an edge in exactly the cycles in which its chip enable is high. ``ovf_fakeram_chk`` is bound to the macro models themselves, so it sees the net at each macro's clock pin. It is kept in ``dv/sva/macros`` and compiled only by builds that include the macro models, because the top-level builds compile every checker in ``dv/sva``. It starts at the third edge of that pin and asserts that the macro's chip enable is high at every edge there.
 
 The cover points are ``cover property`` statements of the bound checkers, so they are counted wherever the checker is bound. The top-level build compiles every checker as well, so the unit tests and the top-level tests both count toward them. The longest TREADY stall, the most bursts outstanding and the resolution of every reported peak are also logged by the top-level tests. Every cover point of the table below was hit in the run of the figures above.
 

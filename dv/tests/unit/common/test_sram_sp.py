@@ -203,7 +203,7 @@ def test_sram_sp(width, depth, macros, in_stages, out_stages):
     extra = [REPO / "dv/sva/ovf_sram_sp_chk.sv"]
     defines = {}
     if macros:
-        extra += [REPO / "dv/gls/fakeram7_models.v", REPO / "dv/sva/ovf_fakeram_chk.sv"]
+        extra += [REPO / "dv/gls/fakeram7_models.v", REPO / "dv/sva/macros/ovf_fakeram_chk.sv"]
         defines["OVF_SRAM_MACROS"] = 1
     run_cocotb(
         toplevel="ovf_sram_sp",

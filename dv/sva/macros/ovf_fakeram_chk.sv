@@ -2,7 +2,9 @@
 // ovf_fakeram_chk.sv: macro clock pin assertions
 // ----------------------------------------------------------------------------
 // Bound to the macro models, so the edges are those at the clock pin of each
-// fakeram7 instance, whatever net drives it.
+// fakeram7 instance, whatever net drives it. The file sits apart from the
+// checkers that every top-level build compiles, because only builds with the
+// macro models can bind it.
 module ovf_fakeram_chk (
     clk,
     ce_in,
@@ -30,9 +32,6 @@ module ovf_fakeram_chk (
 
 endmodule
 
-// The top-level build compiles every checker but no macro model, so this bind
-// has no target there. Verilator accepts that without a message, while slang
-// reports an unknown module.
 bind ovf_fakeram_model ovf_fakeram_chk u_fakeram_chk (
     .clk  (clk),
     .ce_in(ce_in),
