@@ -190,6 +190,10 @@ CASES = [
     (40, 1500, True, 1, 1),
     (14, 6480, True, 2, 2),
     (14, 6480, True, 1, 0),
+    (256, 32, True, 1, 0),
+    (32, 256, True, 0, 1),
+    (34, 256, True, 1, 1),
+    (256, 256, True, 0, 0),
 ]
 
 
@@ -199,7 +203,7 @@ def test_sram_sp(width, depth, macros, in_stages, out_stages):
     extra = [REPO / "dv/sva/ovf_sram_sp_chk.sv"]
     defines = {}
     if macros:
-        extra.append(REPO / "dv/gls/fakeram7_models.v")
+        extra += [REPO / "dv/gls/fakeram7_models.v", REPO / "dv/sva/macros/ovf_fakeram_chk.sv"]
         defines["OVF_SRAM_MACROS"] = 1
     run_cocotb(
         toplevel="ovf_sram_sp",
