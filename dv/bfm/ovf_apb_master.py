@@ -1,7 +1,7 @@
 # ----------------------------------------------------------------------------
 # ovf_apb_master.py: APB4 master
 # ----------------------------------------------------------------------------
-from cocotb.triggers import Lock, RisingEdge
+from cocotb.triggers import FallingEdge, Lock, RisingEdge
 
 from ovf_bfm_util import value
 
@@ -29,6 +29,10 @@ class ApbMaster:
     async def _transfer(self, address, write, data=0, strobe=0xF):
         async with self.lock:
             dut = self.dut
+
+            # The setup phase is driven from a falling edge. Started in the time step of a
+            # rising edge, it would be applied after that edge together with PENABLE.
+            await FallingEdge(self.clock)
             dut.paddr.value = address
             dut.pwrite.value = int(write)
             dut.pwdata.value = data if write else 0
