@@ -20,6 +20,11 @@ from ovfmodel.detect import MfOutput, find_peaks  # noqa: E402
 from ovfmodel.fdmt import TrialBlock  # noqa: E402
 from ovfmodel.frontend import Config  # noqa: E402
 
+# Simulated-time watchdog per test, about five times the longest passing run
+# (peak_random, 0.21 ms), so that a lost point fails the test instead of
+# leaving the monitor waiting.
+WATCHDOG_MS = 1
+
 N_BEAM = TEST_SIZE.n_beam
 N_DM = TEST_SIZE.n_dm
 GAP_MAX = (1 << TEST_SIZE.gap_w) - 1
@@ -183,7 +188,7 @@ def random_snr(rng, style):
 # ============================================================================
 # Tests
 # ============================================================================
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def peak_random(dut):
     """Random S/N with ties, plateaus, edges and not-live blocks, threshold
     changes by epoch, bubbles and backpressure, against the model."""
@@ -211,7 +216,7 @@ async def peak_random(dut):
     assert points > 500
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def peak_burst(dut):
     """Every trial above the threshold in a zigzag gives N_DM / 2 points per
     block at one trial per cycle, and each end marker waits at most
@@ -235,7 +240,7 @@ async def peak_burst(dut):
     assert bench.cycles <= beats + 4 * (RUN_REACH + 1) + 4
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def peak_reset_mid_traffic(dut):
     """A reset with a trial held and points waiting drops them, shows no
     output while asserted, and a trial offered in the first cycle after it
@@ -270,7 +275,7 @@ async def peak_reset_mid_traffic(dut):
     compare(dut, bench.outputs, expected)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def peak_runs(dut):
     """Run ends of hand-built runs: floor equality, runs cut at RUN_REACH,
     runs that hold trial 0 or N_DM - 1 and runs that stop one trial short of
@@ -335,7 +340,7 @@ async def peak_runs(dut):
     assert runs[(12, 1, N_DM - 4)] == (N_DM - 6, N_DM - 2)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def peak_time_maximum(dut):
     """A point must reach its trial's S/N at the stream's previous step: a
     falling step gives none, an equal one does, another resolution and
