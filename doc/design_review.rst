@@ -294,14 +294,14 @@ A redesign of the clusterer's estimate and trigger hold was reviewed in the same
 =====  ============================================================  ========  ============================================================  ====================================================
 Case   Failing case                                                  Severity  Fix                                                           Covered by
 =====  ============================================================  ========  ============================================================  ====================================================
-FR-8   A full table closes the cluster opened earliest in the        high      Open. A cluster closed early could be kept as a closed tag    None
-       middle of its pulse. It triggers at its close, and the rest             that later points join without a second trigger
+FR-8   A full table closes the cluster opened earliest in the        high      Open. A cluster closed early could be kept as a closed tag    test_top_review.test_early_close_in_pulse
+       middle of its pulse. It triggers at its close, and the rest             that later points join without a second trigger               (failing)
        of the pulse links to no open cluster and opens a new one,
        which triggers and is recorded again
-FR-10  The input stops after a pulse (end of a scan). No round       medium    Open. A flush bit of COMMIT could trigger and close every     None
-       closes, so no job end marker advances the newest processed              cluster at its marker
+FR-10  The input stops after a pulse (end of a scan). No round       medium    Open. A flush bit of COMMIT could trigger and close every     test_top_review.test_input_stops_after_pulse
+       closes, so no job end marker advances the newest processed              cluster at its marker                                         (failing)
        round, and the pulse's trigger and record never come
-FR-13  The 64-spectrum bound assumes that the engine keeps up with   medium    Open. The specification is to state the input-rate            test_top.test_pulses_full_rate (CNT_STALL = 0 beside
-       the input. A source faster than full rate stalls the input,             condition, and every latency check is to require CNT_STALL =  its latency check)
-       and the latency then grows with the job queue                           0
+FR-13  The 64-spectrum bound assumes that the engine keeps up with   medium    Open. The specification is to state the input-rate            test_top.test_pulses_full_rate and both scenarios of
+       the input. A source faster than full rate stalls the input,             condition, and every latency check is to require CNT_STALL =  test_top_review (CNT_STALL = 0 beside their latency
+       and the latency then grows with the job queue                           0                                                             checks)
 =====  ============================================================  ========  ============================================================  ====================================================

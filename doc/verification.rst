@@ -55,6 +55,8 @@ test_pulses_full_rate           four beams, five resolutions, random AW, W and B
 test_host_ring_stress           random AW, W and B stalls, responses held up to 12,000 cycles,       400     75 to 140 s
                                 software ring service and interrupt handler over APB, seeds 1 and
                                 2 (3 to 6 long)
+test_early_close_in_pulse       a pulse and eight narrow pulses in four low-DM lanes of beam 0       330     167 s
+test_input_stops_after_pulse    one pulse per beam, input stopped 3 to 12 rounds after them          252     194 s
 test_sim_speed                  idle, then full rate with monitors idle and on                       120     126 s
 test_sensitivity_grid           38 pulses over DM, width and phase at x1 to x8, narrow first (long)  2,989   1,605 s
 test_sensitivity_grid_shuffled  the same pulses in a shuffled order (long)                           3,112   1,259 s
@@ -149,6 +151,29 @@ model                  jobs, triggers and records equal the model's
 =====================  ==================================================================================================
 
 The checks were shown to fire on four faults planted in a copy of the bench, all in one run of seed 1: DMA_RD_IDX logged one below the value written (10 addresses offered and accepted into a full ring), one slot read at the wrong index, IRQ_STATUS clears left unlogged after the twentieth (irq falls and latches without an event), and the full-ring spans emptied (15 drops without a full ring or a full FIFO).
+
+Review findings at the ports
+----------------------------
+
+``test_top_review.py`` shows two open findings of the design review at the ports, one scenario each. Both run the full-range plan at x1 with the deployed thresholds, at 1,200 cycles per round, and compare every job, trigger and record with the model before they check the rule that the finding breaks.
+
+In ``test_early_close_in_pulse`` beam 0 carries a pulse of delay 110, width 4 and S/N 25 ending at round 260, whose cluster is the first of the beam. Eight narrow pulses of S/N 12 at delays 4, 22, 40 and 58 end 4 rounds before it and 14 rounds after it, and each opens a cluster of its own. The last of them finds the table full and closes the pulse's cluster early, while the rest of the pulse still crosses THRESH.TRIG. Every cluster of the pulse lies above 70 base trials and every other cluster below, and the check requires one trigger and one record above that line.
+
+In ``test_input_stops_after_pulse`` each beam carries one pulse of width 2 and S/N 20, at delays 30, 60, 90 and 110, completed at rounds 240, 243, 246 and 249, and the input stops after round 251. The reference is the model given the same input followed by 80 rounds of noise, which raises the four triggers 15 to 18 rounds after the rounds that complete their pulses. The check requires each of those triggers within 64 spectra and the pulses' records. The third invariant cannot see this case, because the model's newest processed round stops with the input and the crossings stay not yet due.
+
+Each entry is a strict expected failure that is excused only when the finding's check fails. A difference from the model, a scenario that does not set up its case (no early close of the pulse's cluster, or a continued model that does not trigger every pulse in time), CNT_STALL other than zero, a breach of the third invariant, the watchdog or a dead simulator fail the entry. The table below gives the results on this release's RTL, from runs of the scenarios on the coverage build of ``make test`` at a machine load of about 25.
+
+============================  ======  =======  ==========  ==========================================================
+Test                          Rounds  Cycles   Wall time   Result
+============================  ======  =======  ==========  ==========================================================
+test_early_close_in_pulse     330     500,895  167 s       jobs, triggers and records equal to the model, 4 early
+                                                           closes, CNT_STALL 0, 383 crossings of THRESH.TRIG with no
+                                                           breach. The pulse gives two triggers, 17.2 rounds apart,
+                                                           and two records, the first with EARLY and TRIGGERED
+test_input_stops_after_pulse  252     407,289  194 s       jobs, triggers and records equal to the model. None of
+                                                           the four pulses gets its trigger within 64 spectra or its
+                                                           record, and all 263 crossings stay not yet due
+============================  ======  =======  ==========  ==========================================================
 
 Simulation speed
 ----------------
@@ -293,6 +318,14 @@ SR-3   test_commit_rules                                           passing
 SR-4   unit test of the normalizer                                 outside this plan
 SR-5   test_commit_rules, threshold commit without swap            passing
 SR-6   unit test of the DMA                                        outside this plan
+FR-8   test_top_review.py test_early_close_in_pulse                expected failure, see the README's
+                                                                   known issues
+FR-10  test_top_review.py test_input_stops_after_pulse             expected failure, see the README's
+                                                                   known issues
+FR-13  CNT_STALL = 0 beside the latency checks of                  checked and zero in both review
+       test_pulses_full_rate and both scenarios of                 scenarios. test_pulses_full_rate
+       test_top_review.py                                          is an expected failure, see the
+                                                                   README's known issues
 =====  ==========================================================  ==================================
 
 Findings of the model runs
