@@ -56,7 +56,7 @@ test_host_ring_stress           random AW, W and B stalls, responses held up to 
                                 software ring service and interrupt handler over APB, seeds 1 and
                                 2 (3 to 6 long)
 test_early_close_in_pulse       a pulse and eight narrow pulses in four low-DM lanes of beam 0       330     167 s
-test_input_stops_after_pulse    one pulse per beam, input stopped 3 to 12 rounds after them          252     194 s
+test_input_stops_after_pulse    one pulse per beam, input stopped 2 to 11 rounds after them          252     194 s
 test_sim_speed                  idle, then full rate with monitors idle and on                       120     126 s
 test_sensitivity_grid           38 pulses over DM, width and phase at x1 to x8, narrow first (long)  2,989   1,605 s
 test_sensitivity_grid_shuffled  the same pulses in a shuffled order (long)                           3,112   1,259 s

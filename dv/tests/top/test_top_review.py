@@ -118,7 +118,7 @@ async def test_early_close_in_pulse(dut):
 # ============================================================================
 # Input stopping after a pulse
 # ============================================================================
-# One pulse per beam ends 0 to 9 rounds before the last round sent. The model given the
+# One pulse per beam ends 2 to 11 rounds before the last round sent. The model given the
 # same input followed by STOP_CONTINUED rounds of noise is the reference, and it raises
 # every pulse's trigger within the bound.
 STOP_SEED = 21
@@ -210,7 +210,7 @@ FINDINGS = {
                                           "early, and the rest of the pulse opens a second "
                                           "cluster, so the pulse gives two triggers and two "
                                           "records"),
-    "test_input_stops_after_pulse": ("FR-10", "the input stops 3 to 12 rounds after four "
+    "test_input_stops_after_pulse": ("FR-10", "the input stops 2 to 11 rounds after four "
                                               "pulses, so no end marker advances the newest "
                                               "processed round and no pulse gets its trigger "
                                               "or record"),
