@@ -15,7 +15,8 @@ The bus models in ``dv/bfm`` wake Python on the clock only while a transfer is p
 Model                  Behaviour
 =====================  ==========================================================================
 AxisSource             spectra from prepared beat lists, random source gaps, full-rate pacing
-ApbMaster              APB4 reads and writes, PSLVERR returned and checked
+ApbMaster              APB4 reads and writes, each driven from a falling edge with a setup phase,
+                       PSLVERR returned and checked
 AxiWriteSlave          host memory, random AWREADY, WREADY and BVALID, BVALID held with its response
                        until BREADY, response delays and errors, address and response times for the
                        ring checker, reset with the block, and optionally stalls of each channel on
@@ -55,8 +56,8 @@ test_pulses_full_rate           four beams, five resolutions, random AW, W and B
 test_host_ring_stress           random AW, W and B stalls, responses held up to 12,000 cycles,       400     75 to 140 s
                                 software ring service and interrupt handler over APB, seeds 1 and
                                 2 (3 to 6 long)
-test_early_close_in_pulse       a pulse and eight narrow pulses in four low-DM lanes of beam 0       330     167 s
-test_input_stops_after_pulse    one pulse per beam, input stopped 2 to 11 rounds after them          252     194 s
+test_early_close_in_pulse       a pulse and eight narrow pulses in four low-DM lanes of beam 0       330     40 s
+test_input_stops_after_pulse    one pulse per beam, input stopped 2 to 11 rounds after them          252     35 s
 test_sim_speed                  idle, then full rate with monitors idle and on                       120     126 s
 test_sensitivity_grid           38 pulses over DM, width and phase at x1 to x8, narrow first (long)  2,989   1,605 s
 test_sensitivity_grid_shuffled  the same pulses in a shuffled order (long)                           3,112   1,259 s
@@ -161,18 +162,19 @@ In ``test_early_close_in_pulse`` beam 0 carries a pulse of delay 110, width 4 an
 
 In ``test_input_stops_after_pulse`` each beam carries one pulse of width 2 and S/N 20, at delays 30, 60, 90 and 110, completed at rounds 240, 243, 246 and 249, and the input stops after round 251. The reference is the model given the same input followed by 80 rounds of noise, which raises the four triggers 15 to 18 rounds after the rounds that complete their pulses. The check requires each of those triggers within 64 spectra and the pulses' records. The third invariant cannot see this case, because the model's newest processed round stops with the input and the crossings stay not yet due.
 
-Each entry is a strict expected failure that is excused only when the finding's check fails. A difference from the model, a scenario that does not set up its case (no early close of the pulse's cluster, or a continued model that does not trigger every pulse in time), CNT_STALL other than zero, a breach of the third invariant, the watchdog or a dead simulator fail the entry. The table below gives the results on this release's RTL, from runs of the scenarios on the coverage build of ``make test`` at a machine load of about 25.
+Each entry is a strict expected failure that is excused only when the finding's check fails. A difference from the model, a scenario that does not set up its case (no early close of the pulse's cluster, or a continued model that does not trigger every pulse in time), CNT_STALL other than zero, a breach of the third invariant, the watchdog or a dead simulator fail the entry. The table below gives the results on this release's RTL, from ``python3 -m pytest dv/tests/top/test_top_review.py`` with ``OVF_TOP_JOBS=2`` on a build without coverage, at a machine load of about 14. Runs on the coverage build of ``make test`` gave the same results in 167 s and 194 s at a load of about 25.
 
 ============================  ======  =======  ==========  ==========================================================
 Test                          Rounds  Cycles   Wall time   Result
 ============================  ======  =======  ==========  ==========================================================
-test_early_close_in_pulse     330     500,895  167 s       jobs, triggers and records equal to the model, 4 early
+test_early_close_in_pulse     330     500,895  40 s        jobs, triggers and records equal to the model, 4 early
                                                            closes, CNT_STALL 0, 383 crossings of THRESH.TRIG with no
                                                            breach. The pulse gives two triggers, 17.2 rounds apart,
                                                            and two records, the first with EARLY and TRIGGERED
-test_input_stops_after_pulse  252     407,289  194 s       jobs, triggers and records equal to the model. None of
-                                                           the four pulses gets its trigger within 64 spectra or its
-                                                           record, and all 263 crossings stay not yet due
+test_input_stops_after_pulse  252     407,292  35 s        jobs, triggers and records equal to the model,
+                                                           CNT_STALL 0. None of the four pulses gets its trigger
+                                                           within 64 spectra or its record, and all 263 crossings
+                                                           stay not yet due
 ============================  ======  =======  ==========  ==========================================================
 
 Simulation speed

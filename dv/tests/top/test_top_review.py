@@ -188,9 +188,10 @@ async def test_input_stops_after_pulse(dut):
                if any(pulse_matches(r, pulse, recipe.trial_scale) for pulse in recipe.pulses)]
     dut._log.info("%d of %d pulses without a trigger within %d spectra, %d of their records "
                   "written (continued model %d), last round sent %d, newest processed round "
-                  "%s in the model, %.1f s of wall time", len(misses), len(recipe.pulses),
-                  TRIGGER_BOUND_ROUNDS, len(written), len(records), STOP_END + STOP_AFTER - 1,
-                  bench.model.clusterer.newest, time.time() - start)
+                  "%s in the model, CNT_STALL %d, %.1f s of wall time", len(misses),
+                  len(recipe.pulses), TRIGGER_BOUND_ROUNDS, len(written), len(records),
+                  STOP_END + STOP_AFTER - 1, bench.model.clusterer.newest, stalls,
+                  time.time() - start)
     assert stalls == 0, f"CNT_STALL {stalls}"
     assert_invariant(breaches)
     assert not misses and len(written) >= len(records), \
