@@ -197,7 +197,7 @@ These builds held no bound checker. The top build now compiles every checker of 
 Checks
 ======
 
-The table below maps each requirement and corner case to the test that covers it and gives its state. "Model" means the check runs against the reference model only. "Expected failure" means that the test is marked as a strict expected failure. A top-level scenario so marked (``dv/tests/top/test_top.py``) is listed with its measured figures among the README's known issues, and a review finding with its reason in the design review.
+The table below maps each requirement and corner case to the test that covers it and gives its state. "Model" means the check runs against the reference model only. "Expected failure" means that the test is marked as a strict expected failure. A top-level scenario so marked (``dv/tests/top/test_top.py`` and ``test_top_review.py``) is listed with its measured figures among the README's known issues, and a review finding with its reason in the design review.
 
 =========================================================  ====================================================  ==================
 Requirement or case                                        Test                                                  State
