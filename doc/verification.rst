@@ -162,7 +162,7 @@ In ``test_early_close_in_pulse`` beam 0 carries a pulse of delay 110, width 4 an
 
 In ``test_input_stops_after_pulse`` each beam carries one pulse of width 2 and S/N 20, at delays 30, 60, 90 and 110, completed at rounds 240, 243, 246 and 249, and the input stops after round 251. The reference is the model given the same input followed by 80 rounds of noise, which raises the four triggers 15 to 18 rounds after the rounds that complete their pulses. The check requires each of those triggers within 64 spectra and the pulses' records. The third invariant cannot see this case, because the model's newest processed round stops with the input and the crossings stay not yet due.
 
-Each entry is a strict expected failure that is excused only when the finding's check fails. A difference from the model, a scenario that does not set up its case (no early close of the pulse's cluster, or a continued model that does not trigger every pulse in time), CNT_STALL other than zero, a breach of the third invariant, the watchdog or a dead simulator fail the entry. The table below gives the results on this release's RTL, from ``python3 -m pytest dv/tests/top/test_top_review.py`` with ``OVF_TOP_JOBS=2`` on a build without coverage, at a machine load of about 14. Runs on the coverage build of ``make test`` gave the same results in 167 s and 194 s at a load of about 25.
+Each entry is a strict expected failure that is excused only when the finding's check fails. A difference from the model, a scenario that does not set up its case (no early close of the pulse's cluster, or a continued model that does not trigger every pulse in time), CNT_STALL other than zero, a breach of the third invariant, the watchdog or a dead simulator fail the entry. The table below gives the results on this release's RTL, from ``python3 -m pytest dv/tests/top/test_top_review.py`` with ``OVF_TOP_JOBS=2`` on a build without coverage, at a machine load of about 14. In ``make test`` (coverage build, ``TEST_JOBS=2``, ``OVF_TOP_JOBS=2``, load about 13) they gave the same results in 60 s and 54 s side by side, which added 62.5 s to the run.
 
 ============================  ======  =======  ==========  ==========================================================
 Test                          Rounds  Cycles   Wall time   Result
@@ -197,7 +197,7 @@ These builds held no bound checker. The top build now compiles every checker of 
 Checks
 ======
 
-The table below maps each requirement and corner case to the test that covers it and gives its state. "Model" means the check runs against the reference model only. "Expected failure" means that the test is marked as a strict expected failure. A top-level scenario so marked (``dv/tests/top/test_top.py`` and ``test_top_review.py``) is listed with its measured figures among the README's known issues, and a review finding with its reason in the design review.
+The table below maps each requirement and corner case to the test that covers it and gives its state. "Model" means the check runs against the reference model only. "Expected failure" means that the test is marked as a strict expected failure. A top-level scenario so marked (``dv/tests/top/test_top.py`` and ``test_top_review.py``) is listed with its measured figures among the README's known issues, and a review finding with its reason in the design review. The mark of ``test_pulses_full_rate``, ``test_decimation_boundary`` and ``test_repeat_pulse`` excuses only the detection targets that each is known to miss (``KNOWN_MISSES``), checked after every other check of the scenario, so a difference from the model, a counter, a dropped record or a breach of the third invariant still fails it. The grid scenarios keep a mark that excuses any failed check.
 
 =========================================================  ====================================================  ==================
 Requirement or case                                        Test                                                  State

@@ -77,6 +77,28 @@ def assert_invariant(breaches):
                          f"time, first {breaches[0]}"
 
 
+class TargetMiss(AssertionError):
+    """A detection target that the scenario's KNOWN_MISSES entry names was missed."""
+
+
+def check_targets(dut, testcase, results):
+    """Fail on the detection targets, checked after every other check of the scenario.
+
+    results maps each target to its failure message, or None where it was met. A missed
+    target that KNOWN_MISSES lists for the scenario raises TargetMiss, which alone the
+    scenario's expected-failure mark excuses. Any other missed target fails as usual.
+    """
+    known = KNOWN_MISSES.get(testcase, set())
+    missed = {name: message for name, message in results.items() if message}
+    for name, message in missed.items():
+        dut._log.warning("target %s missed%s: %s", name, " (known)" if name in known else "",
+                         message)
+    unknown = [message for name, message in missed.items() if name not in known]
+    assert not unknown, "; ".join(unknown)
+    if missed:
+        raise TargetMiss("; ".join(missed.values()))
+
+
 def judge(dut, bench, recipe, **options):
     """Judged pulses without a trigger in time, and those reported off, both logged."""
     misses = bench.check_pulses(recipe.pulses, recipe.trial_scale)
@@ -205,9 +227,11 @@ async def test_pulses_full_rate(dut):
     assert spectra == bench.sent_packets, f"CNT_SPECTRA {spectra}, sent {bench.sent_packets}"
     assert not any(lost.values()), f"input counters not zero: {lost}"
     assert dropped == 0, f"{dropped} records dropped"
-    assert not misses, f"{len(misses)} of {len(pulses)} pulses missed"
-    assert not wrong, f"{len(wrong)} of {len(pulses)} pulses reported off in DM or time"
     assert_invariant(breaches)
+    check_targets(dut, "test_pulses_full_rate", {
+        "trigger": f"{len(misses)} of {len(pulses)} pulses missed" if misses else None,
+        "accuracy": f"{len(wrong)} of {len(pulses)} pulses reported off in DM or time"
+                    if wrong else None})
 
 
 # ============================================================================
@@ -270,12 +294,14 @@ async def test_decimation_boundary(dut):
     dut._log.info("%d trial blocks compared", compared)
     log_time(dut, "decimation boundary", start)
     assert compared > 0, "no warm trial block was compared"
-    assert not misses, f"{len(misses)} of {len(pulses)} pulses missed"
-    assert not wrong_res, f"pulses beyond the finer ranges not found at their resolution: " \
-                          f"{wrong_res}"
-    assert not weak, f"pulses below 75% of the optimum: {weak}"
-    assert not wrong, f"{len(wrong)} of {len(pulses)} pulses reported off in DM or time"
     assert_invariant(breaches)
+    check_targets(dut, "test_decimation_boundary", {
+        "trigger": f"{len(misses)} of {len(pulses)} pulses missed" if misses else None,
+        "resolution": f"pulses beyond the finer ranges not found at their resolution: "
+                      f"{wrong_res}" if wrong_res else None,
+        "sensitivity": f"pulses below 75% of the optimum: {weak}" if weak else None,
+        "accuracy": f"{len(wrong)} of {len(pulses)} pulses reported off in DM or time"
+                    if wrong else None})
 
 
 @cocotb.test(**watchdog("test_every_trial_crosses"))
@@ -503,10 +529,12 @@ async def test_repeat_pulse(dut):
         if index % 2 and ratio < 0.75:
             weak.append((pulse.beam, pulse.dm_delay, pulse.width, round(ratio, 2)))
     log_time(dut, "repeated pulse", start)
-    assert not misses, f"{len(misses)} of {len(pulses)} pulses missed"
-    assert not weak, f"second pulses below 75% of the optimum: {weak}"
-    assert not wrong, f"{len(wrong)} of {len(pulses)} pulses reported off in DM or time"
     assert_invariant(breaches)
+    check_targets(dut, "test_repeat_pulse", {
+        "trigger": f"{len(misses)} of {len(pulses)} pulses missed" if misses else None,
+        "sensitivity": f"second pulses below 75% of the optimum: {weak}" if weak else None,
+        "accuracy": f"{len(wrong)} of {len(pulses)} pulses reported off in DM or time"
+                    if wrong else None})
 
 
 # ============================================================================
@@ -912,6 +940,15 @@ KNOWN_FAILING = {
                                       "sample, mean 0.914, lowest 0.792",
 }
 
+# Detection targets that each of the short marked scenarios misses. Only a miss of these
+# raises TargetMiss, so a failure of any other check fails CI. The grids of
+# test_top_detect.py keep the wider mark.
+KNOWN_MISSES = {
+    "test_decimation_boundary": {"trigger", "sensitivity"},
+    "test_pulses_full_rate": {"trigger", "accuracy"},
+    "test_repeat_pulse": {"trigger", "accuracy"},
+}
+
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[0] / "common"))
 from ovf_build import TEST_SIZE as BUILD_SIZE, build_dir_of, build_sim, run_sim  # noqa: E402
@@ -921,6 +958,10 @@ BUILD_NAME = "top"
 
 class ScenarioFailure(AssertionError):
     """A scenario ran to its end and one of its checks failed."""
+
+
+class KnownMiss(ScenarioFailure):
+    """A scenario ran to its end and failed only on detection targets it is known to miss."""
 
 
 def _run_scenario(testcase):
@@ -953,6 +994,8 @@ def _run_scenario(testcase):
         kind, message = RuntimeError, f"{testcase}: cycle watchdog expired"
     elif "SimFailure" in text:
         kind, message = RuntimeError, f"{testcase}: the simulator stopped the test"
+    elif kind is ScenarioFailure and total == failed == 1 and "TargetMiss: " in text:
+        kind = KnownMiss
     tail = "\n".join(text.splitlines()[-40:])
     return kind(f"{message} after {wall:.0f} s, log {log}\n{tail}"), wall
 
@@ -980,8 +1023,9 @@ def top_param(testcase):
     if testcase in LONG_TESTS:
         marks.append(pytest.mark.long)
     if testcase in KNOWN_FAILING:
+        excused = KnownMiss if testcase in KNOWN_MISSES else ScenarioFailure
         marks.append(pytest.mark.xfail(reason=KNOWN_FAILING[testcase], strict=True,
-                                       raises=ScenarioFailure))
+                                       raises=excused))
     return pytest.param(testcase, marks=marks, id=testcase)
 
 
