@@ -15,7 +15,8 @@ The bus models in ``dv/bfm`` wake Python on the clock only while a transfer is p
 Model                  Behaviour
 =====================  ==========================================================================
 AxisSource             spectra from prepared beat lists, random source gaps, full-rate pacing
-ApbMaster              APB4 reads and writes, PSLVERR returned and checked
+ApbMaster              APB4 reads and writes, each driven from a falling edge with a setup phase,
+                       PSLVERR returned and checked
 AxiWriteSlave          host memory, random AWREADY, WREADY and BVALID, BVALID held with its response
                        until BREADY, response delays and errors, address and response times for the
                        ring checker, reset with the block, and optionally stalls of each channel on
@@ -55,6 +56,8 @@ test_pulses_full_rate           four beams, five resolutions, random AW, W and B
 test_host_ring_stress           random AW, W and B stalls, responses held up to 12,000 cycles,       400     75 to 140 s
                                 software ring service and interrupt handler over APB, seeds 1 and
                                 2 (3 to 6 long)
+test_early_close_in_pulse       a pulse and eight narrow pulses in four low-DM lanes of beam 0       330     40 s
+test_input_stops_after_pulse    one pulse per beam, input stopped 2 to 11 rounds after them          252     35 s
 test_sim_speed                  idle, then full rate with monitors idle and on                       120     126 s
 test_sensitivity_grid           38 pulses over DM, width and phase at x1 to x8, narrow first (long)  2,989   1,605 s
 test_sensitivity_grid_shuffled  the same pulses in a shuffled order (long)                           3,112   1,259 s
@@ -150,6 +153,30 @@ model                  jobs, triggers and records equal the model's
 
 The checks were shown to fire on four faults planted in a copy of the bench, all in one run of seed 1: DMA_RD_IDX logged one below the value written (10 addresses offered and accepted into a full ring), one slot read at the wrong index, IRQ_STATUS clears left unlogged after the twentieth (irq falls and latches without an event), and the full-ring spans emptied (15 drops without a full ring or a full FIFO).
 
+Review findings at the ports
+----------------------------
+
+``test_top_review.py`` shows two open findings of the design review at the ports, one scenario each. Both run the full-range plan at x1 with the deployed thresholds, at 1,200 cycles per round, and compare every job, trigger and record with the model before they check the rule that the finding breaks.
+
+In ``test_early_close_in_pulse`` beam 0 carries a pulse of delay 110, width 4 and S/N 25 ending at round 260, whose cluster is the first of the beam. Eight narrow pulses of S/N 12 at delays 4, 22, 40 and 58 end 4 rounds before it and 14 rounds after it, and each opens a cluster of its own. The last of them finds the table full and closes the pulse's cluster early, while the rest of the pulse still crosses THRESH.TRIG. Every cluster of the pulse lies above 70 base trials and every other cluster below, and the check requires one trigger and one record above that line.
+
+In ``test_input_stops_after_pulse`` each beam carries one pulse of width 2 and S/N 20, at delays 30, 60, 90 and 110, completed at rounds 240, 243, 246 and 249, and the input stops after round 251. The reference is the model given the same input followed by 80 rounds of noise, which raises the four triggers 15 to 18 rounds after the rounds that complete their pulses. The check requires, as in the other scenarios, a trigger that matches each pulse in beam, DM and time within 64 spectra of the round that completes it, and as many records matching the pulses as the continued model writes. The third invariant cannot see this case, because the model's newest processed round stops with the input and the crossings stay not yet due.
+
+Each entry is a strict expected failure that is excused only when the finding's check fails. A difference from the model, a scenario that does not set up its case (no early close of the pulse's cluster, or a continued model that does not trigger every pulse in time), CNT_STALL other than zero, a breach of the third invariant, the watchdog or a dead simulator fail the entry. The table below gives the results on this release's RTL, from ``python3 -m pytest dv/tests/top/test_top_review.py`` with ``OVF_TOP_JOBS=2`` on a build without coverage, at a machine load of about 14. In ``make test`` (coverage build, ``TEST_JOBS=2``, ``OVF_TOP_JOBS=2``, load about 13) they gave the same results in 60 s and 54 s side by side, which added 62.5 s to the run.
+
+============================  ======  =======  ==========  ==========================================================
+Test                          Rounds  Cycles   Wall time   Result
+============================  ======  =======  ==========  ==========================================================
+test_early_close_in_pulse     330     500,895  40 s        jobs, triggers and records equal to the model, 4 early
+                                                           closes, CNT_STALL 0, 383 crossings of THRESH.TRIG with no
+                                                           breach. The pulse gives two triggers, 17.2 rounds apart,
+                                                           and two records, the first with EARLY and TRIGGERED
+test_input_stops_after_pulse  252     407,292  35 s        jobs, triggers and records equal to the model,
+                                                           CNT_STALL 0. None of the four pulses gets its trigger
+                                                           within 64 spectra or its record, and all 263 crossings
+                                                           stay not yet due
+============================  ======  =======  ==========  ==========================================================
+
 Simulation speed
 ----------------
 
@@ -170,7 +197,7 @@ These builds held no bound checker. The top build now compiles every checker of 
 Checks
 ======
 
-The table below maps each requirement and corner case to the test that covers it and gives its state. "Model" means the check runs against the reference model only. "Expected failure" means that the test is marked as a strict expected failure. A top-level scenario so marked (``dv/tests/top/test_top.py``) is listed with its measured figures among the README's known issues, and a review finding with its reason in the design review.
+The table below maps each requirement and corner case to the test that covers it and gives its state. "Model" means the check runs against the reference model only. "Expected failure" means that the test is marked as a strict expected failure. A top-level scenario so marked (``dv/tests/top/test_top.py`` and ``test_top_review.py``) is listed with its measured figures among the README's known issues, and a review finding with its reason in the design review. The mark of ``test_pulses_full_rate``, ``test_decimation_boundary`` and ``test_repeat_pulse`` excuses only the detection targets that each is known to miss (``KNOWN_MISSES``), checked after every other check of the scenario, so a difference from the model, a counter, a dropped record or a breach of the third invariant still fails it. The grid scenarios keep a mark that excuses any failed check.
 
 =========================================================  ====================================================  ==================
 Requirement or case                                        Test                                                  State
@@ -293,6 +320,14 @@ SR-3   test_commit_rules                                           passing
 SR-4   unit test of the normalizer                                 outside this plan
 SR-5   test_commit_rules, threshold commit without swap            passing
 SR-6   unit test of the DMA                                        outside this plan
+FR-8   test_top_review.py test_early_close_in_pulse                expected failure, see the README's
+                                                                   known issues
+FR-10  test_top_review.py test_input_stops_after_pulse             expected failure, see the README's
+                                                                   known issues
+FR-13  CNT_STALL = 0 beside the latency checks of                  checked and zero in both review
+       test_pulses_full_rate and both scenarios of                 scenarios. test_pulses_full_rate
+       test_top_review.py                                          is an expected failure, see the
+                                                                   README's known issues
 =====  ==========================================================  ==================================
 
 Findings of the model runs
