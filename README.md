@@ -86,7 +86,7 @@ Every figure below names the make target or test that measured it. Targets are t
 |---|---|---|---|
 | lint at both sizes | clean | clean | `make lint` |
 | elaboration | no unintended latch, loop, undriven or multiply driven net | 45 latches, all in clock gates, 0 problems | `make elab` |
-| tests | pass | 183 passed and 11 strict expected failures (three top-level scenarios, known issues 2 to 4, and eight review-finding model tests, known issue 5), 781 s on 8 cores, coverage build | `make test` |
+| tests | pass | 183 passed and 13 strict expected failures (three top-level scenarios, known issues 2 to 4, eight review-finding model tests, known issue 5, and two top-level review scenarios, known issue 30), 1,175 s with two jobs on a shared machine, coverage build | `make test` |
 | CI run time on 8 cores | about half an hour | 1,304 s, passed: tools 2, lint 54, test 781, elab 9, coverage 8 (merge only), formal 76, mutants 374, each test run once, on a fresh clone with an empty HOME, on a machine shared with one layout | `.ci/run` on a fresh clone |
 | top-level simulation speed | 50,000 cycles per second (aim) | 19,400 cycles per CPU second at full rate in an earlier release's plain build (4,650 with the runner's defaults), not measured again; `make test` now runs a coverage build, 3% to 35% slower | test_top.test_sim_speed |
 | spectra dropped, four beams at full rate, random AW, W and B backpressure | none | none (input stall, late, bad-packet and gap counters zero) | test_top.test_pulses_full_rate |
@@ -179,7 +179,7 @@ The state memory uses 36% of its macro bits, because 14-bit words sit in fakeram
 
 ## Known issues
 
-Each line gives an issue and its reason. Top-level scenarios that fail on a detection target are marked strict expected failures in `dv/tests/top/test_top.py`, so that they stay in the suite without failing CI, and a scenario that starts to pass fails CI until its mark and its line here are removed. A crash, an assertion or the cycle watchdog still fails them. The scenario figures below come from a run of every short top-level scenario on this release's RTL (`python3 -m pytest dv/tests/top -m "not long"`), whose records, triggers and trials equal the model's.
+Each line gives an issue and its reason. Top-level scenarios that fail on a detection target are marked strict expected failures in `dv/tests/top/test_top.py`, and the review findings of known issue 30 in `dv/tests/top/test_top_review.py`, so that they stay in the suite without failing CI, and a scenario that starts to pass fails CI until its mark and its line here are removed. The mark of each short scenario excuses only its listed target misses, which are checked after every other check, so any other failed check, a crash, an assertion or the cycle watchdog still fails it. The marks of the two sensitivity grids excuse any failed check of theirs. The scenario figures below come from a run of every short top-level scenario on this release's RTL (`python3 -m pytest dv/tests/top -m "not long"`), whose records, triggers and trials equal the model's.
 
 1. The sensitivity grids miss on this release's RTL (`make test-long`, 598 s for the whole target, every grid and false-event figure equal to the previous release's) through the estimate alone. Narrow first, the mean is 0.920 and the lowest 0.777, with no pulse below 0.75, but 2 of 38 pulses are reported outside one trial or one sample and so have no matching trigger. Shuffled, the mean is 0.914 and the lowest 0.792, with no pulse below 0.75 and 2 off. Every pulse's trigger came within 35.6 spectra of the spectrum that completes it, and both grids also break the third invariant (known issue 8). No pulse is merged into an earlier pulse's cluster any more (follower clusters).
 2. test_pulses_full_rate: two of 16 pulses are reported 1.15 and 1.20 trials off in DM at x4 (the second also one sample early), and their triggers match no pulse. The first is a low-DM width-12 pulse whose x1 and x2 points were within one trial but whose x4 member is the estimate; the second is an estimate one step early on a diagonal ridge. No spectrum is dropped.
@@ -212,4 +212,4 @@ Each line gives an issue and its reason. Top-level scenarios that fail on a dete
 27. A wide pulse found at x4 can give several records, breaking one record per event: the second width-96 pulse of test_decimation_boundary gave four on the RTL before the previous release's clustering changes, because LINK_DELAY = 8 base samples spans only two x4 trials while its points lie 3 to 5 x4 trials apart along its ridge. It was not measured again on this release's RTL, whose accuracy check now takes the record that spans the pulse's delay.
 28. The macro clock gates sit in the macro mapping of the RAM wrapper, which simulation uses only with `OVF_SRAM_MACROS`. `make test` runs that mapping in the macro cases of test_sram_sp alone, where the macro clock checker is bound. The unit tests of ovf_peak, ovf_norm, ovf_rfi, ovf_state_mem, ovf_dd_engine, ovf_mf, ovf_dma and ovf_ram_fifo passed in that mapping with the checker bound (with `-DOVF_SRAM_MACROS=1`, the macro models and the checker file added through `OVF_EXTRA_BUILD_ARGS` as absolute paths, the checker left out where the bench already lists it), and so did the top-level test_beam_sleep_and_wake, while test_pulses_full_rate failed as in issue 2, with a log equal line for line to that of the flop mapping (same triggers, records and cycles). Those runs are not part of CI. Clock tree synthesis and the gate-level test have not run on the gated macro clocks.
 29. The clusterer's estimate was redesigned, reviewed and built in this release, and is not in it. Each cluster kept, for every resolution, its best member and a footprint of trials over the runs of the members within 1/32 of that best, reported the coarsest resolution within a quarter of the peak whose members lay beside the peak's in time, and took the trial from the middle of that footprint. The trigger hold counted from the round at which the cluster first reached THRESH.TRIG (TRIG_HOLD 26, a bound of 64 spectra from the crossing), and the S/N was carried unsaturated at 36 bits and saturated only in trig_snr and the record. The RTL equalled the model in every crossing, trigger and record of the short scenarios, with no crossing left without its trigger in time, and an independent review of the rule from the requirements and the specification found fifteen faults, of which three were then fixed in the rule and six in its text, and the model tests written for them found a sixteenth (later triggered records of a wide low-DM pulse). On the model no variant of the rule, with or without the carried rounding of known issue 3, kept every short scenario that passes today passing: without the carry test_gaps_and_restart reported a pulse 5.7 trials off at x2, and with it test_dm0_burst_on_pulse and test_beam_sleep_and_wake missed as in issue 3. The rule also grew ovf_cluster from 66,072 to 288,919 cells at the chip size (+303 ps). R-5 and R-6 therefore stay open (issue 5).
-30. The same review found three faults that also hold for the rules in this release (FR-8, FR-10 and FR-13 in doc/design_review.rst), by reasoning and without a test here. An early close on a full table in the middle of a pulse triggers the closed cluster at once, and the rest of the pulse opens a new cluster with a second trigger and record. When the input stops, no job end marker advances the newest processed round, so the last pulse's trigger and record never come. The 64-spectrum bound holds only while the engine keeps up with the input, so that CNT_STALL stays zero, which test_pulses_full_rate checks beside its latency and the other scenarios do not.
+30. The same review found three faults that also hold for the rules in this release (FR-8, FR-10 and FR-13 in doc/design_review.rst). FR-8 and FR-10 are shown at the ports by strict expected failures in `dv/tests/top/test_top_review.py`, whose jobs, triggers and records equal the model's. In test_early_close_in_pulse eight narrow pulses in low-DM lanes fill beam 0's cluster table while a pulse of delay 110 still crosses THRESH.TRIG, so its cluster closes early and triggers at once, and the rest of the pulse opens a second cluster, which gives two triggers 17.2 rounds apart and two records. In test_input_stops_after_pulse the input stops 2 to 11 rounds after one pulse per beam, so no end marker advances the newest processed round, and none of the four pulses gets its record or the trigger that the model raises 15 to 18 rounds after the completing round when the input goes on. The third-invariant check counts those crossings as not yet due, so only this scenario sees the case. The 64-spectrum bound holds only while the engine keeps up with the input, so that CNT_STALL stays zero, which test_pulses_full_rate and both review scenarios check beside their latency and the other scenarios do not. No scenario was written for FR-13, because a source faster than full rate lies outside the stated input rate.
