@@ -167,7 +167,8 @@ UNIT_LIST_ovf_dma          := rtl/output/output.f
 # decimator grows N_CHAN so that its sum RAMs are macros as in the chip.
 # ovf_rfi keeps the test size, because its smaller sets save under a tenth.
 PNR_PARAMS_ovf_decimator   := N_BEAM 4 N_CHAN 128 N_DM 128 STREAM_WORDS 6144
-PNR_PARAMS_ovf_state_mem   := N_BEAM 4 N_CHAN 64 N_DM 64 STREAM_WORDS 1536 SM_LANES 2 SM_BANKS 4
+PNR_PARAMS_ovf_state_mem   := N_BEAM 2 N_CHAN 64 N_DM 64 STREAM_WORDS 1536 SM_LANES 2 SM_BANKS 4 \
+                              SM_WBUF_DEPTH 4
 PNR_PARAMS_ovf_cluster     := N_BEAM 2 N_CHAN 64 N_DM 128 STREAM_WORDS 6144
 PNR_PARAMS_ovf_dd_engine   := N_BEAM 2 N_CHAN 32 N_DM 64 STREAM_WORDS 1536
 PNR_PARAMS_ovf_mf          := N_BEAM 2 N_CHAN 32 N_DM 32 STREAM_WORDS 512

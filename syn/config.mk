@@ -83,15 +83,18 @@ export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 endif
 
-# ovf_state_mem holds 16 fakeram7_2048x39 macros of 20.3 um by 166.6 um
-# (53,700 um^2) beside 2,400 um^2 of cells. On a square core at 40% two rows
-# of macros with their halos need 341 um of height, so the core came out at
-# 141,000 um^2, and its detailed routing ran out of memory. A core twice as
-# wide as high at 55% (about 455 um by 228 um) takes the macros in one row
-# of 16 and leaves a band of about 57 um for the cells.
+# ovf_state_mem is laid out with two beams, so it holds 8 fakeram7_2048x39
+# macros of 20.3 um by 166.6 um (27,100 um^2) beside about 1,700 um^2 of
+# cells. The detailed router keeps every finished worker of a batch (up to
+# 1,024 tiles of 7 by 7 gcells) in memory until the batch is written back,
+# about 4 MB each even over the macros, so its peak follows the core area.
+# At 16 macros and 55% the core was 102,754 um^2 and the router ran out of
+# memory. At 68% and an aspect ratio of 0.9 the core is about 216 um by
+# 194 um, which takes the row of 8 with a channel of about 17 um for cells
+# in the middle and a band of about 22 um above.
 ifeq ($(OVF_TOP),ovf_state_mem)
-export CORE_UTILIZATION  = 55
-export CORE_ASPECT_RATIO = 0.5
+export CORE_UTILIZATION  = 68
+export CORE_ASPECT_RATIO = 0.9
 
 # Clock tree synthesis balances the flops against the macro row, so the tree
 # reaches its sinks 668 to 847 ps from the port at the slow corner and 462 to

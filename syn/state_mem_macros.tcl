@@ -12,21 +12,54 @@
 # ============================================================================
 # Row geometry
 # ============================================================================
-set macro_width   20.33
-set halo          2.0
-set pitch         [expr {$macro_width + 2 * $halo}]
-set row_y         4.16
-set left_x        4.052
-set right_x       263.012
+set block    [ord::get_db_block]
+set dbu      [$block getDbUnitsPerMicron]
+set core     [$block getCoreArea]
+set core_x0  [expr {double([$core xMin]) / $dbu}]
+set core_x1  [expr {double([$core xMax]) / $dbu}]
+set core_y0  [expr {double([$core yMin]) / $dbu}]
+set halo     2.0
 
-# Banks 0 and 1 left of the middle channel, pins on their right edge
-# Banks 2 and 3 right of it, pins on their left edge
-foreach {bank first_x orientation} [list 0 $left_x MY 1 [expr {$left_x + 4 * $pitch}] MY \
-                                         2 $right_x R0 3 [expr {$right_x + 4 * $pitch}] R0] {
-  for {set beam 0} {$beam < 4} {incr beam} {
-    set name "g_bank\\\[$bank\\\].u_bank.g_beam\\\[$beam\\\].u_ram.g_macro.g_row\\\[0\\\].g_col\\\[0\\\].u_macro.g_2048x39.u_ram"
-    place_macro -macro_name $name \
-      -location [list [expr {$first_x + $beam * $pitch}] $row_y] \
-      -orientation $orientation
+# Macros by bank and beam
+set pattern {^g_bank\\\[([0-9]+)\\\]\.u_bank\.g_beam\\\[([0-9]+)\\\]\..*\.u_ram$}
+set macros   {}
+foreach inst [$block getInsts] {
+  if {[[$inst getMaster] isBlock] && [regexp $pattern [$inst getName] -> bank beam]} {
+    lappend macros [list $bank $beam [$inst getName]]
   }
+}
+set macros   [lsort -integer -index 0 [lsort -integer -index 1 $macros]]
+set count    [llength $macros]
+if {$count == 0 || $count % 2 != 0} {
+  error "state_mem_macros.tcl: expected an even number of bank macros, found $count"
+}
+
+set master   [[$block findInst [lindex $macros 0 2]] getMaster]
+set width    [expr {double([$master getWidth]) / $dbu}]
+set pitch    [expr {$width + 2 * $halo}]
+set half     [expr {$count / 2}]
+set row_y    [expr {$core_y0 + $halo}]
+set left_x   [expr {$core_x0 + $halo}]
+set right_x  [expr {$core_x1 - $halo - $width - ($half - 1) * $pitch}]
+
+# ============================================================================
+# Placement
+# ============================================================================
+# The lower half of the banks sits left of a channel of cells in the middle
+# with its pins on the right edge, the upper half right of it with its pins
+# on the left edge. The right group is aligned to the right edge of the core,
+# so the channel takes whatever width the core leaves.
+set index 0
+foreach entry $macros {
+  if {$index < $half} {
+    set x           [expr {$left_x + $index * $pitch}]
+    set orientation MY
+  } else {
+    set x           [expr {$right_x + ($index - $half) * $pitch}]
+    set orientation R0
+  }
+  place_macro -macro_name [lindex $entry 2] \
+    -location [list [format %.3f $x] [format %.3f $row_y]] \
+    -orientation $orientation
+  incr index
 }
