@@ -165,6 +165,9 @@ UNIT_LIST_ovf_dma          := rtl/output/output.f
 # their own parameters, as the sign-off rules allow, because the router needs
 # about 0.4 MB a cell. Each set keeps every stage and kind of memory. The
 # decimator grows N_CHAN so that its sum RAMs are macros as in the chip.
+# The state memory keeps its macro type with two beams and a write buffer
+# of four, because the router's memory grows with the core its macro row
+# needs.
 # ovf_rfi keeps the test size, because its smaller sets save under a tenth.
 PNR_PARAMS_ovf_decimator   := N_BEAM 4 N_CHAN 128 N_DM 128 STREAM_WORDS 6144
 PNR_PARAMS_ovf_state_mem   := N_BEAM 2 N_CHAN 64 N_DM 64 STREAM_WORDS 1536 SM_LANES 2 SM_BANKS 4 \
@@ -205,6 +208,7 @@ PNR_BLOCKS = $(filter-out $(PNR_SPLIT_UNITS),$(PNR_UNITS)) \
 # threads, and on one where two would need more than 5 GB.
 PNR_CORES_ovf_rfi          := 1
 PNR_CORES_ovf_cluster      := 1
+PNR_CORES_ovf_state_mem    := 1
 PNR_CORES_ovf_dd_jobbuf    := 1
 PNR_CORES_ovf_dd_issue     := 1
 PNR_CORES_ovf_dd_bank_fifo := 1

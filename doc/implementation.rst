@@ -48,13 +48,13 @@ placement density         0.55
 macro halo                2 um by 2 um
 hold repair margin        20 ps (``HOLD_SLACK_MARGIN``)
 hold buffer allowance     100% of the instance count on ovf_dma, 20% elsewhere
-state memory core         55% utilization, aspect ratio 0.5 (height to width)
+state memory core         68% utilization, aspect ratio 0.9 (height to width)
 state memory macros       one row placed by hand (``syn/state_mem_macros.tcl``)
 flop-memory units         30% utilization, placement density 0.45, one site of padding
                           on each side of every cell (ovf_ingest, ovf_norm_stats)
 ========================  =============================================================
 
-The state memory's 16 fakeram7_2048x39 macros are 166.6 um high, so on a square core two rows of them need about 341 um of height and the core grows to about 141,000 um^2. Its flat core of about 455 um by 228 um (102,754 um^2) takes them in one row and leaves a band for the cells. The row lies on the bottom edge of the core, banks 0 and 1 left of a channel of cells in the middle and banks 2 and 3 right of it. Every macro stands upright or mirrored left to right, so that its clock, enable and address pins, which sit at the top of its pin edge, face the cells. The macro placer had turned 12 of the 16 upside down to bring the read data pins up, which left their clock pins 165 um from the nearest cell row. A leaf buffer then drove four macros through those wires, with 909 ps of slew at the fast corner, and hold at 575 address pins failed by up to 255 ps. Hold repair stopped after 89 buffers with 231 ps still missing. Placed by hand, the row needed 451 hold buffers after clock tree synthesis and no setup repair.
+At its layout size the state memory holds 8 fakeram7_2048x39 macros, which are 166.6 um high. Its core of about 216 um by 194 um (42,275 um^2) takes them in one row on its bottom edge and leaves a band of about 22 um for the cells above them (section Router memory). Banks 0 and 1 sit left of a channel of cells in the middle and banks 2 and 3 right of it, with the right group against the right edge of the core. Every macro stands upright or mirrored left to right, so that its clock, enable and address pins, which sit at the top of its pin edge, face the cells. At the earlier size of 16 macros, the macro placer had turned 12 of the 16 upside down to bring the read data pins up, which left their clock pins 165 um from the nearest cell row. A leaf buffer then drove four macros through those wires, with 909 ps of slew at the fast corner, and hold at 575 address pins failed by up to 255 ps. Hold repair stopped after 89 buffers with 231 ps still missing. Placed by hand, the row needed 451 hold buffers after clock tree synthesis and no setup repair.
 
 The fakeram Liberty gives every macro input a hold time of 50 ps at both corners, and that figure is kept. The flow calls ``repair_timing`` without a buffer limit of its own, so hold repair stops once it has inserted buffers for 20% of the instances. On ovf_dma the data pins of the ten record RAMs need more than that. For the units in ``OVF_HOLD_BUFFER_UNITS`` the configuration therefore sets ``OVF_MAX_BUFFER_PERCENT``, and ``syn/repair_buffers.tcl``, sourced through the flow's ``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL`` hooks, passes it to every timing repair of those two steps as ``-max_buffer_percent``.
 
@@ -74,7 +74,27 @@ Threads  Peak after first pass   Peak after second pass  Per cell        First p
 
 The per-cell figure divides the highest peak by the cells after synthesis. Each thread past the first adds about 0.3 GB on this unit. The figure held on a larger module, ovf_mf_stats (13,696 cells), whose whole layout peaked at 4,860 MB on one thread (0.35 MB per cell). On small modules a fixed part dominates, so ovf_dd_seq (3,092 cells) peaked at 1,959 MB on two threads (0.63 MB per cell). The four-thread run was stopped during its second pass to free memory for other jobs, so its second figure is the peak up to that point. ovf_rfi (45,236 cells) and ovf_cluster (48,805 cells at its layout size) therefore need about 17 and 19 GB at one thread. Both run the router on one thread (``PNR_CORES_<unit>`` in the Makefile), and each needs the machine nearly to itself. They are laid out whole rather than as sub-blocks, because their own top modules hold much of their logic (section Sub-blocks).
 
-ovf_state_mem does not follow that rule. After global routing it holds 18,819 cells and 16 macros, and its router passed 10% of the first pass at 4.6 GB and 0 violations. It then grew by about 0.6 GB a minute without reporting further progress, until it ran out of a 10 GB address-space limit at one thread (peak 10.3 GB) and of an 8 GB limit at two threads (peak 8.2 GB). At 0.4 MB per cell it would need about 7.5 GB. The cause of the growth has not been found, and the unit has not been routed.
+The router's memory also follows the core area, because it works in tiles. Its first pass cuts the core into workers of 7 by 7 gcells (about 4 um square on ASAP7) and runs them in four checkerboard groups, in batches of up to 1,024 workers. A batch is written back only once every worker in it has finished, and each finished worker stays in memory until then. A batch therefore holds about a quarter of the design's routing, or 1,024 workers where a group holds more, and a core that macros fill still pays for every empty tile. ``detailed_route -verbose 2`` prints the box of every worker, which ties the growth to the tiles. On ovf_state_mem the router grew by about 2.3 to 4.0 MB for each finished worker over the macro row and the band of cells above it, and by about 12 MB on average for the workers between 10% and 20% of the two-beam layout's first pass, which cover its channel of cells.
+
+ovf_state_mem showed this at its earlier layout size, with four beams and 16 fakeram7_2048x39 macros on a core of 102,754 um^2 (6,670 workers). Its global routing had no overflow, each of its 1,472 macro pins had an access point, no routing blockage lay over the macros, and no net had unusual guides. The longest guides (183 um) carry read data along the 2 um strip below the row. The earlier runs, which ran out at 10.3 GB (one thread) and 8.2 GB (two threads), had the same cause.
+
+The unit is now laid out with two beams and a write buffer of four entries (``PNR_PARAMS_ovf_state_mem``), which keeps the macro type, both lanes, the four banks and every stage. Its 8 macros sit on a core of 68% utilization and aspect ratio 0.9. The table below compares the two layout sizes on one router thread under a 5 GB address-space limit. The four-beam figures come from detailed routing run alone from the global-routing result, the two-beam figures from ``make pnr-ovf_state_mem``.
+
+=============================  ==================  ==================
+Figure                         Four beams          Two beams
+=============================  ==================  ==================
+macros                         16                  8
+cells after global routing     19,761              13,555
+core area                      102,754 um^2        42,275 um^2
+workers in each pass           6,670               2,800
+memory after track assignment  0.95 GB             0.94 GB
+memory at 10% of first pass    3.71 GB             1.57 GB
+memory at 20% of first pass    not reached         4.95 GB
+limit reached                  at 15% (worker      at about 21%
+                               1,024)
+=============================  ==================  ==================
+
+Both layouts are clean at both corners through global routing. The router of the two-beam layout still needs more than 5 GB on one thread, which is in line with 0.38 MB per cell, so the unit has not been routed.
 
 Sub-blocks
 ==========

@@ -84,23 +84,26 @@ export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 endif
 
 # ovf_state_mem is laid out with two beams, so it holds 8 fakeram7_2048x39
-# macros of 20.3 um by 166.6 um (27,100 um^2) beside about 1,700 um^2 of
-# cells. The detailed router keeps every finished worker of a batch (up to
-# 1,024 tiles of 7 by 7 gcells) in memory until the batch is written back,
-# about 4 MB each even over the macros, so its peak follows the core area.
-# At 16 macros and 55% the core was 102,754 um^2 and the router ran out of
-# memory. At 68% and an aspect ratio of 0.9 the core is about 216 um by
-# 194 um, which takes the row of 8 with a channel of about 17 um for cells
-# in the middle and a band of about 22 um above.
+# macros of 20.3 um by 166.6 um (27,100 um^2) beside about 1,900 um^2 of
+# cells. The detailed router keeps every finished worker of a batch (tiles of
+# 7 by 7 gcells, up to 1,024 in a batch) until the batch is written back, and
+# each holds 2 to 4 MB even over the macros, so a core that macros fill
+# costs memory for its area alone. At 16 macros on a 55% core of 102,754
+# um^2 the router ran out of memory. At 68% and an aspect ratio of 0.9 the
+# core is about 216 um by 194 um, which takes the row of 8 with a channel of
+# about 22 um for cells in the middle and a band of about 22 um above.
 ifeq ($(OVF_TOP),ovf_state_mem)
 export CORE_UTILIZATION  = 68
 export CORE_ASPECT_RATIO = 0.9
 
-# Clock tree synthesis balances the flops against the macro row, so the tree
-# reaches its sinks 668 to 847 ps from the port at the slow corner and 462 to
-# 614 ps at the fast one. The flops at the other end of each port sit on the
-# same balanced chip tree, so clk_io gets about this insertion delay. At the
-# default 60 ps, hold repair chained 4,171 buffers on the inputs.
+# Clock tree synthesis balances the flops against the macro row. With 16
+# macros the tree reached its sinks 668 to 847 ps from the port at the slow
+# corner and 462 to 614 ps at the fast one, and the flops at the other end of
+# each port sit on the same balanced chip tree, so clk_io gets about this
+# insertion delay. At the default 60 ps, hold repair chained 4,171 buffers on
+# the inputs. The two-beam tree reaches its sinks 355 to 446 ps and 196 to
+# 274 ps from the port after global routing, where the unit is clean with
+# this value.
 export OVF_IO_LATENCY    = 600
 
 # The macro placer turned most macros upside down, so their clock and
