@@ -76,7 +76,7 @@ The per-cell figure divides the highest peak by the cells after synthesis. Each 
 
 The router's memory also follows the core area, because it works in tiles. Its first pass cuts the core into workers of 7 by 7 gcells (about 4 um square on ASAP7) and runs them in four checkerboard groups, in batches of up to 1,024 workers. A batch is written back only once every worker in it has finished, and each finished worker stays in memory until then. A batch therefore holds about a quarter of the design's routing, or 1,024 workers where a group holds more, and a core that macros fill still pays for every empty tile. ``detailed_route -verbose 2`` prints the box of every worker, which ties the growth to the tiles. On ovf_state_mem the router grew by about 2.3 to 4.0 MB for each finished worker over the macro row and the band of cells above it, and by about 12 MB on average for the workers between 10% and 20% of the two-beam layout's first pass, which cover its channel of cells.
 
-ovf_state_mem showed this at its earlier layout size, with four beams and 16 fakeram7_2048x39 macros on a core of 102,754 um^2 (6,670 workers). Its global routing had no overflow, each of its 1,472 macro pins had an access point, no routing blockage was added over the macros (their own obstructions cover M1 to M4), and no net had unusual guides. The longest guides (183 um) carry read data along the 2 um strip below the row. The earlier runs, which ran out at 10.3 GB (one thread) and 8.2 GB (two threads), had the same cause.
+ovf_state_mem showed this at its earlier layout size, with four beams and 16 fakeram7_2048x39 macros on a core of 102,754 um^2 (6,670 workers). Its global routing had no overflow, each of its 1,472 macro pins had an access point, no routing blockage was added over the macros (their own obstructions cover M1 to M4), and no net had unusual guides. The longest guides (183 um) carry read data along the 2 um strip below the row. The earlier runs, which ran out at 10.3 GB (one thread) and 8.2 GB (two threads), grew in the same way from the start of the first pass.
 
 The unit is now laid out with two beams and a write buffer of four entries (``PNR_PARAMS_ovf_state_mem``), which keeps the macro type, both lanes, the four banks and every stage. Its 8 macros sit on a core of 68% utilization and aspect ratio 0.9. The table below compares the two layout sizes on one router thread under a 5 GB address-space limit. The four-beam figures come from detailed routing run alone from the global-routing result, the two-beam figures from ``make pnr-ovf_state_mem``.
 
