@@ -96,7 +96,7 @@ limit reached                  at 15% (worker      at about 21%
 
 Both layouts are clean at both corners through global routing. The router of the two-beam layout still needs more than 5 GB on one thread, which is in line with 0.38 MB per cell, so the unit has not been routed.
 
-ovf_decimator on this release's RTL (21,845 cells after global routing, 2 macros, core 9,053 um^2, about 625 workers) was clean at both corners through global routing and ran its router on one thread under a 6 GB address-space limit (``make pnr-ovf_decimator``). The first pass held 1.95 GB at 10%, 5.01 GB at 40% and 5.58 GB at 60% and 70%, with 1,706 violations, and ran out of the limit at about 75%. Its memory grew fastest over the first group and then slowly, as the batches that follow reuse most of it. The unit therefore needs more than 6 GB on one thread, in line with 0.28 MB per cell, and has not been routed on this RTL.
+ovf_decimator on this release's RTL (21,845 cells after global routing, 2 macros, core 9,053 um^2, about 625 workers) was clean at both corners through global routing and ran its router on one thread under a 6 GB address-space limit (``make pnr-ovf_decimator``). The first pass held 1.95 GB at 10%, 4.14 GB at 20%, 5.01 GB at 30% and 40%, and 5.58 GB at 60% and 70% with 1,706 violations, and it ran out of the limit at about 75%. Its memory grew fastest over the first group (the first quarter of the workers) and slowly after it, as the batches that follow reuse most of it. The unit therefore needs more than 6 GB on one thread (over 0.28 MB per cell) and has not been routed on this RTL.
 
 Sub-blocks
 ==========
