@@ -44,7 +44,10 @@ module ovf_mf_chk #(
     mf_wr_s22,
     mf_wr_beam_s22,
     mf_wr_odd_s22,
-    mf_hold_new_s22
+    mf_hold_new_s22,
+    tab_bank,
+    tab_seed_rd,
+    tab_factor_rd
 );
 
   `include "ovf_params.vh"
@@ -91,6 +94,9 @@ module ovf_mf_chk #(
   input logic [BEAM_W-1:0] mf_wr_beam_s22;
   input logic mf_wr_odd_s22;
   input logic [MF_HOLD_W-1:0] mf_hold_new_s22;
+  input logic tab_bank;
+  input logic tab_seed_rd;
+  input logic tab_factor_rd;
 
   // Armed from the first reset
   logic armed;
@@ -160,6 +166,34 @@ module ovf_mf_chk #(
       win_wr_valid && (win_wr_sel == 3'd2 || win_wr_sel == 3'd3) && mf_vld_pipe != '0 |->
       win_wr_bank != mf_bank_act);
 
+  // ==========================================================================
+  // Table bank select
+  // ==========================================================================
+  // The tables decode the bank with each read request and register it again
+  // for the copy select at the data, so a bank change must wait until no read
+  // is left between its request and its data.
+  // reads past their request, by stage
+  logic [4:2] seed_reads;
+  logic [8:6] factor_reads;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seed_reads   <= '0;
+      factor_reads <= '0;
+    end else begin
+      seed_reads   <= {seed_reads[3:2], tab_seed_rd};
+      factor_reads <= {factor_reads[7:6], tab_factor_rd};
+    end
+  end
+
+  a_bank_seed_hold :
+  assert property (@(posedge clk) disable iff (!armed) $changed(tab_bank) |-> seed_reads == '0);
+
+  a_bank_factor_hold :
+  assert property (@(posedge clk) disable iff (!armed) $changed(tab_bank) |-> factor_reads == '0);
+
+  cover property (@(posedge clk) disable iff (!armed) $changed(tab_bank));
+
   // the next step of a trial, at least N_DM beats later, reads its row after
   // the statistics write has reached the macro
   initial assert (N_DM > S_STATS + 1 + MF_RAM_IN_STAGES);
@@ -209,5 +243,8 @@ bind ovf_mf ovf_mf_chk #(
     .mf_wr_s22       (mf_wr_s22),
     .mf_wr_beam_s22  (mf_wr_beam_s22),
     .mf_wr_odd_s22   (mf_wr_odd_s22),
-    .mf_hold_new_s22 (mf_hold_new_s22)
+    .mf_hold_new_s22 (mf_hold_new_s22),
+    .tab_bank        (u_tables.tab_bank),
+    .tab_seed_rd     (u_tables.seed_rd_valid),
+    .tab_factor_rd   (u_tables.factor_rd_valid)
 );
