@@ -561,7 +561,7 @@ T23  ``ovf_decim_jobs`` time read        table read at the job queue's tag      
 T24  ``ovf_cluster_view`` copies         view uses the select ahead of its register          cluster_random                 checker (view select)
 T25  ``ovf_cluster`` time tag            tag taken from the point FIFO head                  cluster_time_fifo_empty        testbench (trigger time)
 T26  ``ovf_mf`` head register            head data loads while the head is held              mf_exact                       checker (output hold)
-T27  ``ovf_mf_tables`` bank stage        bank select one stage early                         mf_exact                       survived (equivalent)
+T27  ``ovf_mf_tables`` bank stage        bank select one stage early                         ``test_mf`` entry              survived (rule asserted)
 ===  ==================================  ==================================================  =============================  ========================
 
 T19, T22 and T25 survived that run. Each got a new test or checker, and the three rows were run again with the tests named in the table, which killed all three (T19 in 35 s, T22 in 20 s and T25 in 62 s). T27 still survives.
@@ -572,6 +572,8 @@ T22 lets the decimator's input skid buffer take a beat while the out-of-reset fl
 
 T25 takes the clusterer's time tag from the head of the point FIFO rather than from the point being processed. The older cluster tests refill the FIFO faster than the clusterer takes points, so the head always holds the same job's next point or its end marker. The bench's time source now answers ``clu_time_tag`` one cycle later, as ``dec_time`` does, and all 14 older tests pass with it. ``cluster_time_fifo_empty`` wraps the FIFO with a burst of 256 points, then sends 48 jobs of one or two points each. Every such job waits 60 idle cycles before its points and 10 to 24 cycles before its end marker, so the FIFO is empty while its points are processed. Its triggers and records, times included, are compared with the model. With the fault 94 of the 140 triggers and records differ, the first in a trigger's time. At the top level the fault is also killed by ``test_dm0_burst_on_pulse``, whose eight triggers come two or three rounds early with it.
 
-T27 selects the factor copy with the bank one stage early. A new epoch, and with it a new plan bank, enters the matched filter only into an empty pipeline, so the fault is argued to be equivalent at the ports of ``ovf_mf``. That argument was not proved. eqy was run between ``ovf_mf_tables`` of this release and the mutated copy, at the test size with the sat strategy of the drawn rows, and stopped after 987 of its 10,832 partitions had been proved equivalent. The partition of the bank register, run alone with the SymbiYosys task that eqy wrote for it, fails at step 2, because ``tab_bank`` is a free input at that boundary. The rule that makes the fault harmless lies in ``ovf_mf``, outside the compared module, and no proof over ``ovf_mf`` was run.
+T27 selects the factor copy with the bank one stage early. A new epoch, and with it a new plan bank, enters the matched filter only into an empty pipeline, so the fault is argued to be equivalent at the ports of ``ovf_mf``. eqy cannot decide it at the boundary of the mutated module. It was run between ``ovf_mf_tables`` of this release and the mutated copy, at the test size with the sat strategy of the drawn rows, and stopped after 987 of its 10,832 partitions had been proved equivalent. The partition of the bank register, run alone with the SymbiYosys task that eqy wrote for it, fails at step 2, because ``tab_bank`` is a free input at that boundary.
+
+The rule that makes the fault harmless is checked in simulation instead. The tables decode ``tab_bank`` with each read request and register it again for the copy select of the read data, so a seed read needs one bank from stage 1 to stage 4 and a factor read from stage 5 to stage 8. ``ovf_mf_chk`` asserts that ``tab_bank`` changes only while no seed read is in stages 2 to 4 (``a_bank_seed_hold``) and no factor read is in stages 6 to 8 (``a_bank_factor_hold``). Under that rule the early select of T27 sees the same bank as the register that it bypasses. The row runs all seven test-size tests of the ``test_mf`` entry, of which ``mf_exact`` alone swaps the plan bank, while trials of the old epoch are still in the pipeline. All seven pass with the new assertions on this release's RTL, and all seven pass with the fault, which therefore survives. On a copy whose tables take ``cfg_plan_bank`` in place of ``mf_bank_act``, ``a_bank_factor_hold`` fails in ``mf_exact``, so the assertion is reached. The rule is checked only in the cycles that the tests reach. No proof over ``ovf_mf`` was run, so T27 is neither proved equivalent nor waived.
 
 T05 survived the engine tests when it was first written, because with every beam enabled no first-of-level operation met its case. The engine test ``one_beam_short_levels`` was added for it.
