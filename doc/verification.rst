@@ -574,6 +574,6 @@ T25 takes the clusterer's time tag from the head of the point FIFO rather than f
 
 T27 selects the factor copy with the bank one stage early. A new epoch, and with it a new plan bank, enters the matched filter only into an empty pipeline, so the fault is argued to be equivalent at the ports of ``ovf_mf``. eqy cannot decide it at the boundary of the mutated module. It was run between ``ovf_mf_tables`` of this release and the mutated copy, at the test size with the sat strategy of the drawn rows, and stopped after 987 of its 10,832 partitions had been proved equivalent. The partition of the bank register, run alone with the SymbiYosys task that eqy wrote for it, fails at step 2, because ``tab_bank`` is a free input at that boundary.
 
-The rule that makes the fault harmless is checked in simulation instead. The tables decode ``tab_bank`` with each read request and register it again for the copy select of the read data, so a seed read needs one bank from stage 1 to stage 4 and a factor read from stage 5 to stage 8. ``ovf_mf_chk`` asserts that ``tab_bank`` changes only while no seed read is in stages 2 to 4 (``a_bank_seed_hold``) and no factor read is in stages 6 to 8 (``a_bank_factor_hold``). Under that rule the early select of T27 sees the same bank as the register that it bypasses. The row runs all seven test-size tests of the ``test_mf`` entry, of which ``mf_exact`` alone swaps the plan bank, while trials of the old epoch are still in the pipeline. All seven pass with the new assertions on this release's RTL, and all seven pass with the fault, which therefore survives. On a copy whose tables take ``cfg_plan_bank`` in place of ``mf_bank_act``, ``a_bank_factor_hold`` fails in ``mf_exact``, so the assertion is reached. The rule is checked only in the cycles that the tests reach. No proof over ``ovf_mf`` was run, so T27 is neither proved equivalent nor waived.
+The rule that makes the fault harmless is checked in simulation instead. The tables decode ``tab_bank`` with each read request and register it again for the copy select of the read data, so a seed read needs one bank from stage 1 to stage 4 and a factor read from stage 5 to stage 8. ``ovf_mf_chk`` asserts that ``tab_bank`` changes only while no seed read is in stages 2 to 4 (``a_bank_seed_hold``) and no factor read is in stages 6 to 8 (``a_bank_factor_hold``). Under that rule the early select of T27 sees the same bank as the register that it bypasses. The row runs all seven test-size tests of the ``test_mf`` entry, of which ``mf_exact`` alone swaps the plan bank, while trials of the old epoch are still in the pipeline. All seven pass with the new assertions on this release's RTL, and all seven pass with the fault, which therefore survives. At the top level ``test_plan_change_in_flight``, which swaps the plan while sweeps are in flight, passes with the assertions both on this release's RTL and with the fault. On a copy whose tables take ``cfg_plan_bank`` in place of ``mf_bank_act``, ``a_bank_factor_hold`` fails in ``mf_exact``, so the assertion is reached. The rule is checked only in the cycles that the tests reach. No proof over ``ovf_mf`` was run, so T27 is neither proved equivalent nor waived.
 
 T05 survived the engine tests when it was first written, because with every beam enabled no first-of-level operation met its case. The engine test ``one_beam_short_levels`` was added for it.
