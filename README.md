@@ -103,7 +103,7 @@ Every figure below names the make target or test that measured it. Targets are t
 | coverage of the RTL | 90% of lines and of branches, every cover point hit | 99.2% of lines (3,665 of 3,693), 94.2% of branches (12,047 of 12,782), 15 of 15 cover points, 20 exclusions with reasons, from the data of the `make test` run | `make coverage` after `make test` |
 | formal proofs | pass, depth stated | 11 tasks pass: FIFO (4 depths), DMA ring and drop count, level FIFO count, and the state memory's flow (2 lanes), bank and return slots (4 lanes), each unbounded at read delay 10; level FIFO order and hazard scoreboard bounded at 8 cycles (76 s in CI; the state memory's flow, bank and slots tasks 68, 49 and 59 s) | `make formal` |
 | mutants | every mutant killed or proved equivalent | 27 killed, 1 proved equivalent by eqy, 2 waived with reasons (dv/mutants/waivers.tsv), every row's test first passing on the unmutated tree, 374 s | `make mutants` |
-| targeted faults in logic added after the mutant draw (information, outside the drawn 30) |  | T07 and T08 (clusterer, moved to the view module) killed in the previous release, T01 to T06 in the release before, T11 and T12 (the matched filter's output head and per-width select) added in this release and killed on a development tree that also carried the wider S/N; none run on this release's final RTL | `scripts/run_mutants.py --table dv/mutants/targeted.tsv --id <row>` |
+| targeted faults in logic added after the mutant draw (information, outside the drawn 30) |  | 25 rows run together on this release's final tree: 24 killed, among them T13 to T26 for the register stages, decode, RAM stages and macro clock gates added in this release, with T19, T22 and T25 killed by unit checks added for them; T27 survives, equivalent at the ports by argument with the argument's rule asserted in ovf_mf_chk (known issue 25) | `scripts/run_mutants.py --table dv/mutants/targeted.tsv --all` |
 | unit timing at 1,667 ps, slow corner, chip size | no negative slack | every unit meets, tightest ovf_mf with 26 ps flat (328 ps with its hierarchy kept) and ovf_state_mem with 46 ps (table below); ovf_decimator, ovf_mf and ovf_cluster measured again on this release's final RTL | `make synth TOP=<unit> FILELIST=<its file list>` |
 | whole-chip synthesis | no negative slack | met with the hierarchy kept, on this release's final RTL: 967,297 cells with 3,835 macros, 11,861,864 um^2, worst slack +34.95 ps, TNS 0, minimum period 1,632.05 ps, worst path from u_dd_engine/g_lane[1].u_lane/wb_valid to u_dd_engine/ev_err_pend[8] over 34 cells, 1 h 23 min (peak 6.3 GB); flat, for information only (known issue 10): 956,078 cells, worst slack -197.58 ps inside ovf_ingest's time accumulator, TNS -174,431 ps, minimum period 1,864.58 ps | `make synth SYNTH_HIERARCHICAL=1`, `make synth` |
 | layout at the test size, or at a reduced size past 40,000 cells | every unit routed, clean | 7 of 13 units clean at WC and BC with 0 DRC (ovf_peak in this release, ovf_dma and ovf_trigger in the previous one, ovf_regs, ovf_norm_requant, ovf_norm_stats and ovf_ingest earlier, RTL unchanged since), and 4 modules of the two split units (ovf_mf_stats, ovf_mf_box, ovf_dd_seq, ovf_dd_lane); ovf_state_mem clean through global routing and out of memory in detailed routing, ovf_decimator's third attempt stopped, ovf_dd_issue routed with 0 DRC and a WC setup miss of 25.3 ps on a feed-through path, ovf_dd_trial_out in detailed routing, ovf_rfi, ovf_cluster and six modules of the split units not laid out; the layouts of ovf_peak and ovf_dma are of the RTL before the macro clock gates (table below, known issue 11) | `make pnr-<unit>` |
@@ -207,7 +207,7 @@ Each line gives an issue and its reason. Top-level scenarios that fail on a dete
 22. The checker of the RAM wrapper (`ovf_sram_sp_chk`) is armed from its second clock edge rather than the first reset, because `ovf_sram_sp` has no reset. Every bench asserts reset before the first edge.
 23. Each beam's cluster slots sit behind eight per-slot clock gates inside the beam's gate. Clock tree synthesis and the gate-level test have not run on this yet, because ovf_cluster is not laid out and the gate-level test has not reached it.
 24. ovf_peak grew from about 615 to 2,402 cells at the test size for its window and the previous step's S/N, and its window now holds 25 trials (RUN_REACH 12), shifting every trial, whose power is not measured. The previous-S/N RAMs are not reset; the specification relies on every stream running a blanked step before its first live one.
-25. The targeted faults of `dv/mutants/targeted.tsv` were not run again in this release. Their COCOTB_TEST_FILTER matches every test whose name contains it, so a filter can select more than its named test. `xfail_strict = true` in pytest.ini makes every expected-failure mark strict.
+25. Targeted fault T27 of `dv/mutants/targeted.tsv` (ovf_mf_tables takes the factor bank of its output select one stage early) survives every matched-filter test and test_plan_change_in_flight. It changes nothing at the ports as long as the bank select never changes while a factor or seed read is in flight, which ovf_mf's drain before a new epoch provides, and ovf_mf_chk now asserts that rule (a planted fault that switches the bank mid-flight fires it). No proof of the rule or of the fault's equivalence over ovf_mf was run, and eqy on ovf_mf_tables alone cannot prove it, because the bank select is a free input there. The other 24 rows are killed. No macro case of test_sram_sp reaches the fakeram7_64x256 macro. The targeted rows are not run in CI. Their COCOTB_TEST_FILTER matches every test whose name contains it, so a filter can select more than its named test. `xfail_strict = true` in pytest.ini makes every expected-failure mark strict.
 26. The follower clusters add records: two more in the narrow-first grid and three in the shuffled one on the model, and a bright burst with a long tail can give a second record (R-4).
 27. A wide pulse found at x4 can give several records, breaking one record per event: the second width-96 pulse of test_decimation_boundary gave four on the RTL before the previous release's clustering changes, because LINK_DELAY = 8 base samples spans only two x4 trials while its points lie 3 to 5 x4 trials apart along its ridge. It was not measured again on this release's RTL, whose accuracy check now takes the record that spans the pulse's delay.
 28. The macro clock gates sit in the macro mapping of the RAM wrapper, which simulation uses only with `OVF_SRAM_MACROS`. `make test` runs that mapping in the macro cases of test_sram_sp alone, where the macro clock checker is bound. The unit tests of ovf_peak, ovf_norm, ovf_rfi, ovf_state_mem, ovf_dd_engine, ovf_mf, ovf_dma and ovf_ram_fifo passed in that mapping with the checker bound (with `-DOVF_SRAM_MACROS=1`, the macro models and the checker file added through `OVF_EXTRA_BUILD_ARGS` as absolute paths, the checker left out where the bench already lists it), and so did the top-level test_beam_sleep_and_wake, while test_pulses_full_rate failed as in issue 2, with a log equal line for line to that of the flop mapping (same triggers, records and cycles). Those runs are not part of CI. Clock tree synthesis and the gate-level test have not run on the gated macro clocks.
