@@ -371,12 +371,13 @@ power-%:
 # onto them and runs dv/gls/test_gls.py from X in Icarus. GLS_ARGS=--verilator
 # stops Icarus after the check at reset and runs the whole test in Verilator
 # on the same netlist. make gls-sim runs the test on the netlist already in
-# GLS_NETLIST.
+# GLS_NETLIST, and make gls-rtl runs it in Verilator on the RTL.
+# OVF_GLS_ROUNDS shortens the run for a quick trial.
 GLS_HOME    = $(CURDIR)/$(BUILD)/gls
 GLS_NETLIST ?= $(GLS_HOME)/results/asap7/$(TOP)_test/base/1_2_yosys.v
 GLS_ARGS    ?=
 
-.PHONY: gls-sim gls-tools
+.PHONY: gls-sim gls-rtl gls-tools
 
 gls: check-filelist gls-tools
 	@test -d $(FLOW_HOME) || { echo "error: FLOW_HOME $(FLOW_HOME) not found"; exit 1; }
@@ -387,6 +388,10 @@ gls-sim: gls-tools
 	@test -f $(GLS_NETLIST) || { echo "error: netlist $(GLS_NETLIST) not found"; exit 1; }
 	$(PYTHON) scripts/run_gls.py $(GLS_ARGS) $(GLS_NETLIST) \
 	  $(FLOW_HOME)/platforms/asap7/verilog/stdcell $(GLS_HOME)/sim
+
+gls-rtl:
+	@command -v verilator > /dev/null || { echo "error: verilator not found"; exit 1; }
+	$(PYTHON) scripts/run_gls.py --rtl $(GLS_HOME)/rtl
 
 gls-tools:
 	@tools="iverilog vvp"; \

@@ -3,6 +3,7 @@
 # run_gls.py: gate-level test of the synthesized top
 # ----------------------------------------------------------------------------
 """Usage: run_gls.py [--verilator] NETLIST CELL_MODEL_DIR BUILD_DIR
+       run_gls.py --rtl BUILD_DIR
 
 Icarus runs dv/gls/test_gls.py from X. With --verilator, Icarus stops after
 the check at reset, and Verilator runs the whole test on the same netlist
@@ -10,6 +11,9 @@ from random initial state, with the two-state netlist of gls_netlist.py.
 Every module of more than LIBRARY_PRIMITIVES primitives (gates, assignments
 and processes), counted with its submodules, is then Verilated alone into a
 library, and its parent sees only the library's wrapper.
+
+With --rtl the same test runs in Verilator on the RTL at the test size, with
+the bound checkers, so that it can be debugged before a netlist exists.
 """
 import argparse
 import hashlib
@@ -31,7 +35,8 @@ REPO = Path(__file__).resolve().parents[1]
 TOP = "ovf_top"
 
 sys.path.insert(0, str(REPO / "dv" / "tests" / "common"))
-from ovf_build import _public_control, _Verilator  # noqa: E402
+from ovf_build import (BASE_BUILD_ARGS, SIM_WAIVERS, TEST_SIZE,  # noqa: E402
+                       _public_control, _Verilator, read_filelist)
 
 # The netlist is not lint-clean Verilog (unused cell outputs, latches), so
 # Verilator is given its simulation waivers only.
@@ -157,12 +162,13 @@ class _LinkedVerilator(_Verilator):
     """Verilator runner that links the archives of prebuilt libraries."""
 
     archives = ()
+    compile_options = COMPILE_OPTIONS
 
     def _build_command(self):
         commands = super()._build_command()
         commands[0] += [str(archive) for archive in self.archives]
         commands[1][commands[1].index("-j") + 1] = str(BUILD_JOBS)
-        commands[1] += COMPILE_OPTIONS
+        commands[1] += self.compile_options
         return commands
 
 
@@ -180,6 +186,34 @@ def build_verilator(sources, build_dir, archives=()):
         timescale=("1ps", "1ps"),
         always=True,
     )
+    return True
+
+
+def build_rtl(build_dir):
+    """Build ovf_top from its file list at the test size, unless nothing changed."""
+    sources, includes = read_filelist("rtl/ovf_top.f")
+    sources += sorted((REPO / "dv" / "sva").glob("*.sv"))
+    headers = sorted(path for folder in includes for path in folder.glob("*"))
+    args = BASE_BUILD_ARGS + SIM_WAIVERS
+    stamp = build_dir / "sources.sha256"
+    key = digest(sources + headers, *args, *sorted(TEST_SIZE.items()))
+    if (build_dir / TOP).exists() and stamp.exists() and stamp.read_text() == key:
+        print("gls: RTL simulator unchanged since the last run")
+        return True
+    stamp.unlink(missing_ok=True)
+    runner = _LinkedVerilator()
+    runner.compile_options = []
+    runner.public_control = _public_control(build_dir, [TOP])
+    runner.build(
+        sources=sources,
+        includes=includes,
+        hdl_toplevel=TOP,
+        parameters=TEST_SIZE,
+        build_dir=build_dir,
+        build_args=args,
+        always=True,
+    )
+    stamp.write_text(key)
     return True
 
 
@@ -337,7 +371,7 @@ def build_verilator_libraries(netlist, common, build_dir):
 
 def run(build_dir, simulator="icarus", part="all"):
     # The cocotb runner hands this process's sys.path to the simulator.
-    for folder in ("dv/model", "dv/bfm", "dv/gls"):
+    for folder in ("dv/model", "dv/bfm", "dv/tests/top", "dv/gls"):
         sys.path.insert(0, str(REPO / folder))
     runner = _Verilator() if simulator == "verilator" else get_runner("icarus")
     plusargs = ["+verilator+rand+reset+2", "+verilator+seed+1"] if simulator == "verilator" else []
@@ -357,6 +391,17 @@ def run(build_dir, simulator="icarus", part="all"):
 # ============================================================================
 # Main
 # ============================================================================
+def main_rtl(build_dir):
+    logging.basicConfig(level=logging.INFO, format="gls: %(message)s")
+    build_dir = Path(build_dir).absolute()
+    measured(build_rtl, build_dir)
+    total, failed = measured(run, build_dir, "verilator")
+    if total == 0:
+        raise SystemExit("run_gls: no test ran on the RTL")
+    print(f"gls: verilator on the RTL: {total - failed} of {total} tests passed")
+    return 1 if failed else 0
+
+
 def main(netlist, cell_dir, build_dir, verilator=False):
     # The runner reports its build and run commands at this level.
     logging.basicConfig(level=logging.INFO, format="gls: %(message)s")
@@ -401,9 +446,11 @@ def main(netlist, cell_dir, build_dir, verilator=False):
 if __name__ == "__main__":
     parser = argparse.ArgumentParser(usage=__doc__.splitlines()[0][len("Usage: "):])
     parser.add_argument("--verilator", action="store_true")
-    parser.add_argument("netlist")
-    parser.add_argument("cell_dir")
-    parser.add_argument("build_dir")
+    parser.add_argument("--rtl", action="store_true")
+    parser.add_argument("paths", nargs="+", metavar="PATH")
     arguments = parser.parse_args()
-    sys.exit(main(arguments.netlist, arguments.cell_dir, arguments.build_dir,
-                  arguments.verilator))
+    if len(arguments.paths) != (1 if arguments.rtl else 3):
+        parser.error("wrong number of paths")
+    if arguments.rtl:
+        sys.exit(main_rtl(*arguments.paths))
+    sys.exit(main(*arguments.paths, arguments.verilator))
