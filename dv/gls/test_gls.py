@@ -72,6 +72,11 @@ def note_known(dut, index, known_since):
             known_since.pop(name, None)
 
 
+def first_line(error):
+    """The message of an assertion without the expression that pytest appends."""
+    return str(error).splitlines()[0]
+
+
 def run_rounds():
     """Rounds to send, OVF_GLS_ROUNDS for a shorter trial run."""
     text = os.environ.get("OVF_GLS_ROUNDS", "").strip()
@@ -208,7 +213,6 @@ def check_records(axi, model):
     assert seqs == sorted(seqs), f"records written out of order: {seqs}"
     assert len(seqs) == len(expected), f"{len(seqs)} records written, model closed " \
                                        f"{len(expected)}"
-    return ring
 
 
 # ============================================================================
@@ -252,7 +256,15 @@ async def test_gate_level(dut):
     four_state = "verilator" not in cocotb.SIM_NAME.lower()
     if four_state:
         cocotb.start_soon(watch_controls(dut, errors))
-    trials = TrialMonitor(dut)
+    # A missing observation point fails the test at its end, so that the
+    # long run still compares the triggers and records.
+    failures = []
+    try:
+        trials = TrialMonitor(dut)
+    except AssertionError as error:
+        failures.append("trial bus: " + first_line(error))
+        dut._log.error(failures[-1])
+        trials = None
     triggers = TriggerMonitor(dut, dut.clk)
 
     # Register accesses
@@ -286,7 +298,8 @@ async def test_gate_level(dut):
     else:
         raise AssertionError("commit not taken")
     dut._log.info("commit taken by cycle %d", cycle())
-    cocotb.start_soon(trials.run())
+    if trials is not None:
+        cocotb.start_soon(trials.run())
     cocotb.start_soon(triggers.run())
     cocotb.start_soon(axi.run())
 
@@ -325,44 +338,62 @@ async def test_gate_level(dut):
                   cycle() - round_cycle[0], time.time() - wall)
     assert not errors, f"control outputs unknown on {len(errors)} cycles, first {errors[0]}"
 
-    compared, blocks = check_trials(trials.beats, model)
-    dut._log.info("%d trial blocks seen at %s, %d warm blocks equal to the model's",
-                  blocks, TRIAL_BUS, compared)
-    check_triggers(triggers.events, model)
+    def judge(name, check, *args):
+        try:
+            return check(*args)
+        except AssertionError as error:
+            failures.append(f"{name}: {first_line(error)}")
+            dut._log.error(failures[-1])
+            return None
+
+    # Trials, triggers and records against the model
+    compared = 0
+    if trials is not None:
+        result = judge("trials", check_trials, trials.beats, model)
+        if result is not None:
+            compared, blocks = result
+            dut._log.info("%d trial blocks seen at %s, %d warm blocks equal to the model's",
+                          blocks, TRIAL_BUS, compared)
+    judge("triggers", check_triggers, triggers.events, model)
     for event in triggers.events:
         sent = round_cycle.get(pulse.last_round)
         after = "" if sent is None else \
             f", {(event['cycle'] - sent) / PERIOD:.1f} round periods after the pulse's last round"
         dut._log.info("trigger %s at cycle %d%s", event, event["cycle"], after)
-    ring = check_records(axi, model)
-    for (written, _), record in zip(axi.aw_events, model.records):
-        dut._log.info("record %s written from cycle %d", record, written)
-    dut._log.info("%d triggers and %d records equal to the model's", len(triggers.events),
+    judge("records", check_records, axi, model)
+    for (written, _), (_, words, _) in zip(axi.aw_events, axi.bursts):
+        dut._log.info("record %s written from cycle %d", Record.from_words(words), written)
+    dut._log.info("%d triggers and %d records seen, the model raised %d and %d",
+                  len(triggers.events), len(axi.bursts), len(model.triggers),
                   len(model.records))
 
     # Counters against the model
     counts = model.clusterer.counts
-    jobs = sum(1 for job in model.trace.jobs if job.beams)
     expected = {
         "CNT_SPECTRA": rounds * TEST_SIZE.n_beam,
         "CNT_STALL": 0,
-        "CNT_JOBS": jobs,
+        "CNT_JOBS": sum(1 for job in model.trace.jobs if job.beams),
         "CNT_POINTS": counts["POINTS"],
         "CNT_CLUSTERS": counts["CLUSTERS"],
         "CNT_EARLY_CLOSE": counts["EARLY_CLOSE"],
         "CNT_TRIGGERS": counts["TRIGGERS"],
-        "CNT_RECORDS": ring.records_ok,
+        "CNT_RECORDS": len(model.records),
         "CNT_DROPPED": 0,
         "CNT_PLAN_ERR": 0,
     }
     observed = {name: await apb.read(counter(name)) for name in expected}
+    observed["DMA_WR_IDX"] = await apb.read(reg("DMA_WR_IDX"))
+    expected["DMA_WR_IDX"] = len(model.records)
     dut._log.info("counters %s", observed)
-    assert observed == expected, f"counters {observed}, model {expected}"
-    assert await apb.read(reg("DMA_WR_IDX")) == ring.wr_idx
+    if observed != expected:
+        failures.append(f"counters {observed}, model {expected}")
 
     # A shortened run need not reach the pulse
     if rounds >= ROUNDS:
-        assert compared > 0, "no warm trial block was compared"
-        assert model.triggers and model.records, "the model raised no trigger or record"
+        if not compared:
+            failures.append("no warm trial block was compared")
+        if not (model.triggers and model.records):
+            failures.append("the model raised no trigger or record")
     else:
         dut._log.warning("shortened run of %d rounds, the pulse is not judged", rounds)
+    assert not failures, "; ".join(failures)
