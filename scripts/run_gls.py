@@ -371,7 +371,7 @@ def build_verilator_libraries(netlist, common, build_dir):
 
 def run(build_dir, simulator="icarus", part="all"):
     # The cocotb runner hands this process's sys.path to the simulator.
-    for folder in ("dv/model", "dv/bfm", "dv/tests/top", "dv/gls"):
+    for folder in ("dv/model", "dv/bfm", "dv/gls"):
         sys.path.insert(0, str(REPO / folder))
     runner = _Verilator() if simulator == "verilator" else get_runner("icarus")
     plusargs = ["+verilator+rand+reset+2", "+verilator+seed+1"] if simulator == "verilator" else []

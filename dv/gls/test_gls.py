@@ -2,8 +2,10 @@
 # test_gls.py: gate-level reset, register and datapath test
 # ----------------------------------------------------------------------------
 import os
+import sys
 import time
 from collections import Counter
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
@@ -13,14 +15,16 @@ from ovf_apb_master import ApbMaster
 from ovf_axi_slave import AxiWriteSlave
 from ovf_bfm_util import CLOCK_PS, cycle, wait_cycles, wait_until_cycle
 from ovf_monitors import TriggerMonitor
-from ovf_top_bench import LIGHT_ROUND_CYCLES, RING_BASE, config_for, noise_rounds
-from ovfmodel.consts import R, TEST_SIZE
-from ovfmodel.detect import Record
-from ovfmodel.dma import DmaModel
-from ovfmodel.frontend import SHADOWED, Config
-from ovfmodel.plan import compile_plan
-from ovfmodel.stimulus import Pulse
-from ovfmodel.top import TopModel, spectrum_beats
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tests" / "top"))
+from ovf_top_bench import LIGHT_ROUND_CYCLES, RING_BASE, config_for, noise_rounds  # noqa: E402
+from ovfmodel.consts import R, TEST_SIZE                                           # noqa: E402
+from ovfmodel.detect import Record                                                 # noqa: E402
+from ovfmodel.dma import DmaModel                                                  # noqa: E402
+from ovfmodel.frontend import SHADOWED, Config                                     # noqa: E402
+from ovfmodel.plan import compile_plan                                             # noqa: E402
+from ovfmodel.stimulus import Pulse                                                # noqa: E402
+from ovfmodel.top import TopModel, spectrum_beats                                  # noqa: E402
 
 CONTROL_OUTPUTS = ("trig_valid", "irq", "pready", "pslverr", "s_axis_tready",
                    "m_axi_awvalid", "m_axi_wvalid", "m_axi_bready")
