@@ -244,12 +244,31 @@ The whole block at the chip size is estimated in the same way, because it has be
 Gate-level test
 ===============
 
-``make gls`` synthesizes ``ovf_top`` at the test size and runs a cocotb test of its own (``dv/gls/test_gls.py``) on the netlist in Icarus Verilog, with the platform's cell models and the macro models in ``dv/gls/fakeram7_models.v``. The top-level testbench cannot run on the netlist, because it watches internal observation points that synthesis removes.
+``make gls`` synthesizes ``ovf_top`` at the test size and runs a cocotb test of its own (``dv/gls/test_gls.py``) on the netlist in Icarus Verilog, with the platform's cell models and the macro models in ``dv/gls/fakeram7_models.v``. The top-level testbench cannot run on the netlist, because its monitor of the matched filter's output is bound into ``ovf_top`` and reads buses that synthesis splits into single-bit nets.
 
 The netlist keeps its hierarchy, so the synthesis report gives the cells of every module. Icarus needs about 11 kB of elaboration memory for every instance of the platform's cell models, which puts the test-size netlist near 10 GB. ``scripts/gls_netlist.py`` therefore simulates each combinational cell output as a user-defined primitive holding that cell's four-state table, and places the primitives of every flop and latch directly in the netlist with 1 ps from clock to output, so that gated clocks and the macro models do not race their data in a zero-delay simulation. Nets with more than 32 loads get buffer trees. Before every run a bench compares these primitives with the platform's models, X values included, and the run stops on any mismatch.
 
-Every flop and macro starts from X. The test holds reset for eight cycles and checks, four cycles after its release, that every control output is known: ``trig_valid``, ``irq``, ``pready``, ``pslverr``, ``s_axis_tready``, ``m_axi_awvalid``, ``m_axi_wvalid`` and ``m_axi_bready``. It then checks them on every further cycle, while it reads the identification and reset values, takes PSLVERR on a read-only and an unmapped address, loads a plan, commits a configuration and sends four rounds of spectra on all beams, after which CNT_SPECTRA must count every spectrum and CNT_DISABLED none. The test drives the stream from the falling edge, because the top-level bench's source, which drives just after the rising edge, loses beats of back-to-back packets in Icarus.
+Every flop and macro starts from X. The test holds reset for eight cycles and checks, four cycles after its release, that every control output is known: ``trig_valid``, ``irq``, ``pready``, ``pslverr``, ``s_axis_tready``, ``m_axi_awvalid``, ``m_axi_wvalid`` and ``m_axi_bready``. A four-state simulator then checks them on every further cycle. The test reads the identification and reset values, takes PSLVERR on a read-only and an unmapped address, sets up a host ring of 16 records, loads the 31-sample plan and commits the deployed configuration at x1 with MF_SETTLE at 0, so that the streams are live from round 65. It then sends 116 rounds of noise on all four beams, one round every 1,200 cycles, and drains for four rounds. After the first four rounds CNT_SPECTRA must count every spectrum and CNT_DISABLED none. The test drives the stream from the falling edge, because the top-level bench's source, which drives just after the rising edge, loses beats of back-to-back packets in Icarus.
+
+Beam 0 carries one pulse of delay 20 samples, width 2 and S/N 20, which ends at round 75.5. The reference model takes the same commit and packets. It triggers the pulse at round 91 (trial 82, width 2, S/N 18.2) and closes its record at round 111. Every one of its 67 points joins that pulse's cluster. The test compares the following with the model:
+
+- every complete trial block at ``eng_tr_*``, the top-level testbench's observation point between the engine and the matched filter, which must be warm exactly where the model's is and then equal to it;
+- every cycle of ``trig_valid`` with its beam, resolution, trial, width, S/N and time;
+- every record written over AXI, in sequence order and at the model's ring address;
+- CNT_SPECTRA, CNT_STALL, CNT_JOBS, CNT_POINTS, CNT_CLUSTERS, CNT_EARLY_CLOSE, CNT_TRIGGERS, CNT_RECORDS, CNT_DROPPED, CNT_PLAN_ERR and DMA_WR_IDX at the end.
+
+Synthesis keeps the engine and the matched filter as modules, and the flow splits every bus inside ``ovf_top`` into single-bit nets named after its bits (``eng_tr_beam[0]``). The test reads the trial bus from those nets on the netlist and from the buses on the RTL. A net that is missing fails the test, at its end, so that a long run still compares the triggers, records and counters. ``OVF_GLS_ROUNDS`` shortens the run for a trial. A shortened run compares what it reaches but does not judge the pulse.
+
+``make gls-rtl`` runs the same test in Verilator on the RTL at the test size, with the bound checkers, so that it can be debugged without a netlist. Its build takes about 5 minutes on the shared machine.
+
+The table below gives the runs of the whole test.
+
+===================================  =======  =======  ==========  ==========================================================================
+Target                               Design   Cycles   Simulation  Result
+===================================  =======  =======  ==========  ==========================================================================
+``make gls-rtl``                     RTL      150,074  13 s        passed: 336 warm trial blocks, 1 trigger, 1 record and the counters equal
+===================================  =======  =======  ==========  ==========================================================================
 
 ``make gls-sim`` runs the same test on a netlist that has already been synthesized (``GLS_NETLIST``). Icarus runs about one cycle per second on the test-size netlist on a loaded machine, too slow for the whole test. With ``GLS_ARGS=--verilator`` Icarus therefore stops after the check at reset, and Verilator runs the whole test from random initial state on a two-state form of the same netlist with the macro models. In that form each combinational cell output is a continuous assignment of the cell's gate network and each flop or latch table a process on a register of its own, and a bench compares them with the platform's models on 0 and 1 before the run. Flops have no delay, because Verilator evaluates gated clocks before it updates any flop. Verilator is two-state, so the check of unknown control outputs holds trivially there, and the X check at reset stays with Icarus.
 
-Verilator needs about 6 kB for every statement of the two-state netlist, which puts the test-size top near 7 GB in one run. With one module instance per cell, as in an earlier form of the netlist, Verilator also slowed down quadratically in the instances of a module and did not finish ovf_dd_engine, so no cell instance is left. ``scripts/run_gls.py`` writes every module of the netlist to a file of its own, named after its hierarchical name, and Verilates each module of more than 100,000 statements, its submodules included, alone into a library (``--lib-create``), two at a time once the libraries below it are built. Each run holds only the module, its smaller submodules and the wrappers of its library submodules. The top is built last against the wrappers and linked with the libraries. A library whose sources, options and tool versions are unchanged since the last run is kept, and a cell-model bench that passed is not run again on the same files. Lines of more than 20,000 characters are broken after their commas, because Verilator refuses a line of more than 40,000 preprocessor tokens. The C++ is compiled at ``-O0``, which took 81 s of CPU on ovf_dma (8,113 cells) against 371 s at the default ``-Os``, because the test is too short for simulation speed to repay the longer compile.
+Verilator needs about 6 kB for every statement of the two-state netlist, which puts the test-size top near 7 GB in one run. With one module instance per cell, as in an earlier form of the netlist, Verilator also slowed down quadratically in the instances of a module and did not finish ovf_dd_engine, so no cell instance is left. ``scripts/run_gls.py`` writes every module of the netlist to a file of its own, named after its hierarchical name, and Verilates each module of more than 100,000 statements, its submodules included, alone into a library (``--lib-create``), two at a time once the libraries below it are built. Each run holds only the module, its smaller submodules and the wrappers of its library submodules. The top is built last against the wrappers and linked with the libraries. A library whose sources, options and tool versions are unchanged since the last run is kept, and a cell-model bench that passed is not run again on the same files. Lines of more than 20,000 characters are broken after their commas, because Verilator refuses a line of more than 40,000 preprocessor tokens. The C++ is compiled at ``-O0``, which took 81 s of CPU on ovf_dma (8,113 cells) against 371 s at the default ``-Os``. That choice was made for the four-round test and was not measured again for the longer one.
