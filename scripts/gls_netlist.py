@@ -28,6 +28,7 @@ TRITS = (0, 1, "x")
 SEQUENCE_STEPS = 40000
 PREFIX = "ovf_gls_"
 FANOUT = 32
+INSTANCE_HEADER = re.compile(r"^\s*(\w+)\s+(\\\S+\s|\w+)\s*\(")
 
 # Two-state stand-ins for the platform's flop and latch tables, written into
 # the netlist as processes, keyed by the tables' ports in order. The notifier
@@ -194,8 +195,11 @@ def write_udps(cell, handle):
 # Netlist rewrite
 # ============================================================================
 def pin_connections(statement):
+    # The search starts after the instance name, because an escaped name
+    # such as \u_gate.u_icg holds a dot and a word like a pin of its own.
     pins = {}
-    index = 0
+    header = INSTANCE_HEADER.match(statement)
+    index = header.end() - 1 if header else 0
     while True:
         index = statement.find(".", index)
         if index < 0:
@@ -258,6 +262,10 @@ class Rewriter:
 
     def instance(self, cell, instance, statement):
         pins = pin_connections(statement)
+        unknown = set(pins) - set(cell.inputs) - set(cell.outputs)
+        if unknown:
+            raise SystemExit(f"gls_netlist: {cell.name} {instance.strip()} has no pins "
+                             f"{sorted(unknown)}")
         self.used.add(cell.name)
         if cell.combinational:
             self.counts["primitive"] += 1
@@ -337,7 +345,6 @@ class Rewriter:
         self.trees = 0
 
     def rewrite(self, source, target):
-        start = re.compile(r"^\s*(\w+)\s+(\\\S+\s|\w+)\s*\(")
         with open(source) as reader, open(target, "w") as writer:
             writer.write("`timescale 1ps/1ps\n")
             statement = cell = name = None
@@ -352,7 +359,7 @@ class Rewriter:
                     continue
                 if line.strip() == "endmodule":
                     self.flush(writer)
-                match = start.match(line)
+                match = INSTANCE_HEADER.match(line)
                 if match and match.group(1) in self.cells:
                     cell, name = self.cells[match.group(1)], match.group(2)
                     statement = [line]
