@@ -246,7 +246,7 @@ Gate-level test
 
 ``make gls`` synthesizes ``ovf_top`` at the test size and runs a cocotb test of its own (``dv/gls/test_gls.py``) on the netlist in Icarus Verilog, with the platform's cell models and the macro models in ``dv/gls/fakeram7_models.v``. The top-level testbench cannot run on the netlist, because its monitor of the matched filter's output is bound into ``ovf_top`` and reads buses that synthesis splits into single-bit nets.
 
-The netlist keeps its hierarchy, so the synthesis report gives the cells of every module. Icarus needs about 11 kB of elaboration memory for every instance of the platform's cell models, which puts the test-size netlist near 10 GB. ``scripts/gls_netlist.py`` therefore simulates each combinational cell output as a user-defined primitive holding that cell's four-state table, and places the primitives of every flop and latch directly in the netlist with 1 ps from clock to output, so that gated clocks and the macro models do not race their data in a zero-delay simulation. Nets with more than 32 loads get buffer trees. Before every run a bench compares these primitives with the platform's models, X values included, and the run stops on any mismatch.
+The netlist keeps its hierarchy, so the synthesis report gives the cells of every module. Icarus needs about 11 kB of elaboration memory for every instance of the platform's cell models, which puts the test-size netlist near 10 GB. ``scripts/gls_netlist.py`` therefore simulates each combinational cell output as a user-defined primitive holding that cell's four-state table, and places the primitives of every flop and latch directly in the netlist with 1 ps from clock to output, so that gated clocks and the macro models do not race their data in a zero-delay simulation. Nets with more than 32 loads get buffer trees. Each cell's pins are read after its instance name, because a clock gate keeps the name of its flattened hierarchy (``\u_gate.u_icg``), which reads like a pin. The rewrite stops on a pin that the cell does not have. Before every run a bench compares these primitives with the platform's models, X values included, and the run stops on any mismatch.
 
 Every flop and macro starts from X. The test holds reset for eight cycles and checks, four cycles after its release, that every control output is known: ``trig_valid``, ``irq``, ``pready``, ``pslverr``, ``s_axis_tready``, ``m_axi_awvalid``, ``m_axi_wvalid`` and ``m_axi_bready``. A four-state simulator then checks them on every further cycle. The test reads the identification and reset values, takes PSLVERR on a read-only and an unmapped address, sets up a host ring of 16 records, loads the 31-sample plan and commits the deployed configuration at x1 with MF_SETTLE at 0, so that the streams are live from round 65. It then sends 116 rounds of noise on all four beams, one round every 1,200 cycles, and drains for four rounds. After the first four rounds CNT_SPECTRA must count every spectrum and CNT_DISABLED none. The test drives the stream from the falling edge, because the top-level bench's source, which drives just after the rising edge, loses beats of back-to-back packets in Icarus.
 
