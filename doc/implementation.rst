@@ -261,6 +261,10 @@ Synthesis keeps the engine and the matched filter as modules, and the flow split
 
 ``make gls-rtl`` runs the same test in Verilator on the RTL at the test size, with the bound checkers, so that it can be debugged without a netlist. Its build takes about 5 minutes on the shared machine.
 
+``make gls-sim`` runs the same test on a netlist that has already been synthesized (``GLS_NETLIST``). Icarus runs about one cycle per second on the test-size netlist on a loaded machine, too slow for the whole test. With ``GLS_ARGS=--verilator`` Icarus therefore stops after the check at reset, and Verilator runs the whole test from random initial state on a two-state form of the same netlist with the macro models. In that form each combinational cell output is a continuous assignment of the cell's gate network and each flop or latch table a process on a register of its own, and a bench compares them with the platform's models on 0 and 1 before the run. Flops have no delay, because Verilator evaluates gated clocks before it updates any flop. Verilator is two-state, so the check of unknown control outputs holds trivially there, and the X check at reset stays with Icarus.
+
+Verilator needs about 6 kB for every statement of the two-state netlist, which puts the test-size top near 7 GB in one run. With one module instance per cell, as in an earlier form of the netlist, Verilator also slowed down quadratically in the instances of a module and did not finish ovf_dd_engine, so no cell instance is left. ``scripts/run_gls.py`` writes every module of the netlist to a file of its own, named after its hierarchical name, and Verilates each module of more than 100,000 statements, its submodules included, alone into a library (``--lib-create``), two at a time once the libraries below it are built. Each run holds only the module, its smaller submodules and the wrappers of its library submodules. The top is built last against the wrappers and linked with the libraries. A library whose sources, options and tool versions are unchanged since the last run is kept, and a cell-model bench that passed is not run again on the same files. Lines of more than 20,000 characters are broken after their commas, because Verilator refuses a line of more than 40,000 preprocessor tokens. The C++ is compiled at ``-O0``, which took 81 s of CPU on ovf_dma (8,113 cells) against 371 s at the default ``-Os``. The whole test then simulates 176 cycles per second, and a faster compile was not tried.
+
 The table below gives the runs of the whole test. The netlist is that of the test size with the hierarchy kept (1,004,099 cells with 272 macros), and its run took 25.5 minutes for the whole target on the shared machine, with every library built again and an X check at reset in Icarus that passed.
 
 =====================================  ========  =======  ==========  ==================================================================================
@@ -269,7 +273,3 @@ Target                                 Design    Cycles   Simulation  Result
 ``make gls-rtl``                       RTL       150,074  13 s        passed: 336 warm trial blocks, 1 trigger, 1 record and the counters equal
 ``make gls-sim GLS_ARGS=--verilator``  netlist   150,074  851 s       passed: the same comparisons, with the trigger and the record in the RTL's cycles
 =====================================  ========  =======  ==========  ==================================================================================
-
-``make gls-sim`` runs the same test on a netlist that has already been synthesized (``GLS_NETLIST``). Icarus runs about one cycle per second on the test-size netlist on a loaded machine, too slow for the whole test. With ``GLS_ARGS=--verilator`` Icarus therefore stops after the check at reset, and Verilator runs the whole test from random initial state on a two-state form of the same netlist with the macro models. In that form each combinational cell output is a continuous assignment of the cell's gate network and each flop or latch table a process on a register of its own, and a bench compares them with the platform's models on 0 and 1 before the run. Flops have no delay, because Verilator evaluates gated clocks before it updates any flop. Verilator is two-state, so the check of unknown control outputs holds trivially there, and the X check at reset stays with Icarus.
-
-Verilator needs about 6 kB for every statement of the two-state netlist, which puts the test-size top near 7 GB in one run. With one module instance per cell, as in an earlier form of the netlist, Verilator also slowed down quadratically in the instances of a module and did not finish ovf_dd_engine, so no cell instance is left. ``scripts/run_gls.py`` writes every module of the netlist to a file of its own, named after its hierarchical name, and Verilates each module of more than 100,000 statements, its submodules included, alone into a library (``--lib-create``), two at a time once the libraries below it are built. Each run holds only the module, its smaller submodules and the wrappers of its library submodules. The top is built last against the wrappers and linked with the libraries. A library whose sources, options and tool versions are unchanged since the last run is kept, and a cell-model bench that passed is not run again on the same files. Lines of more than 20,000 characters are broken after their commas, because Verilator refuses a line of more than 40,000 preprocessor tokens. The C++ is compiled at ``-O0``, which took 81 s of CPU on ovf_dma (8,113 cells) against 371 s at the default ``-Os``. The whole test then simulates 176 cycles per second, and a faster compile was not tried.
