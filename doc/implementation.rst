@@ -265,7 +265,7 @@ Synthesis keeps the engine and the matched filter as modules, and the flow split
 
 Verilator needs about 6 kB for every statement of the two-state netlist, which puts the test-size top near 7 GB in one run. With one module instance per cell, as in an earlier form of the netlist, Verilator also slowed down quadratically in the instances of a module and did not finish ovf_dd_engine, so no cell instance is left. ``scripts/run_gls.py`` writes every module of the netlist to a file of its own, named after its hierarchical name, and Verilates each module of more than 100,000 statements, its submodules included, alone into a library (``--lib-create``), two at a time once the libraries below it are built. Each run holds only the module, its smaller submodules and the wrappers of its library submodules. The top is built last against the wrappers and linked with the libraries. A library whose sources, options and tool versions are unchanged since the last run is kept, and a cell-model bench that passed is not run again on the same files. Lines of more than 20,000 characters are broken after their commas, because Verilator refuses a line of more than 40,000 preprocessor tokens. The C++ is compiled at ``-O0``, which took 81 s of CPU on ovf_dma (8,113 cells) against 371 s at the default ``-Os``. The whole test then simulates 176 cycles per second, and a faster compile was not tried.
 
-The table below gives the runs of the whole test. The netlist is that of the test size with the hierarchy kept (1,004,099 cells with 272 macros), and its run took 25.5 minutes for the whole target on the shared machine, with every library built again and an X check at reset in Icarus that passed.
+The table below gives the runs of the whole test. The netlist is that of the test size with the hierarchy kept (1,004,099 cells with 272 macros), and its run took 25.5 minutes for the whole target on the shared machine, with four of its five libraries built again and an X check at reset in Icarus that passed.
 
 =====================================  ========  =======  ==========  ==================================================================================
 Target                                 Design    Cycles   Simulation  Result
