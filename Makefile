@@ -195,6 +195,13 @@ $(foreach unit,$(PNR_SPLIT_UNITS),$(foreach block,$(SUB_BLOCKS_$(unit)),$(eval $
 # trial FIFO inside ovf_dd_trial_out is laid out with that module.
 PNR_PARAMS_ovf_dd_bank_fifo += WIDTH 9 DEPTH 256
 
+# ovf_mf_tables holds 22 tables of N_DM words, two seed tables of 32 bits and
+# twenty factor tables of 16 bits. At the unit's N_DM = 32 they fall under the
+# 4,096-bit flop limit and are built as flop arrays (70,304 cells). N_DM = 512
+# is the smallest size at which every table is a macro, fakeram7_256x32 as at
+# the chip size, and gives 5,765 cells and 44 macros.
+PNR_PARAMS_ovf_mf_tables := N_BEAM 2 N_CHAN 32 N_DM 512 STREAM_WORDS 512
+
 PNR_BLOCKS = $(filter-out $(PNR_SPLIT_UNITS),$(PNR_UNITS)) \
              $(foreach unit,$(filter $(PNR_SPLIT_UNITS),$(PNR_UNITS)),$(SUB_BLOCKS_$(unit)))
 
@@ -209,7 +216,6 @@ PNR_CORES_ovf_dd_issue     := 1
 PNR_CORES_ovf_dd_bank_fifo := 1
 PNR_CORES_ovf_dd_trial_out := 1
 PNR_CORES_ovf_mf_ram       := 1
-PNR_CORES_ovf_mf_tables    := 1
 PNR_CORES_ovf_mf_stats     := 1
 PNR_CORES_ovf_mf_snr       := 1
 
