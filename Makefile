@@ -216,6 +216,7 @@ PNR_CORES_ovf_dd_issue     := 1
 PNR_CORES_ovf_dd_bank_fifo := 1
 PNR_CORES_ovf_dd_trial_out := 1
 PNR_CORES_ovf_mf_ram       := 1
+PNR_CORES_ovf_mf_tables    := 1
 PNR_CORES_ovf_mf_stats     := 1
 PNR_CORES_ovf_mf_snr       := 1
 
