@@ -24,6 +24,16 @@ port clock ``clk_io`` source latency      60 ps         insertion delay of the n
 
 The ports of a unit face flops of a neighbouring unit, and those flops sit behind a clock tree like this unit's own. The port delays are therefore given against a virtual clock ``clk_io`` of the same period, whose source latency stands for that tree. Source latency is used because network latency on a virtual clock is dropped once the flow propagates the clocks after clock tree synthesis. The trees of the units reach their flops between about 40 and 130 ps at the slow corner, and 60 ps lies between the fast-corner and slow-corner insertion delay of a small unit. ``OVF_IO_LATENCY`` moves the value for a unit whose tree differs much from it. ovf_state_mem uses 600 ps, because clock tree synthesis balances its flops against the clock pins of its macro row. Its tree reaches the sinks 668 to 847 ps from the port at the slow corner and 462 to 614 ps at the fast corner, and at 60 ps its inputs needed chains of hold buffers (4,171 in all). One value must serve both corners, and 600 ps lies below the slow-corner span and near the top of the fast-corner one. The port checks were repeated after clock tree synthesis with the latency moved from 450 to 700 ps, and port slack follows the latency one for one. A neighbouring flop anywhere on the slow-corner span leaves the inputs at least 55 ps of setup slack and the outputs at least 82 ps of hold slack. At the fast corner, a neighbouring flop on this tree's earliest sink would leave the inputs about 2 ps short of hold, so that case is not covered by the sign-off figures.
 
+ovf_mf_ram, ovf_mf_tables and ovf_dd_plan use 380 ps (``OVF_GATED_MACRO_UNITS`` in the configuration). Their macros are clocked through the macro clock gates, and clock tree synthesis balances the flops against the gated macro branches by delaying the whole flop tree at its root. The table below gives the latencies of their flops after clock tree synthesis and before hold repair. At 60 ps the inputs of ovf_mf_ram and ovf_mf_tables missed hold by up to 354 and 459 ps, and hold repair stopped at its buffer limit. A neighbouring unit on a tree like this one sees the same delay, and 380 ps lies below every slow-corner span and above every fast-corner span.
+
+=============  ===================  ===================
+Module         Flops, slow corner   Flops, fast corner
+=============  ===================  ===================
+ovf_mf_ram     460 to 521 ps        285 to 333 ps
+ovf_mf_tables  484 to 583 ps        291 to 369 ps
+ovf_dd_plan    387 to 454 ps        232 to 285 ps
+=============  ===================  ===================
+
 Three timing exceptions are stated, each with its reason in the SDC:
 
 - ``rst_n`` of ``ovf_top`` is a false path, because it only reaches the reset synchronizer. A unit laid out alone gets ``rst_n`` from that synchronizer's last flop, so there it keeps its port delays, and recovery and removal are timed.
@@ -80,7 +90,8 @@ ovf_state_mem showed this at its earlier layout size, with four beams and 16 fak
 
 The unit is now laid out with two beams and a write buffer of four entries (``PNR_PARAMS_ovf_state_mem``), which keeps the macro type, both lanes, the four banks and every stage. Its 8 macros sit on a core of 68% utilization and aspect ratio 0.9. The table below compares the two layout sizes on one router thread under a 5 GB address-space limit. The four-beam figures come from detailed routing run alone from the global-routing result, the two-beam figures from ``make pnr-ovf_state_mem``.
 
-=============================  ==================  ==================
+=============================  ==================  ===========
+
 Figure                         Four beams          Two beams
 =============================  ==================  ==================
 macros                         16                  8
@@ -93,10 +104,6 @@ memory at 20% of first pass    not reached         4.95 GB
 limit reached                  at 15% (worker      at about 21%
                                1,024)
 =============================  ==================  ==================
-
-Both layouts are clean at both corners through global routing. The router of the two-beam layout still needs more than 5 GB on one thread, which is in line with 0.38 MB per cell, so the unit has not been routed.
-
-ovf_decimator on this release's RTL (21,845 cells after global routing, 2 macros, core 9,053 um^2, about 625 workers) was clean at both corners through global routing and ran its router on one thread under a 6 GB address-space limit (``make pnr-ovf_decimator``). The first pass held 1.95 GB at 10%, 4.14 GB at 20%, 5.01 GB at 30% and 40%, and 5.58 GB at 60% and 70% with 1,706 violations, and it ran out of the limit at about 75%. Its memory grew fastest over the first group (the first quarter of the workers) and slowly after it, as the batches that follow reuse most of it. The unit therefore needs more than 6 GB on one thread (over 0.28 MB per cell) and has not been routed on this RTL.
 
 Sub-blocks
 ==========
@@ -115,12 +122,14 @@ ovf_dd_engine  ovf_dd_jobbuf                      1          12,238  0       1
                ovf_dd_lane                        4          2,254   0       2
                ovf_dd_bank_fifo (the level FIFO)  1          17,931  0       1
                ovf_dd_trial_out                   1          21,042  0       1
-ovf_mf         ovf_mf_ram                         1          16,597  24      1
-               ovf_mf_tables                      1          70,459  0       1
+ovf_mf         ovf_mf_ram                         1          16,621  24      1
+               ovf_mf_tables                      1          5,765   44      1
                ovf_mf_box                         1          2,325   0       2
                ovf_mf_stats                       1          13,696  0       1
                ovf_mf_snr                         1          26,269  0       1
 =============  =================================  =========  ======  ======  =======
+
+ovf_mf_tables is laid out at N_DM = 512 (``PNR_PARAMS_ovf_mf_tables``) and its row is of that size. Its seed and factor tables hold 32 and 16 bits by N_DM words, so at the unit's N_DM = 32 they fall under the wrapper's 4,096-bit limit and are built as flop arrays, and the module has 70,304 cells. N_DM = 512 is the smallest size at which every table is a macro (fakeram7_256x32, as at the chip size).
 
 Every module's ports are timed with the port delays of the SDC, as a unit's are. The logic of the unit's own top module between these modules (its job and row FIFOs and glue registers) is not laid out.
 

@@ -111,6 +111,18 @@ export OVF_IO_LATENCY    = 600
 export MACRO_PLACEMENT_TCL = $(OVF_ROOT)/syn/state_mem_macros.tcl
 endif
 
+# These modules clock their macros through the macro clock gates, and clock
+# tree synthesis delays the whole flop tree to match the gated branches. Their
+# flops sit 387 to 583 ps from the port at the slow corner and 232 to 369 ps
+# at the fast one, and at the default 60 ps hold repair ran out of buffers on
+# the inputs. 380 ps lies below every slow-corner span and above every
+# fast-corner span.
+OVF_GATED_MACRO_UNITS = ovf_mf_ram ovf_mf_tables ovf_dd_plan
+
+ifneq ($(filter $(OVF_TOP),$(OVF_GATED_MACRO_UNITS)),)
+export OVF_IO_LATENCY = 380
+endif
+
 # The fakeram Liberty gives every macro input a hold time of 50 ps at both
 # corners. On ovf_dma the 280 data pins of its ten record RAMs took the whole
 # default allowance of hold buffers (20% of the instances) and were left
