@@ -105,6 +105,18 @@ export OVF_IO_LATENCY    = 600
 export MACRO_PLACEMENT_TCL = $(OVF_ROOT)/syn/state_mem_macros.tcl
 endif
 
+# ovf_mf_ram and ovf_mf_tables clock their macros through the macro clock
+# gates, and clock tree synthesis delays the flop tree to match those gated
+# branches. Their flops then sit 460 to 583 ps from the port at the slow
+# corner and 285 to 369 ps at the fast one, and at the default 60 ps the
+# inputs missed hold by up to 459 ps and hold repair ran out of buffers. As
+# for ovf_state_mem, clk_io gets a latency between the two spans.
+OVF_GATED_MACRO_UNITS = ovf_mf_ram ovf_mf_tables
+
+ifneq ($(filter $(OVF_TOP),$(OVF_GATED_MACRO_UNITS)),)
+export OVF_IO_LATENCY = 420
+endif
+
 # The fakeram Liberty gives every macro input a hold time of 50 ps at both
 # corners. On ovf_dma the 280 data pins of its ten record RAMs took the whole
 # default allowance of hold buffers (20% of the instances) and were left
