@@ -24,13 +24,14 @@ port clock ``clk_io`` source latency      60 ps         insertion delay of the n
 
 The ports of a unit face flops of a neighbouring unit, and those flops sit behind a clock tree like this unit's own. The port delays are therefore given against a virtual clock ``clk_io`` of the same period, whose source latency stands for that tree. Source latency is used because network latency on a virtual clock is dropped once the flow propagates the clocks after clock tree synthesis. The trees of the units reach their flops between about 40 and 130 ps at the slow corner, and 60 ps lies between the fast-corner and slow-corner insertion delay of a small unit. ``OVF_IO_LATENCY`` moves the value for a unit whose tree differs much from it. ovf_state_mem uses 600 ps, because clock tree synthesis balances its flops against the clock pins of its macro row. Its tree reaches the sinks 668 to 847 ps from the port at the slow corner and 462 to 614 ps at the fast corner, and at 60 ps its inputs needed chains of hold buffers (4,171 in all). One value must serve both corners, and 600 ps lies below the slow-corner span and near the top of the fast-corner one. The port checks were repeated after clock tree synthesis with the latency moved from 450 to 700 ps, and port slack follows the latency one for one. A neighbouring flop anywhere on the slow-corner span leaves the inputs at least 55 ps of setup slack and the outputs at least 82 ps of hold slack. At the fast corner, a neighbouring flop on this tree's earliest sink would leave the inputs about 2 ps short of hold, so that case is not covered by the sign-off figures.
 
-ovf_mf_ram and ovf_mf_tables use 420 ps (``OVF_GATED_MACRO_UNITS`` in the configuration). Their macros are clocked through the macro clock gates, and clock tree synthesis balances the flops against the gated macro branches by delaying the whole flop tree at its root. Before hold repair their flops sat at the latencies below, and at 60 ps the inputs missed hold by up to 354 ps (ovf_mf_ram) and 459 ps (ovf_mf_tables), so hold repair stopped at its buffer limit in clock tree synthesis. A neighbouring unit on a tree like this one sees the same delay, and 420 ps lies below both slow-corner spans and above both fast-corner spans.
+ovf_mf_ram, ovf_mf_tables and ovf_dd_plan use 380 ps (``OVF_GATED_MACRO_UNITS`` in the configuration). Their macros are clocked through the macro clock gates, and clock tree synthesis balances the flops against the gated macro branches by delaying the whole flop tree at its root. The table below gives the latencies of their flops after clock tree synthesis and before hold repair. At 60 ps the inputs of ovf_mf_ram and ovf_mf_tables missed hold by up to 354 and 459 ps, and hold repair stopped at its buffer limit. A neighbouring unit on a tree like this one sees the same delay, and 380 ps lies below every slow-corner span and above every fast-corner span.
 
 =============  ===================  ===================
 Module         Flops, slow corner   Flops, fast corner
 =============  ===================  ===================
 ovf_mf_ram     460 to 521 ps        285 to 333 ps
 ovf_mf_tables  484 to 583 ps        291 to 369 ps
+ovf_dd_plan    387 to 454 ps        232 to 285 ps
 =============  ===================  ===================
 
 Three timing exceptions are stated, each with its reason in the SDC:

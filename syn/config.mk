@@ -105,16 +105,16 @@ export OVF_IO_LATENCY    = 600
 export MACRO_PLACEMENT_TCL = $(OVF_ROOT)/syn/state_mem_macros.tcl
 endif
 
-# ovf_mf_ram and ovf_mf_tables clock their macros through the macro clock
-# gates, and clock tree synthesis delays the flop tree to match those gated
-# branches. Their flops then sit 460 to 583 ps from the port at the slow
-# corner and 285 to 369 ps at the fast one, and at the default 60 ps the
-# inputs missed hold by up to 459 ps and hold repair ran out of buffers. As
-# for ovf_state_mem, clk_io gets a latency between the two spans.
-OVF_GATED_MACRO_UNITS = ovf_mf_ram ovf_mf_tables
+# These modules clock their macros through the macro clock gates, and clock
+# tree synthesis delays the whole flop tree to match the gated branches. Their
+# flops sit 387 to 583 ps from the port at the slow corner and 232 to 369 ps
+# at the fast one, and at the default 60 ps hold repair ran out of buffers on
+# the inputs. 380 ps lies below every slow-corner span and above every
+# fast-corner span.
+OVF_GATED_MACRO_UNITS = ovf_mf_ram ovf_mf_tables ovf_dd_plan
 
 ifneq ($(filter $(OVF_TOP),$(OVF_GATED_MACRO_UNITS)),)
-export OVF_IO_LATENCY = 420
+export OVF_IO_LATENCY = 380
 endif
 
 # The fakeram Liberty gives every macro input a hold time of 50 ps at both
