@@ -121,10 +121,17 @@ endif
 # corners. On ovf_dma the 280 data pins of its ten record RAMs took the whole
 # default allowance of hold buffers (20% of the instances) and were left
 # failing, so units listed here may insert buffers up to their instance count.
-OVF_HOLD_BUFFER_UNITS = ovf_dma
+OVF_HOLD_BUFFER_UNITS = ovf_dma ovf_dd_plan
 
 ifneq ($(filter $(OVF_TOP),$(OVF_HOLD_BUFFER_UNITS)),)
 export OVF_MAX_BUFFER_PERCENT = 100
+endif
+
+# On ovf_dd_plan the outputs lost about 45 ps of fast-corner hold slack from
+# global to detailed routing (163 outputs, worst -26.1 ps), so its hold repair
+# aims 70 ps above zero, which needs more buffers than the default allowance.
+ifeq ($(OVF_TOP),ovf_dd_plan)
+export HOLD_SLACK_MARGIN = 70
 endif
 
 # Laid out alone, ovf_dd_issue holds a combinational path from lf_total to
