@@ -69,7 +69,7 @@ The state memory's 16 fakeram7_2048x39 macros are 166.6 um high, so on a square 
 
 ovf_dd_issue is laid out with the LVT cells of the platform beside the RVT cells. Laid out alone, the module holds a combinational path from ``lf_total`` to ``lf_pop``, and the SDC charges it with both port delays, which leaves 617 ps for its logic. In the engine this path runs from register to register through the level FIFO. With RVT cells only, the repair at floorplan met the path by 0.4 ps on wire-load estimates, the port buffers inserted at placement then left it 39 ps short, and the repairs after clock tree synthesis and global routing found no move on its chain of OR gates. The routed layout missed by 25.3 ps. A setup margin of 60 ps for the repairs left the path at -31.0 ps after clock tree synthesis, and timing-driven placement is already the flow's default. With LVT cells available, synthesis maps 1,862 of the module's 19,526 cells to LVT, and the path has 0.7 ps of slack after global routing. The LVT cells add leakage to this module only.
 
-ovf_dd_plan repairs hold with a margin of 70 ps. At the margin of 20 ps its layout routed with no DRC violation and met setup at both corners, but 163 of its outputs (``fetch_data``, ``hdr_level_end``, ``hdr_warmup`` and ``hdr_loaded``) missed hold at BC by up to 26.1 ps, after the repair following global routing had left them 20.2 ps above zero. The outputs therefore lost about 45 ps between global and detailed routing, against at most 5 ps on the other units. At 70 ps the repair after clock tree synthesis needs more buffers than the default allowance, so the module is also listed in ``OVF_HOLD_BUFFER_UNITS``.
+ovf_dd_plan repairs hold with a margin of 70 ps. At the margin of 20 ps its layout routed with no DRC violation and met setup at both corners, but 163 of its outputs (``fetch_data``, ``hdr_level_end``, ``hdr_warmup`` and ``hdr_loaded``) missed hold at BC by up to 26.1 ps, after the repair following global routing had left them 20.2 ps above zero. The outputs therefore lost about 45 ps between global and detailed routing, where earlier layouts lost up to 5 ps, which the default margin of 20 ps covers. At 70 ps the repair after clock tree synthesis needs more buffers than the default allowance, so the module is also listed in ``OVF_HOLD_BUFFER_UNITS``.
 
 The fakeram Liberty gives every macro input a hold time of 50 ps at both corners, and that figure is kept. The flow calls ``repair_timing`` without a buffer limit of its own, so hold repair stops once it has inserted buffers for 20% of the instances. On ovf_dma the data pins of the ten record RAMs need more than that, and so does ovf_dd_plan with its larger hold margin. For the units in ``OVF_HOLD_BUFFER_UNITS`` the configuration therefore sets ``OVF_MAX_BUFFER_PERCENT``, and ``syn/repair_buffers.tcl``, sourced through the flow's ``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL`` hooks, passes it to every timing repair of those two steps as ``-max_buffer_percent``.
 
