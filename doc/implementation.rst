@@ -95,8 +95,7 @@ ovf_state_mem showed this at its earlier layout size, with four beams and 16 fak
 
 The unit is now laid out with two beams and a write buffer of four entries (``PNR_PARAMS_ovf_state_mem``), which keeps the macro type, both lanes, the four banks and every stage. Its 8 macros sit on a core of 68% utilization and aspect ratio 0.9. The table below compares the two layout sizes on one router thread under a 5 GB address-space limit. The four-beam figures come from detailed routing run alone from the global-routing result, the two-beam figures from ``make pnr-ovf_state_mem``.
 
-=============================  ==================  ===========
-
+=============================  ==================  ==================
 Figure                         Four beams          Two beams
 =============================  ==================  ==================
 macros                         16                  8
