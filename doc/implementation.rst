@@ -109,6 +109,12 @@ limit reached                  at 15% (worker      at about 21%
                                1,024)
 =============================  ==================  ==================
 
+Both layouts are clean at both corners through global routing. The router of the two-beam layout still needs more than 5 GB on one thread, which is in line with 0.38 MB per cell, so the unit has not been routed.
+
+ovf_decimator on this release's RTL (21,845 cells after global routing, 2 macros, core 9,053 um^2, about 625 workers) was clean at both corners through global routing and ran its router on one thread under a 6 GB address-space limit (``make pnr-ovf_decimator``). The first pass held 1.95 GB at 10%, 4.14 GB at 20%, 5.01 GB at 30% and 40%, and 5.58 GB at 60% and 70% with 1,706 violations, and it ran out of the limit at about 75%. Its memory grew fastest over the first group (the first quarter of the workers) and slowly after it, as the batches that follow reuse most of it. The unit therefore needs more than 6 GB on one thread (over 0.28 MB per cell) and has not been routed on this RTL.
+
+The matched filter's macro modules show the same. ovf_mf_tables (5,765 cells after synthesis, 44 macros, 11,159 instances after global routing) held 937 MB after track assignment. In the first pass of detailed routing it then grew by about 1.5 GB a minute, to 7.3 GB at 30% and 8.2 GB at 50% on two threads (353 violations), and on one thread it ran out of a 7.5 GB address-space limit after 20% (peak 7.14 GB). A run without the router's maze log grew at the same rate. ovf_mf_ram (16,621 cells, 24 macros, 23,833 instances after global routing, core 28,404 um^2) held 1,183 MB after track assignment and 3,519 MB at 10% of the first pass, and ran out of a 7 GB address-space limit soon after on one thread (peak 6,656 MB). Neither module has been routed.
+
 Sub-blocks
 ==========
 
