@@ -32,19 +32,20 @@ Ovalle-FRB is a four-beam real-time fast-radio-burst search engine for the digit
 
 ## Sizes
 
-All sizes are top-level parameters fixed for the chip (N_CHAN = 1,024, N_DM = 1,024, STREAM_WORDS = 331,776). Every simulation and the formal proofs use the reduced size of the tests (N_CHAN = 64, N_DM = 128, STREAM_WORDS = 6,144) from the same RTL. `make synth` uses the chip size. `make pnr` lays the units out one by one from one configuration and SDC, because the whole block is past the flow's practical size. Units under 40,000 cells are laid out at the test size. Larger units are laid out at a reduced size of their own parameters (`PNR_PARAMS_<unit>` in the Makefile, table below), because detailed routing needs about 0.4 MB per cell at one thread. Each reduced size keeps every pipeline stage and every kind of memory, and the plan compiler fits its plan in the STREAM_WORDS given. The decimator's N_CHAN is raised to 128 so that its sum RAMs are macros as in the chip, and the state memory runs two lanes and four banks. ovf_dd_engine and ovf_mf are past the machine's memory even at their smallest legal size, so `make pnr` lays out each module of their hierarchy alone at the unit's layout parameters, with the same configuration and SDC (`SUB_BLOCKS_<unit>` in the Makefile). The glue logic of those two units' own top modules is then not laid out.
+All sizes are top-level parameters fixed for the chip (N_CHAN = 1,024, N_DM = 1,024, STREAM_WORDS = 331,776). Every simulation and the formal proofs use the reduced size of the tests (N_CHAN = 64, N_DM = 128, STREAM_WORDS = 6,144) from the same RTL. `make synth` uses the chip size. `make pnr` lays the units out one by one from one configuration and SDC, because the whole block is past the flow's practical size. Units under 40,000 cells are laid out at the test size. Larger units are laid out at a reduced size of their own parameters (`PNR_PARAMS_<unit>` in the Makefile, table below), because detailed routing needs about 0.4 MB per cell at one thread. Each reduced size keeps every pipeline stage and every kind of memory, and the plan compiler fits its plan in the STREAM_WORDS given. The decimator's N_CHAN is raised to 128 so that its sum RAMs are macros as in the chip, and the state memory runs two beams, two lanes, four banks and a four-entry write buffer, because the detailed router's memory follows the core that its macro row needs (doc/implementation.rst, Router memory). ovf_dd_engine and ovf_mf are past the machine's memory even at their smallest legal size, so `make pnr` lays out each module of their hierarchy alone at the unit's layout parameters, with the same configuration and SDC (`SUB_BLOCKS_<unit>` in the Makefile). The glue logic of those two units' own top modules is then not laid out.
 
 The table below gives the layout sizes and the cells after synthesis (`make pnr-synth-<unit>`).
 
 | Unit | Layout parameters | Cells at the test size | Cells at the layout size | Macros |
 |---|---|---|---|---|
 | ovf_decimator | N_BEAM 4, N_CHAN 128, N_DM 128, STREAM_WORDS 6,144 | 48,248 | 19,958 | 2 |
-| ovf_state_mem | N_BEAM 4, N_CHAN 64, N_DM 64, STREAM_WORDS 1,536, SM_LANES 2, SM_BANKS 4 | 105,381 | 17,405 | 16 |
+| ovf_state_mem | N_BEAM 2, N_CHAN 64, N_DM 64, STREAM_WORDS 1,536, SM_LANES 2, SM_BANKS 4, SM_WBUF_DEPTH 4 | 105,381 | 12,665 | 8 |
 | ovf_cluster | N_BEAM 2, N_CHAN 64, N_DM 128, STREAM_WORDS 6,144 | 78,446 | 48,805 | 0 |
 | ovf_dd_engine | N_BEAM 2, N_CHAN 32, N_DM 64, STREAM_WORDS 1,536 | 200,054 | 93,535 | 16 |
 | ovf_mf | N_BEAM 2, N_CHAN 32, N_DM 32, STREAM_WORDS 512 | 368,042 | 143,539 | 24 |
+| ovf_mf_tables (module of ovf_mf) | N_BEAM 2, N_CHAN 32, N_DM 512, STREAM_WORDS 512 | | 5,765 | 44 |
 
-The ovf_cluster test-size and ovf_dd_engine figures are from the RTL before the registered slot strobes and the issue window (ovf_cluster's layout-size figure is of this release's RTL, 43,149 before the joining rules and ridge ends), and the test-size figure of ovf_mf from before its S/N change (the layout-size figure is after it, 162,047 before). Smaller sets fail a parameter check of the RTL (ovf_cluster needs N_BEAM of at least 2, ovf_mf N_DM above 24, ovf_rfi N_CHAN of at least 64) or grow the unit, because memories then fall under 4,096 bits and become flop arrays (ovf_dd_engine below N_DM 64). ovf_rfi keeps the test size (45,479 cells), because its spectral-kurtosis and statistics logic is about 33,000 cells at every size.
+The ovf_cluster test-size and ovf_dd_engine figures are from the RTL before the registered slot strobes and the issue window (ovf_cluster's layout-size figure is of this release's RTL, 43,149 before the joining rules and ridge ends), and the test-size figure of ovf_mf from before its S/N change (the layout-size figure is after it, 162,047 before). Smaller sets fail a parameter check of the RTL (ovf_cluster needs N_BEAM of at least 2, ovf_mf N_DM above 24, ovf_rfi N_CHAN of at least 64) or grow the unit, because memories then fall under 4,096 bits and become flop arrays (ovf_dd_engine below N_DM 64). ovf_rfi keeps the test size (45,479 cells), because its spectral-kurtosis and statistics logic is about 33,000 cells at every size. ovf_mf_tables is laid out at N_DM = 512, because at the unit's layout size its tables fall under 4,096 bits and become flops (70,304 cells), while at N_DM = 512 every table is a macro as at the chip size.
 
 ## Building and testing
 
