@@ -130,7 +130,7 @@ Unit synthesis at the chip size gave the following (`make synth TOP=<unit> FILEL
 | ovf_dma | 8,123 | 1,875 | 10 | 374 |
 | ovf_regs | 9,274 | 1,288 | 0 | 563 |
 
-Layout gave the following (`make pnr-<unit>`, 1,667 ps, slack in ps, cell counts after layout, or after synthesis where the layout did not finish), at the test size or at the unit's layout size of the table in the section on sizes. Each row gives the best attempt and the release whose run it is, and the last column its state. The rows of earlier releases stand for this release where the unit's RTL and flow settings have not changed since (ovf_regs, ovf_norm_requant, ovf_norm_stats, ovf_ingest, ovf_dma, ovf_trigger). In this release the machine was shared by two whole-chip syntheses, the gate-level synthesis and its simulation, up to four layouts and up to six simulation jobs, at a load of 5 to 27 on eight cores.
+Layout gave the following (`make pnr-<unit>`, 1,667 ps, slack in ps, cell counts after layout, or after synthesis where the layout did not finish), at the test size or at the unit's layout size of the table in the section on sizes. Each row gives the best attempt and the release whose run it is, and the last column its state. The rows of earlier releases stand for this release where the unit's RTL and flow settings have not changed since (ovf_regs, ovf_norm_requant, ovf_norm_stats, ovf_ingest, ovf_dma, ovf_trigger). In this release the machine was shared by two whole-chip syntheses, six unit syntheses, the gate-level synthesis and its simulation, up to four layouts and up to six simulation jobs, at a load of 2 to 26 on eight cores.
 
 | Unit | Size | Cells | Cell area (um^2) | WC setup / hold | BC setup / hold | DRC | State |
 |---|---|---|---|---|---|---|---|
@@ -142,14 +142,17 @@ Layout gave the following (`make pnr-<unit>`, 1,667 ps, slack in ps, cell counts
 | ovf_peak | test | 6,694 | 4,436 | 296.7 / 63.0 | 466.9 / 15.8 | 0 | clean (this release, 10 macros, on the RTL before the box-width decode moved into an include file, which leaves its table unchanged) |
 | ovf_decimator | layout | 20,390 | 3,663 | 34.8 / 57.7 | 327.5 / -4.8 | 0 | routed two releases ago with BC hold missed by 4.77 ps (TNS -102 ps); the third attempt, with a 20 ps hold margin and test_en held by case analysis, was stopped in this release in the second pass of detailed routing (2,276 violations, 8.4 GB at eight threads) to free memory for the whole-chip runs |
 | ovf_dma | test | 11,200 | 2,261 | 319.2 / 47.1 | 737.9 / 20.9 | 0 | clean (previous release, second attempt, with the hold buffers it needs; detailed routing 2.5 h at three threads, 4.1 GB) |
-| ovf_state_mem | layout | 18,819 after global routing |  | 59.9 / 19.5 after global routing | 494.8 / 19.8 after global routing |  | third attempt, with its own port latency (600 ps) and a hand-placed macro row: clean at both corners through global routing (860 hold buffers, TNS 0), then detailed routing ran out of memory 10% into its first pass with 0 violations, at 10.3 GB on one thread and 8.2 GB on two |
-| ovf_rfi | test | 45,236 after synthesis |  |  |  |  | not run: about 17 GB at one router thread, which needs the machine alone for several hours |
-| ovf_cluster | layout | 48,805 after synthesis |  |  |  |  | not run: about 19 GB at one router thread, which needs the machine alone for several hours |
-| ovf_dd_engine | sub-blocks | 93,535 whole |  |  |  |  | laid out as the modules of its hierarchy (`make pnr-sub-ovf_dd_engine`); ovf_dd_seq and ovf_dd_lane clean (rows below), ovf_dd_plan stopped in the second pass of detailed routing when this release was cut (425 violations, 4.0 GB at two threads); ovf_dd_issue routed with a WC setup miss (row below); ovf_dd_jobbuf (12,238 cells, 4.7 GB at one router thread) not started for lack of time, ovf_dd_trial_out (21,042) in the first pass of detailed routing when this release was cut (50% with 1,183 violations, 5.2 GB at one thread), and ovf_dd_bank_fifo (17,931) not run, 6.8 to 8.0 GB at one thread; the unit's own top module (about 9% of its cells, from the modules' syntheses) stays outside layout |
+| ovf_state_mem | layout | 13,555 after global routing |  | 276.5 / 30.8 after global routing | 435.7 / 20.1 after global routing |  | fourth attempt, at a smaller layout size of two beams and 8 macros on a compact core: clean at both corners through global routing, then detailed routing ran out of a 5 GB limit at about 21% of its first pass on one thread (4.95 GB at 20%); the router's memory follows the core area (doc/implementation.rst, Router memory); the previous size of 16 macros was clean through global routing with 67.3 ps of WC setup on this release's RTL and ran out at 15% under the same limit |
+| ovf_rfi | test | 45,236 after synthesis |  |  |  |  | not run: about 13 to 17 GB at one router thread and several hours with the machine alone, which this release gave to the whole-chip syntheses, the gate-level run and the module layouts |
+| ovf_cluster | layout | 48,805 after synthesis |  |  |  |  | not run: about 13 to 19 GB at one router thread and several hours with the machine alone, as for ovf_rfi |
+| ovf_dd_engine | sub-blocks | 93,535 whole |  |  |  |  | laid out as the modules of its hierarchy (`make pnr-sub-ovf_dd_engine`); ovf_dd_jobbuf, ovf_dd_plan, ovf_dd_seq, ovf_dd_lane and ovf_dd_trial_out clean, ovf_dd_issue as in its row, ovf_dd_bank_fifo (17,931 cells, about 6 to 8 GB at one thread) not run; the unit's own top module (about 9% of its cells, from the modules' syntheses) stays outside layout |
 | ovf_dd_seq (module) | layout | 3,587 | 468 | 18.7 / 28.9 | 338.1 / 26.4 | 0 | clean (this release, 22.5 min, 1.96 GB at two threads) |
 | ovf_dd_lane (module, four instances) | layout | 2,491 | 393 | 372.9 / 25.8 | 752.8 / 20.0 | 0 | clean (this release, 25.7 min, 1.79 GB at two threads) |
+| ovf_dd_jobbuf (module) | layout | 11,859 | 1,883 | 300.7 / 51.5 | 722.3 / 37.3 | 0 | clean (this release, first attempt, 50.7 min, detailed routing 38.7 min and 4.48 GB at one thread) |
+| ovf_dd_plan (module) | layout | 4,506 | 6,057 with 16 macros | 32.3 / 131.7 | 326.9 / 27.5 | 0 | clean (this release, second attempt, with the 380 ps port latency of the gated-macro modules, a hold margin of 70 ps and the full hold-buffer allowance, 1,713 hold buffers, 21.8 min, 4.54 GB at two threads); the first attempt routed clean but missed BC hold by 26.1 ps on 163 outputs |
+| ovf_dd_trial_out (module) | layout | 20,885 | 2,818 | 183.8 / 65.5 | 479.7 / 39.6 | 0 | clean (this release, first attempt, resumed from the previous release's global routing; detailed routing 1 h 2 min and 6.68 GB at one thread) |
 | ovf_dd_issue (module) | layout | 19,451 | 2,325 | -25.3 / 59.4 | 323.0 / 27.7 | 0 | routed in this release, first attempt (1 h 43 min, detailed routing 88 min and 5.75 GB at one thread): WC setup missed by 25.3 ps (TNS -42.3 ps) on the combinational path from the input lf_total[8] to the output lf_pop[0], which crosses the module and so gets both port budgets of 500 ps; every register path meets (172.4 ps) |
-| ovf_mf | sub-blocks | 143,539 whole |  |  |  |  | laid out as the modules of its hierarchy (`make pnr-sub-ovf_mf`); ovf_mf_stats and ovf_mf_box clean (rows below); ovf_mf_ram (16,597 cells, 24 macros), ovf_mf_snr (26,269) and ovf_mf_tables (70,459, because its tables fall under 4,096 bits at the layout size and become flops) not run, 6.3 to 27 GB at one router thread; the unit's own top module (about 10% of its cells, from the modules' syntheses) stays outside layout |
+| ovf_mf | sub-blocks | 143,539 whole |  |  |  |  | laid out as the modules of its hierarchy (`make pnr-sub-ovf_mf`), ovf_mf_tables at its own size; ovf_mf_stats and ovf_mf_box clean, ovf_mf_snr, ovf_mf_ram and ovf_mf_tables as in their rows; the unit's own top module (about 10% of its cells, from the modules' syntheses) stays outside layout |
 | ovf_mf_stats (module) | layout | 14,630 | 2,212 | 17.7 / 49.2 | 587.5 / 18.2 | 0 | clean (this release, 1 h 47 min, 4.86 GB at one thread) |
 | ovf_mf_box (module) | layout | 2,808 | 412 | 289.2 / 28.5 | 707.3 / 21.7 | 0 | clean (this release, 22.5 min, 1.76 GB at two threads) |
 
