@@ -87,7 +87,7 @@ Threads  Peak after first pass   Peak after second pass  Per cell        First p
 8        4,872 MB                5,472 MB                0.59 MB         18 min
 =======  ======================  ======================  ==============  ================
 
-The per-cell figure divides the highest peak by the cells after synthesis. Each thread past the first adds about 0.3 GB on this unit. The figure held on a larger module, ovf_mf_stats (13,696 cells), whose whole layout peaked at 4,860 MB on one thread (0.35 MB per cell), and on ovf_dd_jobbuf (12,238 cells, 4,475 MB on one thread, 0.37 MB per cell). On small modules a fixed part dominates, so ovf_dd_seq (3,092 cells) peaked at 1,959 MB on two threads (0.63 MB per cell). Macros add to it, so ovf_dd_plan (1,968 cells and 16 macros on a core of 14,592 um^2) peaked at 4,536 MB on two threads. The four-thread run was stopped during its second pass to free memory for other jobs, so its second figure is the peak up to that point. ovf_rfi (45,236 cells) and ovf_cluster (48,805 cells at its layout size) therefore need about 17 and 19 GB at one thread. Both run the router on one thread (``PNR_CORES_<unit>`` in the Makefile), and each needs the machine nearly to itself. They are laid out whole rather than as sub-blocks, because their own top modules hold much of their logic (section Sub-blocks).
+The per-cell figure divides the highest peak by the cells after synthesis. Each thread past the first adds about 0.3 GB on this unit. The figure held on a larger module, ovf_mf_stats (13,696 cells), whose whole layout peaked at 4,860 MB on one thread (0.35 MB per cell), on ovf_dd_jobbuf (12,238 cells, 4,475 MB on one thread, 0.37 MB per cell) and on ovf_dd_trial_out (21,042 cells, 6,528 MB on one thread, 0.31 MB per cell). On small modules a fixed part dominates, so ovf_dd_seq (3,092 cells) peaked at 1,959 MB on two threads (0.63 MB per cell). Macros add to it, so ovf_dd_plan (1,968 cells and 16 macros on a core of 14,592 um^2) peaked at 4,536 MB on two threads. The four-thread run was stopped during its second pass to free memory for other jobs, so its second figure is the peak up to that point. ovf_rfi (45,236 cells) and ovf_cluster (48,805 cells at its layout size) therefore need about 17 and 19 GB at one thread. Both run the router on one thread (``PNR_CORES_<unit>`` in the Makefile), and each needs the machine nearly to itself. They are laid out whole rather than as sub-blocks, because their own top modules hold much of their logic (section Sub-blocks).
 
 ovf_state_mem does not follow that rule. After global routing it holds 18,819 cells and 16 macros, and its router passed 10% of the first pass at 4.6 GB and 0 violations. It then grew by about 0.6 GB a minute without reporting further progress, until it ran out of a 10 GB address-space limit at one thread (peak 10.3 GB) and of an 8 GB limit at two threads (peak 8.2 GB). At 0.4 MB per cell it would need about 7.5 GB. The cause of the growth has not been found, and the unit has not been routed.
 
