@@ -67,7 +67,7 @@ threshold voltages        RVT, with LVT added on ovf_dd_issue (``OVF_LVT_UNITS``
 
 The state memory's 16 fakeram7_2048x39 macros are 166.6 um high, so on a square core two rows of them need about 341 um of height and the core grows to about 141,000 um^2. Its flat core of about 455 um by 228 um (102,754 um^2) takes them in one row and leaves a band for the cells. The row lies on the bottom edge of the core, banks 0 and 1 left of a channel of cells in the middle and banks 2 and 3 right of it. Every macro stands upright or mirrored left to right, so that its clock, enable and address pins, which sit at the top of its pin edge, face the cells. The macro placer had turned 12 of the 16 upside down to bring the read data pins up, which left their clock pins 165 um from the nearest cell row. A leaf buffer then drove four macros through those wires, with 909 ps of slew at the fast corner, and hold at 575 address pins failed by up to 255 ps. Hold repair stopped after 89 buffers with 231 ps still missing. Placed by hand, the row needed 451 hold buffers after clock tree synthesis and no setup repair.
 
-ovf_dd_issue is laid out with the LVT cells of the platform beside the RVT cells. Laid out alone, the module holds a combinational path from ``lf_total`` to ``lf_pop``, and the SDC charges it with both port delays, which leaves 617 ps for its logic. In the engine this path runs from register to register through the level FIFO. With RVT cells only, the repair at floorplan met the path by 0.4 ps on wire-load estimates, the port buffers inserted at placement then left it 39 ps short, and the repairs after clock tree synthesis and global routing found no move on its chain of OR gates. The routed layout missed by 25.3 ps. A setup margin of 60 ps for the repairs left the path at -31.0 ps after clock tree synthesis, and timing-driven placement is already the flow's default. With LVT cells available, synthesis maps 1,862 of the module's 19,526 cells to LVT, and the path has 0.7 ps of slack after global routing. The LVT cells add leakage to this module only.
+ovf_dd_issue is laid out with the LVT cells of the platform beside the RVT cells. Laid out alone, the module holds a combinational path from ``lf_total`` to ``lf_pop``, and the SDC charges it with both port delays, which leaves 617 ps for its logic. In the engine this path runs from register to register through the level FIFO. With RVT cells only, the repair at floorplan met the path by 0.4 ps on wire-load estimates, the port buffers inserted at placement then left it 39 ps short, and the repairs after clock tree synthesis and global routing found no move on its chain of OR gates. The routed layout missed by 25.3 ps. A setup margin of 60 ps for the repairs left the path at -31.0 ps after clock tree synthesis, and timing-driven placement is already the flow's default. With LVT cells available, synthesis maps 1,862 of the module's 19,526 cells to LVT, and the path has 0.7 ps of slack after global routing. The routed layout keeps 735 LVT cells of 19,432 and meets at both corners, with 26.3 ps of WC setup slack on that path. The LVT cells add leakage to this module only.
 
 ovf_dd_plan repairs hold with a margin of 70 ps. At the margin of 20 ps its layout routed with no DRC violation and met setup at both corners, but 163 of its outputs (``fetch_data``, ``hdr_level_end``, ``hdr_warmup`` and ``hdr_loaded``) missed hold at BC by up to 26.1 ps, after the repair following global routing had left them 20.2 ps above zero. The outputs therefore lost about 45 ps between global and detailed routing, where earlier layouts lost up to 5 ps, which the default margin of 20 ps covers. At 70 ps the repair after clock tree synthesis needs more buffers than the default allowance, so the module is also listed in ``OVF_HOLD_BUFFER_UNITS``.
 
