@@ -67,7 +67,7 @@ threshold voltages        RVT, with LVT added on ovf_dd_issue (``OVF_LVT_UNITS``
 
 At its layout size the state memory holds 8 fakeram7_2048x39 macros, which are 166.6 um high. Its core of about 216 um by 194 um (42,275 um^2) takes them in one row on its bottom edge and leaves a band of about 22 um for the cells above them (section Router memory). Banks 0 and 1 sit left of a channel of cells in the middle and banks 2 and 3 right of it, with the right group against the right edge of the core. Every macro stands upright or mirrored left to right, so that its clock, enable and address pins, which sit at the top of its pin edge, face the cells. At the earlier size of 16 macros, the macro placer had turned 12 of the 16 upside down to bring the read data pins up, which left their clock pins 165 um from the nearest cell row. A leaf buffer then drove four macros through those wires, with 909 ps of slew at the fast corner, and hold at 575 address pins failed by up to 255 ps. Hold repair stopped after 89 buffers with 231 ps still missing. Placed by hand, the row needed 451 hold buffers after clock tree synthesis and no setup repair.
 
-ovf_dd_issue is laid out with the LVT cells of the platform beside the RVT cells. Laid out alone, the module holds a combinational path from ``lf_total`` to ``lf_pop``, and the SDC charges it with both port delays, which leaves 617 ps for its logic. In the engine this path runs from register to register through the level FIFO. With RVT cells only, the repair at floorplan met the path by 0.4 ps on wire-load estimates, the port buffers inserted at placement then left it 39 ps short, and the repairs after clock tree synthesis and global routing found no move on its chain of OR gates. The routed layout missed by 25.3 ps. A setup margin of 60 ps for the repairs left the path at -31.0 ps after clock tree synthesis, and timing-driven placement is already the flow's default. With LVT cells available, synthesis maps 1,862 of the module's 19,526 cells to LVT, and the path has 0.7 ps of slack after global routing. The LVT cells add leakage to this module only.
+ovf_dd_issue is laid out with the LVT cells of the platform beside the RVT cells. Laid out alone, the module holds a combinational path from ``lf_total`` to ``lf_pop``, and the SDC charges it with both port delays, which leaves 617 ps for its logic. In the engine this path runs from register to register through the level FIFO. With RVT cells only, the repair at floorplan met the path by 0.4 ps on wire-load estimates, the port buffers inserted at placement then left it 39 ps short, and the repairs after clock tree synthesis and global routing found no move on its chain of OR gates. The routed layout missed by 25.3 ps. A setup margin of 60 ps for the repairs left the path at -31.0 ps after clock tree synthesis, and timing-driven placement is already the flow's default. With LVT cells available, synthesis maps 1,862 of the module's 19,526 cells to LVT, and the path has 0.7 ps of slack after global routing. The routed layout keeps 735 LVT cells of 19,432 and meets at both corners, with 26.3 ps of WC setup slack on that path. The LVT cells add leakage to this module only.
 
 ovf_dd_plan repairs hold with a margin of 70 ps. At the margin of 20 ps its layout routed with no DRC violation and met setup at both corners, but 163 of its outputs (``fetch_data``, ``hdr_level_end``, ``hdr_warmup`` and ``hdr_loaded``) missed hold at BC by up to 26.1 ps, after the repair following global routing had left them 20.2 ps above zero. The outputs therefore lost about 45 ps between global and detailed routing, where earlier layouts lost up to 5 ps, which the default margin of 20 ps covers. At 70 ps the repair after clock tree synthesis needs more buffers than the default allowance, so the module is also listed in ``OVF_HOLD_BUFFER_UNITS``.
 
@@ -87,7 +87,7 @@ Threads  Peak after first pass   Peak after second pass  Per cell        First p
 8        4,872 MB                5,472 MB                0.59 MB         18 min
 =======  ======================  ======================  ==============  ================
 
-The per-cell figure divides the highest peak by the cells after synthesis. Each thread past the first adds about 0.3 GB on this unit. The figure held on a larger module, ovf_mf_stats (13,696 cells), whose whole layout peaked at 4,860 MB on one thread (0.35 MB per cell), and on ovf_dd_jobbuf (12,238 cells, 4,475 MB on one thread, 0.37 MB per cell). On small modules a fixed part dominates, so ovf_dd_seq (3,092 cells) peaked at 1,959 MB on two threads (0.63 MB per cell). The four-thread run was stopped during its second pass to free memory for other jobs, so its second figure is the peak up to that point. ovf_rfi (45,236 cells) and ovf_cluster (48,805 cells at its layout size) therefore need about 17 and 19 GB at one thread. Both run the router on one thread (``PNR_CORES_<unit>`` in the Makefile), and each needs the machine nearly to itself. They are laid out whole rather than as sub-blocks, because their own top modules hold much of their logic (section Sub-blocks).
+The per-cell figure divides the highest peak by the cells after synthesis. Each thread past the first adds about 0.3 GB on this unit. The figure held on a larger module, ovf_mf_stats (13,696 cells), whose whole layout peaked at 4,860 MB on one thread (0.35 MB per cell), on ovf_dd_jobbuf (12,238 cells, 4,475 MB on one thread, 0.37 MB per cell) and on ovf_dd_trial_out (21,042 cells, 6,528 MB on one thread, 0.31 MB per cell). On small modules a fixed part dominates, so ovf_dd_seq (3,092 cells) peaked at 1,959 MB on two threads (0.63 MB per cell). Macros add to it, so ovf_dd_plan (1,968 cells and 16 macros on a core of 14,592 um^2) peaked at 4,536 MB on two threads. The four-thread run was stopped during its second pass to free memory for other jobs, so its second figure is the peak up to that point. ovf_rfi (45,236 cells) and ovf_cluster (48,805 cells at its layout size) therefore need about 17 and 19 GB at one thread. Both run the router on one thread (``PNR_CORES_<unit>`` in the Makefile), and each needs the machine nearly to itself. They are laid out whole rather than as sub-blocks, because their own top modules hold much of their logic (section Sub-blocks).
 
 The router's memory also follows the core area, because it works in tiles. Its first pass cuts the core into workers of 7 by 7 gcells (about 4 um square on ASAP7) and runs them in four checkerboard groups, in batches of up to 1,024 workers. A batch is written back only once every worker in it has finished, and each finished worker stays in memory until then. A batch therefore holds about a quarter of the design's routing, or 1,024 workers where a group holds more, and a core that macros fill still pays for every empty tile. ``detailed_route -verbose 2`` prints the box of every worker, which ties the growth to the tiles. On ovf_state_mem the router grew by about 2.3 to 4.0 MB for each finished worker over the macro row and the band of cells above it, and by about 12 MB on average for the workers between 10% and 20% of the two-beam layout's first pass, which cover its channel of cells.
 
