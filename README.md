@@ -145,13 +145,14 @@ Layout gave the following (`make pnr-<unit>`, 1,667 ps, slack in ps, cell counts
 | ovf_state_mem | layout | 13,555 after global routing |  | 276.5 / 30.8 after global routing | 435.7 / 20.1 after global routing |  | fourth attempt, at a smaller layout size of two beams and 8 macros on a compact core: clean at both corners through global routing, then detailed routing ran out of a 5 GB limit at about 21% of its first pass on one thread (4.95 GB at 20%); the router's memory follows the core area (doc/implementation.rst, Router memory); the previous size of 16 macros was clean through global routing with 67.3 ps of WC setup on this release's RTL and ran out at 15% under the same limit |
 | ovf_rfi | test | 45,236 after synthesis |  |  |  |  | not run: about 13 to 17 GB at one router thread and several hours with the machine alone, which this release gave to the whole-chip syntheses, the gate-level run and the module layouts |
 | ovf_cluster | layout | 48,805 after synthesis |  |  |  |  | not run: about 13 to 19 GB at one router thread and several hours with the machine alone, as for ovf_rfi |
-| ovf_dd_engine | sub-blocks | 93,535 whole |  |  |  |  | laid out as the modules of its hierarchy (`make pnr-sub-ovf_dd_engine`); ovf_dd_jobbuf, ovf_dd_plan, ovf_dd_seq, ovf_dd_lane and ovf_dd_trial_out clean, ovf_dd_issue as in its row, ovf_dd_bank_fifo (17,931 cells, about 6 to 8 GB at one thread) not run; the unit's own top module (about 9% of its cells, from the modules' syntheses) stays outside layout |
+| ovf_dd_engine | sub-blocks | 93,535 whole |  |  |  |  | laid out as the modules of its hierarchy (`make pnr-sub-ovf_dd_engine`); ovf_dd_jobbuf, ovf_dd_plan, ovf_dd_seq, ovf_dd_lane, ovf_dd_issue and ovf_dd_trial_out clean, ovf_dd_bank_fifo clean through global routing; the unit's own top module (about 9% of its cells, from the modules' syntheses) stays outside layout |
 | ovf_dd_seq (module) | layout | 3,587 | 468 | 18.7 / 28.9 | 338.1 / 26.4 | 0 | clean (this release, 22.5 min, 1.96 GB at two threads) |
 | ovf_dd_lane (module, four instances) | layout | 2,491 | 393 | 372.9 / 25.8 | 752.8 / 20.0 | 0 | clean (this release, 25.7 min, 1.79 GB at two threads) |
 | ovf_dd_jobbuf (module) | layout | 11,859 | 1,883 | 300.7 / 51.5 | 722.3 / 37.3 | 0 | clean (this release, first attempt, 50.7 min, detailed routing 38.7 min and 4.48 GB at one thread) |
 | ovf_dd_plan (module) | layout | 4,506 | 6,057 with 16 macros | 32.3 / 131.7 | 326.9 / 27.5 | 0 | clean (this release, second attempt, with the 380 ps port latency of the gated-macro modules, a hold margin of 70 ps and the full hold-buffer allowance, 1,713 hold buffers, 21.8 min, 4.54 GB at two threads); the first attempt routed clean but missed BC hold by 26.1 ps on 163 outputs |
-| ovf_dd_trial_out (module) | layout | 20,885 | 2,818 | 183.8 / 65.5 | 479.7 / 39.6 | 0 | clean (this release, first attempt, resumed from the previous release's global routing; detailed routing 1 h 2 min and 6.68 GB at one thread) |
-| ovf_dd_issue (module) | layout | 19,451 | 2,325 | -25.3 / 59.4 | 323.0 / 27.7 | 0 | routed in this release, first attempt (1 h 43 min, detailed routing 88 min and 5.75 GB at one thread): WC setup missed by 25.3 ps (TNS -42.3 ps) on the combinational path from the input lf_total[8] to the output lf_pop[0], which crosses the module and so gets both port budgets of 500 ps; every register path meets (172.4 ps) |
+| ovf_dd_trial_out (module) | layout | 20,885 | 2,818 | 183.8 / 65.5 | 479.7 / 39.6 | 0 | clean (this release, first attempt, resumed from the global routing of the previous release's tree, whose engine RTL and flow settings equal this release's; detailed routing 1 h 2 min and 6.53 GB at one thread) |
+| ovf_dd_bank_fifo (module) | layout | 17,931 after synthesis |  | 9.8 / met after global routing |  |  | first attempt, clean through global routing with no overflow (105 hold buffers); detailed routing, about 5.5 to 6.6 GB at one thread, not run for lack of time; its worst path, push_valid to push_drop, also runs from port to port |
+| ovf_dd_issue (module) | layout | 19,432 | 2,323 | 26.3 / 60.2 | 335.7 / 26.7 | 0 | clean (this release, second attempt, with LVT cells beside RVT for this module, 735 LVT cells after layout; detailed routing 24.5 min and 6.19 GB at two threads); the first attempt, with RVT only, missed WC setup by 25.3 ps on the port-to-port path from lf_total to lf_pop, which the SDC charges with both port delays |
 | ovf_mf | sub-blocks | 143,539 whole |  |  |  |  | laid out as the modules of its hierarchy (`make pnr-sub-ovf_mf`), ovf_mf_tables at its own size; ovf_mf_stats and ovf_mf_box clean, ovf_mf_snr, ovf_mf_ram and ovf_mf_tables as in their rows; the unit's own top module (about 10% of its cells, from the modules' syntheses) stays outside layout |
 | ovf_mf_stats (module) | layout | 14,630 | 2,212 | 17.7 / 49.2 | 587.5 / 18.2 | 0 | clean (this release, 1 h 47 min, 4.86 GB at one thread) |
 | ovf_mf_box (module) | layout | 2,808 | 412 | 289.2 / 28.5 | 707.3 / 21.7 | 0 | clean (this release, 22.5 min, 1.76 GB at two threads) |
