@@ -218,3 +218,5 @@ Each line gives an issue and its reason. Top-level scenarios that fail on a dete
 28. The macro clock gates sit in the macro mapping of the RAM wrapper, which simulation uses only with `OVF_SRAM_MACROS`. `make test` runs that mapping in the macro cases of test_sram_sp alone, where the macro clock checker is bound. The unit tests of ovf_peak, ovf_norm, ovf_rfi, ovf_state_mem, ovf_dd_engine, ovf_mf, ovf_dma and ovf_ram_fifo passed in that mapping with the checker bound (with `-DOVF_SRAM_MACROS=1`, the macro models and the checker file added through `OVF_EXTRA_BUILD_ARGS` as absolute paths, the checker left out where the bench already lists it), and so did the top-level test_beam_sleep_and_wake, while test_pulses_full_rate failed as in issue 2, with a log equal line for line to that of the flop mapping (same triggers, records and cycles). Those runs are not part of CI. The gate-level test now runs the gated macro clocks on the netlist. Clock tree synthesis has run on them in the layouts of ovf_dd_plan, ovf_mf_ram and ovf_mf_tables, where it balances the flops against the gated macro branches and puts them 387 to 583 ps from the port at WC, so those modules are timed with a port latency of 380 ps (doc/implementation.rst, Constraints). No layout of a unit with gated macros has been taken through the whole chip's clock tree.
 29. The clusterer's estimate was redesigned, reviewed and built in this release, and is not in it. Each cluster kept, for every resolution, its best member and a footprint of trials over the runs of the members within 1/32 of that best, reported the coarsest resolution within a quarter of the peak whose members lay beside the peak's in time, and took the trial from the middle of that footprint. The trigger hold counted from the round at which the cluster first reached THRESH.TRIG (TRIG_HOLD 26, a bound of 64 spectra from the crossing), and the S/N was carried unsaturated at 36 bits and saturated only in trig_snr and the record. The RTL equalled the model in every crossing, trigger and record of the short scenarios, with no crossing left without its trigger in time, and an independent review of the rule from the requirements and the specification found fifteen faults, of which three were then fixed in the rule and six in its text, and the model tests written for them found a sixteenth (later triggered records of a wide low-DM pulse). On the model no variant of the rule, with or without the carried rounding of known issue 3, kept every short scenario that passes today passing: without the carry test_gaps_and_restart reported a pulse 5.7 trials off at x2, and with it test_dm0_burst_on_pulse and test_beam_sleep_and_wake missed as in issue 3. The rule also grew ovf_cluster from 66,072 to 288,919 cells at the chip size (+303 ps). R-5 and R-6 therefore stay open (issue 5).
 30. The same review found three faults that also hold for the rules in this release (FR-8, FR-10 and FR-13 in doc/design_review.rst). FR-8 and FR-10 are shown at the ports by strict expected failures in `dv/tests/top/test_top_review.py`, whose jobs, triggers and records equal the model's. In test_early_close_in_pulse eight narrow pulses in low-DM lanes fill beam 0's cluster table while a pulse of delay 110 still crosses THRESH.TRIG, so its cluster closes early and triggers at once, and the rest of the pulse opens a second cluster, which gives two triggers 17.2 rounds apart and two records. In test_input_stops_after_pulse the input stops 2 to 11 rounds after one pulse per beam, so no end marker advances the newest processed round, and none of the four pulses gets its record or the trigger that the model raises 15 to 18 rounds after the completing round when the input goes on. The third-invariant check counts those crossings as not yet due, so only this scenario sees the case. The 64-spectrum bound holds only while the engine keeps up with the input, so that CNT_STALL stays zero, which test_pulses_full_rate and both review scenarios check beside their latency and the other scenarios do not. No scenario was written for FR-13, because a source faster than full rate lies outside the stated input rate.
+31. `make pnr` checks routing, DRC and setup and hold slack, but not maximum slew or capacitance. In ovf_dd_plan's clean layout nine macro clock nets, each driven by the ICGx1 of its macro's clock gate, reach 514 ps of slew against the library's 320 ps limit. The clock gate wrapper uses the smallest gate for every macro, and no larger gate or a buffer after it was tried.
+32. The layout size of the state memory uses a four-entry write buffer, while the formal proofs of the state bank and the simulations use the default depth, so the buffer depth that is laid out is neither proved nor simulated.
