@@ -127,6 +127,18 @@ ifneq ($(filter $(OVF_TOP),$(OVF_HOLD_BUFFER_UNITS)),)
 export OVF_MAX_BUFFER_PERCENT = 100
 endif
 
+# Laid out alone, ovf_dd_issue holds a combinational path from lf_total to
+# lf_pop that is charged with both port delays, which leaves 617 ps for its
+# logic. With RVT cells only, the port buffers left it 31 ps short after clock
+# tree synthesis and the resizer had no move left on its chain of OR gates, so
+# this module may also use LVT cells. In the engine the path runs from register
+# to register through the level FIFO.
+OVF_LVT_UNITS = ovf_dd_issue
+
+ifneq ($(filter $(OVF_TOP),$(OVF_LVT_UNITS)),)
+export ASAP7_USE_VT = RVT LVT
+endif
+
 export PRE_CTS_TCL          = $(OVF_ROOT)/syn/repair_buffers.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(OVF_ROOT)/syn/repair_buffers.tcl
 
