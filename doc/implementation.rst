@@ -62,12 +62,15 @@ state memory core         55% utilization, aspect ratio 0.5 (height to width)
 state memory macros       one row placed by hand (``syn/state_mem_macros.tcl``)
 flop-memory units         30% utilization, placement density 0.45, one site of padding
                           on each side of every cell (ovf_ingest, ovf_norm_stats)
-threshold voltages        RVT, with LVT added on ovf_dd_issue (``OVF_LVT_UNITS``)
+threshold voltages        RVT, with LVT added on ovf_dd_issue and ovf_mf_snr
+                          (``OVF_LVT_UNITS``)
 ========================  =============================================================
 
 The state memory's 16 fakeram7_2048x39 macros are 166.6 um high, so on a square core two rows of them need about 341 um of height and the core grows to about 141,000 um^2. Its flat core of about 455 um by 228 um (102,754 um^2) takes them in one row and leaves a band for the cells. The row lies on the bottom edge of the core, banks 0 and 1 left of a channel of cells in the middle and banks 2 and 3 right of it. Every macro stands upright or mirrored left to right, so that its clock, enable and address pins, which sit at the top of its pin edge, face the cells. The macro placer had turned 12 of the 16 upside down to bring the read data pins up, which left their clock pins 165 um from the nearest cell row. A leaf buffer then drove four macros through those wires, with 909 ps of slew at the fast corner, and hold at 575 address pins failed by up to 255 ps. Hold repair stopped after 89 buffers with 231 ps still missing. Placed by hand, the row needed 451 hold buffers after clock tree synthesis and no setup repair.
 
 ovf_dd_issue is laid out with the LVT cells of the platform beside the RVT cells. Laid out alone, the module holds a combinational path from ``lf_total`` to ``lf_pop``, and the SDC charges it with both port delays, which leaves 617 ps for its logic. In the engine this path runs from register to register through the level FIFO. With RVT cells only, the repair at floorplan met the path by 0.4 ps on wire-load estimates, the port buffers inserted at placement then left it 39 ps short, and the repairs after clock tree synthesis and global routing found no move on its chain of OR gates. The routed layout missed by 25.3 ps. A setup margin of 60 ps for the repairs left the path at -31.0 ps after clock tree synthesis, and timing-driven placement is already the flow's default. With LVT cells available, synthesis maps 1,862 of the module's 19,526 cells to LVT, and the path has 0.7 ps of slack after global routing. The LVT cells add leakage to this module only.
+
+ovf_mf_snr is laid out with LVT cells beside RVT for the same reason. It takes the factors of the ten widths at its ports and feeds them straight into the first partial-product stage of each width's product multiplier, so the 500 ps input delay and about 1.2 ns of multiplier logic share one cycle. In the matched filter the factors come from the registered read data of ovf_mf_tables through one copy multiplexer. With RVT cells only, the routed layout missed WC setup by 19.7 ps (TNS -33.7 ps) at two endpoints of width 7, both from ``sn_factors``, with 0 DRC violations and every register-to-register path met (53.5 ps).
 
 The fakeram Liberty gives every macro input a hold time of 50 ps at both corners, and that figure is kept. The flow calls ``repair_timing`` without a buffer limit of its own, so hold repair stops once it has inserted buffers for 20% of the instances. On ovf_dma the data pins of the ten record RAMs need more than that. For the units in ``OVF_HOLD_BUFFER_UNITS`` the configuration therefore sets ``OVF_MAX_BUFFER_PERCENT``, and ``syn/repair_buffers.tcl``, sourced through the flow's ``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL`` hooks, passes it to every timing repair of those two steps as ``-max_buffer_percent``.
 

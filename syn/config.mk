@@ -132,8 +132,11 @@ endif
 # logic. With RVT cells only, the port buffers left it 31 ps short after clock
 # tree synthesis and the resizer had no move left on its chain of OR gates, so
 # this module may also use LVT cells. In the engine the path runs from register
-# to register through the level FIFO.
-OVF_LVT_UNITS = ovf_dd_issue
+# to register through the level FIFO. ovf_mf_snr takes the table factors at its
+# ports straight into the first stage of its product multipliers, and the input
+# port delay left that stage 19.7 ps short at the slow corner after routing. In
+# the matched filter the factors come from registers through one multiplexer.
+OVF_LVT_UNITS = ovf_dd_issue ovf_mf_snr
 
 ifneq ($(filter $(OVF_TOP),$(OVF_LVT_UNITS)),)
 export ASAP7_USE_VT = RVT LVT
