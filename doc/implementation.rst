@@ -90,7 +90,7 @@ Threads  Peak after first pass   Peak after second pass  Per cell        First p
 
 The per-cell figure divides the highest peak by the cells after synthesis. Each thread past the first adds about 0.3 GB on this unit. The figure held on a larger module, ovf_mf_stats (13,696 cells), whose whole layout peaked at 4,860 MB on one thread (0.35 MB per cell). On small modules a fixed part dominates, so ovf_dd_seq (3,092 cells) peaked at 1,959 MB on two threads (0.63 MB per cell). The four-thread run was stopped during its second pass to free memory for other jobs, so its second figure is the peak up to that point. ovf_rfi (45,236 cells) and ovf_cluster (48,805 cells at its layout size) therefore need about 17 and 19 GB at one thread. Both run the router on one thread (``PNR_CORES_<unit>`` in the Makefile), and each needs the machine nearly to itself. They are laid out whole rather than as sub-blocks, because their own top modules hold much of their logic (section Sub-blocks).
 
-A module with many macros can need far more than its cells suggest. ovf_mf_tables (5,765 cells after synthesis, 44 macros, 11,159 instances after global routing) held 937 MB after track assignment. In the first pass of detailed routing it then grew by about 1.5 GB a minute, to 7.3 GB at 30% and 8.2 GB at 50% on two threads (353 violations), and on one thread it ran out of a 7.5 GB address-space limit after 20% (peak 7.14 GB). A run without the router's maze log grew at the same rate. ovf_mf_ram (16,621 cells, 24 macros, 23,833 instances after global routing, core 28,404 um^2) held 1,183 MB after track assignment and 3,519 MB at 10% of the first pass, and ran out of a 7 GB address-space limit soon after on one thread (peak 6,656 MB). Neither module has been routed.
+A module with many macros can need far more than its cells suggest. ovf_mf_tables (5,765 cells after synthesis, 44 macros, 11,159 instances after global routing) held 937 MB after track assignment. In the first pass of detailed routing it then grew by about 1.5 GB a minute, to 7.3 GB at 30% and 8.2 GB at 50% on two threads (353 violations), and on one thread it ran out of a 7.5 GB address-space limit after 20% (peak 7.14 GB). A third run on two threads reached 90% of the first pass with 1,062 violations at 8.75 GB (peak 9.36 GB) and was stopped to free memory. A run without the router's maze log grew at the same rate. ovf_mf_ram (16,621 cells, 24 macros, 23,833 instances after global routing, core 28,404 um^2) held 1,183 MB after track assignment and 3,519 MB at 10% of the first pass, and ran out of a 7 GB address-space limit soon after on one thread (peak 6,656 MB). Neither module has been routed.
 
 ovf_state_mem does not follow that rule. After global routing it holds 18,819 cells and 16 macros, and its router passed 10% of the first pass at 4.6 GB and 0 violations. It then grew by about 0.6 GB a minute without reporting further progress, until it ran out of a 10 GB address-space limit at one thread (peak 10.3 GB) and of an 8 GB limit at two threads (peak 8.2 GB). At 0.4 MB per cell it would need about 7.5 GB. The cause of the growth has not been found, and the unit has not been routed.
 
