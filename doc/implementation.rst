@@ -62,12 +62,15 @@ state memory core         68% utilization, aspect ratio 0.9 (height to width)
 state memory macros       one row placed by hand (``syn/state_mem_macros.tcl``)
 flop-memory units         30% utilization, placement density 0.45, one site of padding
                           on each side of every cell (ovf_ingest, ovf_norm_stats)
-threshold voltages        RVT, with LVT added on ovf_dd_issue (``OVF_LVT_UNITS``)
+threshold voltages        RVT, with LVT added on ovf_dd_issue and ovf_mf_snr
+                          (``OVF_LVT_UNITS``)
 ========================  =============================================================
 
 At its layout size the state memory holds 8 fakeram7_2048x39 macros, which are 166.6 um high. Its core of about 216 um by 194 um (42,275 um^2) takes them in one row on its bottom edge and leaves a band of about 22 um for the cells above them (section Router memory). Banks 0 and 1 sit left of a channel of cells in the middle and banks 2 and 3 right of it, with the right group against the right edge of the core. Every macro stands upright or mirrored left to right, so that its clock, enable and address pins, which sit at the top of its pin edge, face the cells. At the earlier size of 16 macros, the macro placer had turned 12 of the 16 upside down to bring the read data pins up, which left their clock pins 165 um from the nearest cell row. A leaf buffer then drove four macros through those wires, with 909 ps of slew at the fast corner, and hold at 575 address pins failed by up to 255 ps. Hold repair stopped after 89 buffers with 231 ps still missing. Placed by hand, the row needed 451 hold buffers after clock tree synthesis and no setup repair.
 
 ovf_dd_issue is laid out with the LVT cells of the platform beside the RVT cells. Laid out alone, the module holds a combinational path from ``lf_total`` to ``lf_pop``, and the SDC charges it with both port delays, which leaves 617 ps for its logic. In the engine this path runs from register to register through the level FIFO. With RVT cells only, the repair at floorplan met the path by 0.4 ps on wire-load estimates, the port buffers inserted at placement then left it 39 ps short, and the repairs after clock tree synthesis and global routing found no move on its chain of OR gates. The routed layout missed by 25.3 ps. A setup margin of 60 ps for the repairs left the path at -31.0 ps after clock tree synthesis, and timing-driven placement is already the flow's default. With LVT cells available, synthesis maps 1,862 of the module's 19,526 cells to LVT, and the path has 0.7 ps of slack after global routing. The routed layout keeps 735 LVT cells of 19,432 and meets at both corners, with 26.3 ps of WC setup slack on that path. The LVT cells add leakage to this module only.
+
+ovf_mf_snr is laid out with LVT cells beside RVT for the same reason. It takes the factors of the ten widths at its ports and feeds them straight into the first partial-product stage of each width's product multiplier, so the 500 ps input delay and about 1.2 ns of multiplier logic share one cycle. In the matched filter the factors come from the registered read data of ovf_mf_tables through one copy multiplexer. With RVT cells only, the routed layout missed WC setup by 19.7 ps (TNS -33.7 ps) at two endpoints of width 7, both from ``sn_factors``, with 0 DRC violations and every register-to-register path met (53.5 ps).
 
 ovf_dd_plan repairs hold with a margin of 70 ps. At the margin of 20 ps its layout routed with no DRC violation and met setup at both corners, but 163 of its outputs (``fetch_data``, ``hdr_level_end``, ``hdr_warmup`` and ``hdr_loaded``) missed hold at BC by up to 26.1 ps, after the repair following global routing had left them 20.2 ps above zero. The outputs therefore lost about 45 ps between global and detailed routing, where earlier layouts lost up to 5 ps, which the default margin of 20 ps covers. At 70 ps the repair after clock tree synthesis needs more buffers than the default allowance, so the module is also listed in ``OVF_HOLD_BUFFER_UNITS``.
 
@@ -113,7 +116,7 @@ Both layouts are clean at both corners through global routing. The router of the
 
 ovf_decimator on this release's RTL (21,845 cells after global routing, 2 macros, core 9,053 um^2, about 625 workers) was clean at both corners through global routing and ran its router on one thread under a 6 GB address-space limit (``make pnr-ovf_decimator``). The first pass held 1.95 GB at 10%, 4.14 GB at 20%, 5.01 GB at 30% and 40%, and 5.58 GB at 60% and 70% with 1,706 violations, and it ran out of the limit at about 75%. Its memory grew fastest over the first group (the first quarter of the workers) and slowly after it, as the batches that follow reuse most of it. The unit therefore needs more than 6 GB on one thread (over 0.28 MB per cell) and has not been routed on this RTL.
 
-The matched filter's macro modules show the same. ovf_mf_tables (5,765 cells after synthesis, 44 macros, 11,159 instances after global routing) held 937 MB after track assignment. In the first pass of detailed routing it then grew by about 1.5 GB a minute, to 7.3 GB at 30% and 8.2 GB at 50% on two threads (353 violations), and on one thread it ran out of a 7.5 GB address-space limit after 20% (peak 7.14 GB). A run without the router's maze log grew at the same rate. ovf_mf_ram (16,621 cells, 24 macros, 23,833 instances after global routing, core 28,404 um^2) held 1,183 MB after track assignment and 3,519 MB at 10% of the first pass, and ran out of a 7 GB address-space limit soon after on one thread (peak 6,656 MB). Neither module has been routed.
+The matched filter's macro modules show the same. ovf_mf_tables (5,765 cells after synthesis, 44 macros, 11,159 instances after global routing) held 937 MB after track assignment. In the first pass of detailed routing it then grew by about 1.5 GB a minute, to 7.3 GB at 30% and 8.2 GB at 50% on two threads (353 violations), and on one thread it ran out of a 7.5 GB address-space limit after 20% (peak 7.14 GB). A third run on two threads reached 90% of the first pass with 1,062 violations at 8.75 GB (peak 9.36 GB) and was stopped to free memory. A run without the router's maze log grew at the same rate. ovf_mf_ram (16,621 cells, 24 macros, 23,833 instances after global routing, core 28,404 um^2) held 1,183 MB after track assignment and 3,519 MB at 10% of the first pass, and ran out of a 7 GB address-space limit soon after on one thread (peak 6,656 MB). Neither module has been routed.
 
 Sub-blocks
 ==========
