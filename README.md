@@ -156,6 +156,9 @@ Layout gave the following (`make pnr-<unit>`, 1,667 ps, slack in ps, cell counts
 | ovf_mf | sub-blocks | 143,539 whole |  |  |  |  | laid out as the modules of its hierarchy (`make pnr-sub-ovf_mf`), ovf_mf_tables at its own size; ovf_mf_stats and ovf_mf_box clean, ovf_mf_snr, ovf_mf_ram and ovf_mf_tables as in their rows; the unit's own top module (about 10% of its cells, from the modules' syntheses) stays outside layout |
 | ovf_mf_stats (module) | layout | 14,630 | 2,212 | 17.7 / 49.2 | 587.5 / 18.2 | 0 | clean (this release, 1 h 47 min, 4.86 GB at one thread) |
 | ovf_mf_box (module) | layout | 2,808 | 412 | 289.2 / 28.5 | 707.3 / 21.7 | 0 | clean (this release, 22.5 min, 1.76 GB at two threads) |
+| ovf_mf_snr (module) | layout | 29,701 | 4,117 | -19.7 / 49.1 | 585.5 / 17.7 | 0 | SNR_STATE |
+| ovf_mf_ram (module) | layout | 23,833 after global routing | 11,934 with 24 macros | 536.7 / 39.2 after global routing | 624.0 / 18.1 after global routing |  | second attempt, with the 380 ps port latency of the gated-macro modules: clean through global routing, then the router ran out of a 7 GB limit just past 10% of its first pass on one thread; the first attempt stopped in clock tree synthesis out of hold buffers at the default 60 ps |
+| ovf_mf_tables (module) | layout at N_DM 512 | 11,159 after global routing | 16,575 with 44 macros | 448.9 / 31.9 after global routing | 601.4 / 20.2 after global routing |  | second attempt, with the 380 ps port latency: clean through global routing, then the router ran out of a 7.5 GB limit after 20% of its first pass on one thread; a third run on two threads reached 90% of the first pass at 8.75 GB and was stopped to free memory for the other layouts; the first attempt stopped in clock tree synthesis |
 
 The router's peak memory was measured against its thread count on ovf_regs (9,263 cells), with the flow's detailed routing alone at NUM_CORES = 1, 2, 4 and 8 from one global-routing result: 3.55, 3.85, 4.34 (stopped in its second pass) and 5.47 GB, or 0.38 to 0.59 MB per cell (doc/implementation.rst, Router memory). ovf_mf_stats (13,696 cells) peaked at 4.86 GB on one thread in this release, 0.35 MB per cell. ovf_rfi (45,236 cells) and ovf_cluster (48,805 cells at its layout size) are therefore estimated at about 17 and 19 GB on one thread, which fits the machine only when nothing else runs. Both are laid out whole on one thread (`PNR_CORES_<unit>` in the Makefile) rather than as sub-blocks, because their own top modules hold 45% of ovf_rfi's cells with 9 of its 10 macros and 28% of ovf_cluster's (doc/implementation.rst, the comparison of each unit with its modules).
 
