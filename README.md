@@ -142,7 +142,7 @@ Layout gave the following (`make pnr-<unit>`, 1,667 ps, slack in ps, cell counts
 | ovf_peak | test | 6,694 | 4,436 | 296.7 / 63.0 | 466.9 / 15.8 | 0 | clean (this release, 10 macros, on the RTL before the box-width decode moved into an include file, which leaves its table unchanged) |
 | ovf_decimator | layout | 21,845 | 3,849 with 2 macros | 118.6 / 58.5 | 657.6 / 17.9 | 0 | clean (this release, fourth attempt, on this release's RTL with its skid buffers and split; 1,394 hold buffers after clock tree synthesis; detailed routing 31.5 min and 7.4 GB at two threads, after a first run on one thread ran out of a 6 GB limit at 75% of its first pass) |
 | ovf_dma | test | 11,200 | 2,261 | 319.2 / 47.1 | 737.9 / 20.9 | 0 | clean (previous release, second attempt, with the hold buffers it needs; detailed routing 2.5 h at three threads, 4.1 GB) |
-| ovf_state_mem | layout | 13,555 after global routing |  | 276.5 / 30.8 after global routing | 435.7 / 20.1 after global routing |  | fourth attempt, at a smaller layout size of two beams and 8 macros on a compact core: clean at both corners through global routing, then detailed routing ran out of a 5 GB limit at about 21% of its first pass on one thread (4.95 GB at 20%); the router's memory follows the core area (doc/implementation.rst, Router memory); the previous size of 16 macros was clean through global routing with 67.3 ps of WC setup on this release's RTL and ran out at 15% under the same limit |
+| ovf_state_mem | layout | 13,555 after global routing |  | 276.5 / 30.8 after global routing | 435.7 / 20.1 after global routing |  | fourth attempt, at a smaller layout size of two beams and 8 macros on a compact core: clean at both corners through global routing, then detailed routing ran out of a 5 GB limit at about 21% of its first pass on one thread (4.95 GB at 20%); the router's memory follows the core area (doc/implementation.rst, Router memory); the previous size of 16 macros was clean through global routing with 67.3 ps of WC setup on this release's RTL and ran out at 15% under the same limit; a run on two threads was stopped at its start to free memory for the other layouts |
 | ovf_rfi | test | 45,236 after synthesis |  |  |  |  | not run: about 13 to 17 GB at one router thread and several hours with the machine alone, which this release gave to the whole-chip syntheses, the gate-level run and the module layouts |
 | ovf_cluster | layout | 48,805 after synthesis |  |  |  |  | not run: about 13 to 19 GB at one router thread and several hours with the machine alone, as for ovf_rfi |
 | ovf_dd_engine | sub-blocks | 93,535 whole |  |  |  |  | laid out as the modules of its hierarchy (`make pnr-sub-ovf_dd_engine`); ovf_dd_jobbuf, ovf_dd_plan, ovf_dd_seq, ovf_dd_lane, ovf_dd_issue and ovf_dd_trial_out clean, ovf_dd_bank_fifo clean through global routing; the unit's own top module (about 9% of its cells, from the modules' syntheses) stays outside layout |
