@@ -202,7 +202,7 @@ Each line gives an issue and its reason. Top-level scenarios that fail on a dete
 
     The flat run (`make synth`, 1 h 8 min) gives -197.58 ps, TNS -174,431 ps and a minimum period of 1,864.58 ps, with its worst path inside ovf_ingest's time accumulator (em_time to nx_time, 35 cells), which has 524 ps of slack in ovf_ingest's own synthesis. ABC maps the flat top as one network with one delay budget and recovers area on every path that is not its critical one, up to that budget, and OpenSTA then times those paths later than ABC estimated. On the previous release's netlists the ovf_mf path from the reciprocal square root to the sigma multiplier arrived at 1,258 ps over 28 cells in ovf_mf's own synthesis and at 1,938 ps over 41 weaker cells in the flat chip, and a copy of ovf_ingest with one single-stage 32 by 32 multiplier beside it dropped ovf_ingest's worst slack from +172 to -184 ps on paths the multiplier does not touch. The flat figure therefore follows the mapping more than the RTL. The RTL groups of the previous release's flat run (the stream input, the APB address decode, the RFI spectrum limit, the normalizer's reciprocal square root, ovf_mf's factor select and output FIFO) were put behind registers in this release, and its worst slack moved from -663.04 ps to -197.58 ps while its TNS grew from -73,603 ps to -174,431 ps. The failing endpoints of this run were not grouped by unit.
 11. `make pnr` does not pass. Of the 13 units, ovf_peak (this release), ovf_dma and ovf_trigger (previous release), and ovf_regs, ovf_norm_requant, ovf_norm_stats and ovf_ingest (earlier, RTL unchanged) are laid out clean at WC and BC. ovf_state_mem's third attempt, with a port latency of its own (600 ps, from its clock tree's insertion delays of 668 to 847 ps at WC and 462 to 614 ps at BC) and its 16 macros placed by hand in one row with their clock and address pins towards the cells, is clean at both corners through global routing (WC setup 59.9 ps, hold 19.5 ps, TNS 0, 860 hold buffers against 5,501 before), but its detailed router grew by about 0.6 GB a minute from 10% of its first pass, with 0 violations, until it ran out of memory at 10.3 GB on one thread and 8.2 GB on two. The cause of that growth was not found. A single port latency covers both corners, so at BC an input from a neighbour on the earliest sink of this tree would be about 2.4 ps short of hold. ovf_decimator's third attempt was stopped in detailed routing to free memory for the whole-chip runs, so its best figure stays the routed layout of two releases ago with a BC hold miss of 4.77 ps. ovf_rfi (45,236 cells) and ovf_cluster (48,805) were not run, because each needs about 17 to 19 GB on one router thread and several hours with the machine to itself, which this release gave to the whole-chip syntheses and the gate-level run. Splitting them along their hierarchy would leave 45% of ovf_rfi's cells (9 of its 10 macros) and 28% of ovf_cluster's outside layout. Of the split units, ovf_mf_stats, ovf_mf_box, ovf_dd_seq and ovf_dd_lane are clean, ovf_dd_plan was stopped in the second pass of detailed routing when this release was cut, ovf_dd_issue was routed with 0 DRC violations and misses WC setup by 25.3 ps on its combinational path from lf_total to lf_pop, which crosses the module and is timed against both port delays, while every register path meets; in the unit that path runs between the level FIFO and the issue logic. ovf_dd_jobbuf (4.7 GB at one thread) was not started for lack of time, ovf_dd_trial_out was in the first pass of detailed routing when this release was cut, and ovf_dd_bank_fifo, ovf_mf_ram, ovf_mf_snr and ovf_mf_tables were not run (6.3 to 27 GB at one thread). With the present hierarchy those two units cannot get every flop through layout on this machine: ovf_mf_tables alone is 70,459 cells at the layout size. Each module is timed against the SDC's port delays, so the paths between modules inside a unit are not timed at layout. ovf_mf_stats and ovf_dd_seq keep only 17.7 and 18.7 ps of WC setup slack. The glue of their own top modules stays outside layout. The layout figure stays a miss, with the best figure of each unit in the table above.
-12. Power is reported for every unit from its netlist at the test size before placement, because no unit has a clean layout at hand in this release. Netlist figures have no wires and no clock tree, so they count the cells' switching and clock power low (the layouts of earlier releases gave 1.4 to 2.0 times the netlists' power for the cells of ovf_peak, ovf_dma and ovf_trigger). The chip-size figures are estimates from the test-size dump and the macro and cell counts of `make synth`, not a simulation of the chip. In the dump's window only four records reach the DMA, and none passes its record RAM, so its power is that of a nearly idle host ring. ovf_mf takes 98% of its flops from the dump, and every other unit all of them.
+12. Power is reported for every unit from its netlist at the test size before placement, because no unit had a clean layout at hand when it was measured. The layouts that came out clean late in this release (ovf_decimator, ovf_dd_jobbuf, ovf_dd_plan, ovf_dd_issue and ovf_dd_trial_out) were not measured. Netlist figures have no wires and no clock tree, so they count the cells' switching and clock power low (the layouts of earlier releases gave 1.4 to 2.0 times the netlists' power for the cells of ovf_peak, ovf_dma and ovf_trigger). The chip-size figures are estimates from the test-size dump and the macro and cell counts of `make synth`, not a simulation of the chip. In the dump's window only four records reach the DMA, and none passes its record RAM, so its power is that of a nearly idle host ring. ovf_mf takes 98% of its flops from the dump, and every other unit all of them.
 13. The gate-level netlist rewrite of earlier releases read the pins of a cell from the first period of its statement, and every clock gate of the netlist carries an escaped hierarchical name with a period in it, so all 317 clock gates were left unconnected and every gated clock, macro clocks included, was dead in those simulations. Their four rounds reached no macro read, so they passed. The rewrite now reads the pins after the instance name and stops on any pin that a cell does not have, and the longer test of this release found the fault (before the fix the netlist gave 138,352 plan errors and no trial). The Icarus run checks reset only, because Icarus ran about one cycle per second on the netlist and had not finished the plan writes after 71 minutes. Verilator builds the five largest modules as libraries and sees a combinational loop across the wrappers of ovf_dd_engine and ovf_state_mem (eng_sm_rd_valid to sm_rd_stall), which it settles by iterating, because a wrapper hides that sm_rd_stall is a register. The gate-level test runs one resolution on the 31-sample plan at 1,200 cycles a round, so the other four resolutions, the RFI flags and DMA backpressure have not run as gates.
 14. Before placement the state memory meets 1,667 ps with 46 ps to spare in its own synthesis, on the input path from eng_sm_wr_addr to sm_rd_stall, which now starts at the engine's registered head row. ovf_rfi's buffer and flag RAMs now take their requests from registered copies, one per group of four macros, and return their data through a register stage, so the address net that drove 17 macros with a 1.18 ns slew is gone; no layout has checked the new stage. In ovf_dd_engine the widest nets after chip-size unit synthesis were the row FIFO's read pointer (2,421 loads behind 269 buffers, 10 deep), the issue queue's read pointer (1,327 to 1,678 loads) and the sm_rd_stall input (1,565 loads), before the registered head row; they were not measured again.
 15. The decimator's input-to-output path from nrq_epoch through nrq_ready to rtq_ready (68 ps of slack in the previous release) and its combinational dec_time are removed: its inputs enter skid buffers whose readies are flops, and dec_time is read through a flop, so the clusterer takes a point's time one cycle after its tag. The decimator was not synthesized again in this release.
