@@ -211,7 +211,7 @@ Each line gives an issue and its reason. Top-level scenarios that fail on a dete
 18. The XOR hash spreads 2^k strides without conflict, but 3 x 2^k strides on all four lanes stall 11% to 15% of cycles in the state-memory test.
 19. The DMA's record FIFO (`ovf_ram_fifo`) moves at most one record every two cycles while records wait in its RAM, because a record costs a RAM write and a read. The AXI side takes one record every four cycles, so only the head drop (one record per cycle, ring full or DMA disabled) can fall behind arrivals; every record is still written or counted as dropped exactly once.
 20. The X check of test_reset_release cannot fire in Verilator, which is two-state; the gate-level test in Icarus checks the control outputs from X.
-21. `.ci/run` took 1,037 s on this release's tree, within the half-hour aim, on eight cores shared with three layouts. Earlier releases took up to 2,159 s on a machine shared with more jobs. Its time has been measured on eight cores only, so a machine with two cores, as the lower end of the machines that run it, has not been timed.
+21. `.ci/run` took 1,037 s on this release's tree, within the half-hour aim, on eight cores shared with three layouts. Earlier releases took up to 2,159 s on a machine shared with more jobs. It has been timed on eight cores only.
 22. The checker of the RAM wrapper (`ovf_sram_sp_chk`) is armed from its second clock edge rather than the first reset, because `ovf_sram_sp` has no reset. Every bench asserts reset before the first edge.
 23. Each beam's cluster slots sit behind eight per-slot clock gates inside the beam's gate. The gate-level test now runs them on the netlist with its one pulse (67 points, one trigger and one record, equal to the model's), but clock tree synthesis has not run on them, because ovf_cluster is not laid out.
 24. ovf_peak grew from about 615 to 2,402 cells at the test size for its window and the previous step's S/N, and its window now holds 25 trials (RUN_REACH 12), shifting every trial, whose power is not measured. The previous-S/N RAMs are not reset; the specification relies on every stream running a blanked step before its first live one.
