@@ -1,10 +1,8 @@
 # ----------------------------------------------------------------------------
 # test_top.py: top-level tests of ovf_top
 # ----------------------------------------------------------------------------
-import os
 import sys
 import time
-from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 import pytest
@@ -14,7 +12,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 from ovf_top_bench import (LIGHT_ROUND_CYCLES, RING_BASE, ROUND_CYCLES,  # noqa: E402
-                           TOP_MONITORS, TOP_PUBLIC_MODULES, Bench, DmaChecker, config_for,
+                           Bench, DmaChecker, config_for,
                            event_near, live_round, noise_rounds, pulse_scenario, q88, reg)
 import ovf_top_scenarios as recipes                                          # noqa: E402
 from ovf_bfm_util import CLOCK_PS, cycle, value, wait_cycles                           # noqa: E402
@@ -951,9 +949,8 @@ KNOWN_MISSES = {
 
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[0] / "common"))
-from ovf_build import TEST_SIZE as BUILD_SIZE, build_dir_of, build_sim, run_sim  # noqa: E402
-
-BUILD_NAME = "top"
+from ovf_build import build_dir_of, run_sim                                   # noqa: E402
+from ovf_top_build import BUILD_NAME, build_top, scenario_pool, selected     # noqa: E402
 
 
 class ScenarioFailure(AssertionError):
@@ -1003,18 +1000,9 @@ def _run_scenario(testcase):
 @pytest.fixture(scope="module")
 def top_runs(request):
     """Build once, then run every selected scenario as a parallel simulator process."""
-    selected = [item.callspec.params["testcase"] for item in request.session.items
-                if item.module is request.module and hasattr(item, "callspec")]
-    # The bound checkers are compiled in unless OVF_TOP_CHECKERS is 0, which is only
-    # for timing the model without them.
-    checkers = sorted((HERE.parents[1] / "sva").glob("*.sv")) \
-        if os.environ.get("OVF_TOP_CHECKERS", "1") != "0" else []
-    build_sim("ovf_top", ["rtl/ovf_top.f"], BUILD_NAME, parameters=BUILD_SIZE,
-              extra_sources=checkers + TOP_MONITORS, public_modules=TOP_PUBLIC_MODULES,
-              timing=False)
-    jobs = int(os.environ.get("OVF_TOP_JOBS", min(8, os.cpu_count() or 1)))
-    order = sorted(selected, key=lambda name: -RUN_CYCLES.get(name, 0))
-    with ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
+    build_top()
+    order = sorted(selected(request, "testcase"), key=lambda name: -RUN_CYCLES.get(name, 0))
+    with scenario_pool() as pool:
         yield {name: pool.submit(_run_scenario, name) for name in order}
 
 

@@ -6,7 +6,6 @@ import random
 import sys
 import time
 from bisect import bisect_right
-from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 import numpy as np
@@ -17,11 +16,13 @@ from cocotb.triggers import FallingEdge, Lock, RisingEdge
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
 sys.path.insert(0, str(HERE.parents[0] / "common"))
-from ovf_top_bench import (LIGHT_ROUND_CYCLES, RING_BASE, TOP_MONITORS,  # noqa: E402
-                           TOP_PUBLIC_MODULES, Bench, DmaChecker, config_for, counter,
+from ovf_top_bench import (LIGHT_ROUND_CYCLES, RING_BASE, Bench, DmaChecker,  # noqa: E402
+                           config_for, counter,
                            noise_rounds, reg)
 from ovf_bfm_util import CLOCK_PS, cycle, value, wait_cycles                  # noqa: E402
-from ovf_build import TEST_SIZE as BUILD_SIZE, build_dir_of, build_sim, run_sim  # noqa: E402
+from ovf_build import TEST_SIZE as BUILD_SIZE, build_dir_of, run_sim        # noqa: E402
+from ovf_top_build import (BUILD_NAME, build_top_unless_built, scenario_pool,  # noqa: E402
+                           selected)
 from ovfmodel.consts import R                                                 # noqa: E402
 from ovfmodel.plan import compile_plan                                        # noqa: E402
 from ovfmodel.stimulus import Pulse                                           # noqa: E402
@@ -519,7 +520,6 @@ async def test_host_ring_stress(dut):
 # ============================================================================
 # pytest entries
 # ============================================================================
-BUILD_NAME = "top"
 HOST_SEEDS = (1, 2)
 LONG_HOST_SEEDS = (3, 4, 5, 6)
 
@@ -546,23 +546,10 @@ def _run_seed(seed):
 
 @pytest.fixture(scope="module")
 def host_runs(request):
-    """Run the selected seeds in parallel on the top build of test_top.py.
-
-    When test_top.py runs in the same session it has built the simulator
-    already, and building again would only compile it a second time.
-    """
-    seeds = [item.callspec.params["seed"] for item in request.session.items
-             if item.module is request.module and hasattr(item, "callspec")]
-    built = any(Path(str(item.fspath)).name == "test_top.py" for item in request.session.items)
-    if not (built and (build_dir_of(BUILD_NAME) / "ovf_top").exists()):
-        checkers = sorted((HERE.parents[1] / "sva").glob("*.sv")) \
-            if os.environ.get("OVF_TOP_CHECKERS", "1") != "0" else []
-        build_sim("ovf_top", ["rtl/ovf_top.f"], BUILD_NAME, parameters=BUILD_SIZE,
-                  extra_sources=checkers + TOP_MONITORS, public_modules=TOP_PUBLIC_MODULES,
-                  timing=False)
-    jobs = int(os.environ.get("OVF_TOP_JOBS", min(8, os.cpu_count() or 1)))
-    with ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
-        yield {seed: pool.submit(_run_seed, seed) for seed in seeds}
+    """Run the selected seeds in parallel on the top build of test_top.py."""
+    build_top_unless_built(request)
+    with scenario_pool() as pool:
+        yield {seed: pool.submit(_run_seed, seed) for seed in selected(request, "seed")}
 
 
 @pytest.mark.parametrize("seed", list(HOST_SEEDS)

@@ -1,10 +1,8 @@
 # ----------------------------------------------------------------------------
 # test_top_review.py: open review findings shown at the ports
 # ----------------------------------------------------------------------------
-import os
 import sys
 import time
-from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 import pytest
@@ -14,11 +12,13 @@ HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
 sys.path.insert(0, str(HERE.parents[0] / "common"))
 import ovf_top_scenarios as recipes                                          # noqa: E402
-from ovf_top_bench import (LIGHT_ROUND_CYCLES, N_BEAM, TOP_MONITORS,       # noqa: E402
-                           TOP_PUBLIC_MODULES, TRIGGER_BOUND_ROUNDS, completing_round,
+from ovf_top_bench import (LIGHT_ROUND_CYCLES, N_BEAM, TRIGGER_BOUND_ROUNDS,  # noqa: E402
+                           completing_round,
                            config_for, noise_rounds, pulse_matches)
 from ovf_bfm_util import CLOCK_PS                                           # noqa: E402
-from ovf_build import TEST_SIZE as BUILD_SIZE, build_dir_of, build_sim, run_sim  # noqa: E402
+from ovf_build import build_dir_of, run_sim                                   # noqa: E402
+from ovf_top_build import (BUILD_NAME, build_top_unless_built, scenario_pool,  # noqa: E402
+                           selected)
 from ovfmodel.consts import TEST_SIZE                                       # noqa: E402
 from ovfmodel.detect import FLAG_EARLY, Record                              # noqa: E402
 from ovfmodel.frontend import Config                                        # noqa: E402
@@ -203,8 +203,6 @@ async def test_input_stops_after_pulse(dut):
 # ============================================================================
 # pytest entries
 # ============================================================================
-BUILD_NAME = "top"
-
 # Scenarios that show an open finding of the design review, by finding
 FINDINGS = {
     "test_early_close_in_pulse": ("FR-8", "a full cluster table closes the pulse's cluster "
@@ -255,18 +253,9 @@ def _run_scenario(testcase):
 @pytest.fixture(scope="module")
 def review_runs(request):
     """Run the selected scenarios in parallel on the top build of test_top.py."""
-    selected = [item.callspec.params["testcase"] for item in request.session.items
-                if item.module is request.module and hasattr(item, "callspec")]
-    built = any(Path(str(item.fspath)).name == "test_top.py" for item in request.session.items)
-    if not (built and (build_dir_of(BUILD_NAME) / "ovf_top").exists()):
-        checkers = sorted((HERE.parents[1] / "sva").glob("*.sv")) \
-            if os.environ.get("OVF_TOP_CHECKERS", "1") != "0" else []
-        build_sim("ovf_top", ["rtl/ovf_top.f"], BUILD_NAME, parameters=BUILD_SIZE,
-                  extra_sources=checkers + TOP_MONITORS, public_modules=TOP_PUBLIC_MODULES,
-                  timing=False)
-    jobs = int(os.environ.get("OVF_TOP_JOBS", min(8, os.cpu_count() or 1)))
-    with ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
-        yield {name: pool.submit(_run_scenario, name) for name in selected}
+    build_top_unless_built(request)
+    with scenario_pool() as pool:
+        yield {name: pool.submit(_run_scenario, name) for name in selected(request, "testcase")}
 
 
 def review_param(testcase):
