@@ -210,20 +210,21 @@ PNR_BLOCKS = $(filter-out $(PNR_SPLIT_UNITS),$(PNR_UNITS)) \
              $(foreach unit,$(filter $(PNR_SPLIT_UNITS),$(PNR_UNITS)),$(SUB_BLOCKS_$(unit)))
 
 # The detailed router needed about 0.38 MB a cell at one thread on ovf_regs
-# and 8% more at two, so the units past 40,000 cells run on one thread to
-# stay within the machine's memory. The modules of split units run on two
-# threads, and on one where two would need more than 5 GB.
+# and 8% more at two, and its memory also grows with the core area, so the
+# largest units run on one thread to stay within the machine's memory. The
+# modules of split units run on two threads, and on one where two needed more
+# memory than the machine had beside its other jobs. ovf_decimator was laid
+# out clean on two.
 PNR_CORES_ovf_rfi          := 1
 PNR_CORES_ovf_cluster      := 1
 PNR_CORES_ovf_state_mem    := 1
+PNR_CORES_ovf_decimator    := 2
 PNR_CORES_ovf_dd_jobbuf    := 1
-PNR_CORES_ovf_dd_issue     := 1
 PNR_CORES_ovf_dd_bank_fifo := 1
 PNR_CORES_ovf_dd_trial_out := 1
 PNR_CORES_ovf_mf_ram       := 1
 PNR_CORES_ovf_mf_tables    := 1
 PNR_CORES_ovf_mf_stats     := 1
-PNR_CORES_ovf_mf_snr       := 1
 
 PNR_HOME = $(CURDIR)/$(BUILD)/pnr
 UNIT_FLOW = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk OVF_TOP=$* \

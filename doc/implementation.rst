@@ -131,7 +131,7 @@ Unit           Module                             Instances  Cells   Macros  Thr
 ovf_dd_engine  ovf_dd_jobbuf                      1          12,238  0       1
                ovf_dd_plan                        1          1,968   16      2
                ovf_dd_seq                         1          3,092   0       2
-               ovf_dd_issue                       1          19,527  0       1
+               ovf_dd_issue                       1          19,527  0       2
                ovf_dd_lane                        4          2,254   0       2
                ovf_dd_bank_fifo (the level FIFO)  1          17,931  0       1
                ovf_dd_trial_out                   1          21,042  0       1
@@ -139,7 +139,7 @@ ovf_mf         ovf_mf_ram                         1          16,621  24      1
                ovf_mf_tables                      1          5,765   44      1
                ovf_mf_box                         1          2,325   0       2
                ovf_mf_stats                       1          13,696  0       1
-               ovf_mf_snr                         1          26,269  0       1
+               ovf_mf_snr                         1          26,269  0       2
 =============  =================================  =========  ======  ======  =======
 
 ovf_mf_tables is laid out at N_DM = 512 (``PNR_PARAMS_ovf_mf_tables``) and its row is of that size. Its seed and factor tables hold 32 and 16 bits by N_DM words, so at the unit's N_DM = 32 they fall under the wrapper's 4,096-bit limit and are built as flop arrays, and the module has 70,304 cells. N_DM = 512 is the smallest size at which every table is a macro (fakeram7_256x32, as at the chip size).
