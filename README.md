@@ -104,7 +104,7 @@ Every figure below names the make target or test that measured it. Targets are t
 | coverage of the RTL | 90% of lines and of branches, every cover point hit | 99.2% of lines (3,665 of 3,693), 94.3% of branches (12,053 of 12,786), 15 of 15 cover points, 20 exclusions with reasons, from the data of the `make test` run | `make coverage` after `make test` |
 | formal proofs | pass, depth stated | 11 tasks pass: FIFO (4 depths), DMA ring and drop count, level FIFO count, and the state memory's flow (2 lanes), bank and return slots (4 lanes), each unbounded at read delay 10; level FIFO order and hazard scoreboard bounded at 8 cycles (124 s in CI) | `make formal` |
 | mutants | every mutant killed or proved equivalent | 27 killed, 1 proved equivalent by eqy, 2 waived with reasons (dv/mutants/waivers.tsv), every row's test first passing on the unmutated tree, 364 s | `make mutants` |
-| targeted faults in logic added after the mutant draw (information, outside the drawn 30) |  | 25 rows run together on this release's final tree: 24 killed, among them T13 to T26 for the register stages, decode, RAM stages and macro clock gates added in this release, with T19, T22 and T25 killed by unit checks added for them; T27 survives, equivalent at the ports by argument with the argument's rule asserted in ovf_mf_chk (known issue 25) | `scripts/run_mutants.py --table dv/mutants/targeted.tsv --all` |
+| targeted faults in logic added after the mutant draw (information, outside the drawn 30) |  | 25 rows run together on this release's final tree: 24 killed, among them T13 to T26, written in this release for the register stages, decode, RAM stages and macro clock gates of the previous one, with T19, T22 and T25 killed by unit checks added for them; T27 survives, equivalent at the ports by argument with the argument's rule asserted in ovf_mf_chk (known issue 25) | `scripts/run_mutants.py --table dv/mutants/targeted.tsv --all` |
 | unit timing at 1,667 ps, slow corner, chip size | no negative slack | every unit meets, tightest ovf_mf with 26 ps flat (328 ps with its hierarchy kept) and ovf_state_mem with 46 ps (table below); ovf_decimator, ovf_mf and ovf_cluster measured again on this release's final RTL | `make synth TOP=<unit> FILELIST=<its file list>` |
 | whole-chip synthesis | no negative slack | met with the hierarchy kept, on this release's final RTL: 967,297 cells with 3,835 macros, 11,861,864 um^2, worst slack +34.95 ps, TNS 0, minimum period 1,632.05 ps, worst path from u_dd_engine/g_lane[1].u_lane/wb_valid to u_dd_engine/ev_err_pend[8] over 34 cells, 1 h 23 min (peak 6.3 GB); flat, for information only (known issue 10): 956,078 cells, worst slack -197.58 ps inside ovf_ingest's time accumulator, TNS -174,431 ps, minimum period 1,864.58 ps | `make synth SYNTH_HIERARCHICAL=1`, `make synth` |
 | layout at the test size, or at a reduced size past 40,000 cells | every unit routed, clean | 8 of 13 units clean at WC and BC with 0 DRC (ovf_decimator in this release, ovf_peak, ovf_dma and ovf_trigger in the previous two, ovf_regs, ovf_norm_requant, ovf_norm_stats and ovf_ingest earlier, RTL unchanged since), and 9 modules of the two split units (ovf_dd_jobbuf, ovf_dd_plan, ovf_dd_issue, ovf_dd_trial_out and ovf_mf_snr in this release, ovf_mf_stats, ovf_mf_box, ovf_dd_seq and ovf_dd_lane in the previous one); ovf_mf_snr clean at its second attempt, ovf_dd_bank_fifo BF_SUMMARY, ovf_mf_ram, ovf_mf_tables and ovf_state_mem clean through global routing with their routers out of memory, ovf_rfi and ovf_cluster not laid out; the layouts of ovf_peak and ovf_dma are of the RTL before the macro clock gates (table below, known issue 11) | `make pnr-<unit>` |
