@@ -220,7 +220,6 @@ PNR_CORES_ovf_cluster      := 1
 PNR_CORES_ovf_state_mem    := 1
 PNR_CORES_ovf_decimator    := 2
 PNR_CORES_ovf_dd_jobbuf    := 1
-PNR_CORES_ovf_dd_bank_fifo := 1
 PNR_CORES_ovf_dd_trial_out := 1
 PNR_CORES_ovf_mf_ram       := 1
 PNR_CORES_ovf_mf_tables    := 1

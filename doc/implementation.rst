@@ -133,7 +133,7 @@ ovf_dd_engine  ovf_dd_jobbuf                      1          12,238  0       1
                ovf_dd_seq                         1          3,092   0       2
                ovf_dd_issue                       1          19,527  0       2
                ovf_dd_lane                        4          2,254   0       2
-               ovf_dd_bank_fifo (the level FIFO)  1          17,931  0       1
+               ovf_dd_bank_fifo (the level FIFO)  1          17,931  0       2
                ovf_dd_trial_out                   1          21,042  0       1
 ovf_mf         ovf_mf_ram                         1          16,621  24      1
                ovf_mf_tables                      1          5,765   44      1

@@ -107,7 +107,7 @@ Every figure below names the make target or test that measured it. Targets are t
 | targeted faults in logic added after the mutant draw (information, outside the drawn 30) |  | 25 rows run together on this release's final tree: 24 killed, among them T13 to T26, written in this release for the register stages, decode, RAM stages and macro clock gates of the previous one, with T19, T22 and T25 killed by unit checks added for them; T27 survives, equivalent at the ports by argument with the argument's rule asserted in ovf_mf_chk (known issue 25) | `scripts/run_mutants.py --table dv/mutants/targeted.tsv --all` |
 | unit timing at 1,667 ps, slow corner, chip size | no negative slack | every unit meets, tightest ovf_mf with 26 ps flat (328 ps with its hierarchy kept) and ovf_state_mem with 46 ps (table below); ovf_decimator, ovf_mf and ovf_cluster measured again on this release's final RTL | `make synth TOP=<unit> FILELIST=<its file list>` |
 | whole-chip synthesis | no negative slack | met with the hierarchy kept, on this release's final RTL: 967,297 cells with 3,835 macros, 11,861,864 um^2, worst slack +34.95 ps, TNS 0, minimum period 1,632.05 ps, worst path from u_dd_engine/g_lane[1].u_lane/wb_valid to u_dd_engine/ev_err_pend[8] over 34 cells, 1 h 23 min (peak 6.3 GB); flat, for information only (known issue 10): 956,078 cells, worst slack -197.58 ps inside ovf_ingest's time accumulator, TNS -174,431 ps, minimum period 1,864.58 ps | `make synth SYNTH_HIERARCHICAL=1`, `make synth` |
-| layout at the test size, or at a reduced size past 40,000 cells | every unit routed, clean | 8 of 13 units clean at WC and BC with 0 DRC (ovf_decimator in this release, ovf_peak, ovf_dma and ovf_trigger in the previous two, ovf_regs, ovf_norm_requant, ovf_norm_stats and ovf_ingest earlier, RTL unchanged since), and 9 modules of the two split units (ovf_dd_jobbuf, ovf_dd_plan, ovf_dd_issue, ovf_dd_trial_out and ovf_mf_snr in this release, ovf_mf_stats, ovf_mf_box, ovf_dd_seq and ovf_dd_lane in the previous one); ovf_mf_snr clean at its second attempt, ovf_dd_bank_fifo BF_SUMMARY, ovf_mf_ram, ovf_mf_tables and ovf_state_mem clean through global routing with their routers out of memory, ovf_rfi and ovf_cluster not laid out; the layouts of ovf_peak and ovf_dma are of the RTL before the macro clock gates (table below, known issue 11) | `make pnr-<unit>` |
+| layout at the test size, or at a reduced size past 40,000 cells | every unit routed, clean | 8 of 13 units clean at WC and BC with 0 DRC (ovf_decimator in this release, ovf_peak, ovf_dma and ovf_trigger in the previous two, ovf_regs, ovf_norm_requant, ovf_norm_stats and ovf_ingest earlier, RTL unchanged since), and 10 modules of the two split units (ovf_dd_jobbuf, ovf_dd_plan, ovf_dd_issue, ovf_dd_bank_fifo, ovf_dd_trial_out and ovf_mf_snr in this release, ovf_mf_stats, ovf_mf_box, ovf_dd_seq and ovf_dd_lane in the previous one), so that every module of ovf_dd_engine is clean; ovf_mf_ram, ovf_mf_tables and ovf_state_mem clean through global routing with their routers out of memory, ovf_rfi and ovf_cluster not laid out; the layouts of ovf_peak and ovf_dma are of the RTL before the macro clock gates (table below, known issue 11) | `make pnr-<unit>` |
 | power, WC, activity of test_pulses_full_rate from 0 to 2,700.5 us | reported | 174.089 mW for the 13 units at the test size, every unit from its netlist before placement (table below); ovf_peak 18.310 to 3.562 mW and ovf_dma 18.323 to 2.188 mW with the macro clocks gated; at the chip size an estimated 764 mW, of which 56 mW of macro clocks against 6.19 W without the gates (doc/implementation.rst, Power) | `make power` (`make power-activity`, `make power-<unit>`, `make power-summary`) |
 | gate-level test from X | control outputs known after reset, one top-level test on the netlist | passed on the test-size netlist of this release's final RTL (1,004,099 cells with 272 macros, synthesis 1 h 8 min). Started from X in Icarus, every control output (trig_valid, irq, pready, pslverr, s_axis_tready, m_axi_awvalid, m_axi_wvalid, m_axi_bready) was known from the first cycle of reset. The whole test then passed in Verilator on the two-state form of the same netlist: register reads and errors, 2,250 plan writes, commit, 116 rounds of spectra at 1,200 cycles a round with one pulse (delay 20, width 2, S/N 20), 250,177 ns of simulated time (about 150,000 cycles) in 783 s. 336 warm trial blocks at the engine's output, the trigger (beam 0, x1, trial 82, width 2) and its record equal the model's, in the same cycles as on the RTL, and 11 counters equal the model's (CNT_JOBS 116, CNT_POINTS 67, CNT_PLAN_ERR 0). Runs before this release left every clock gate of the netlist unconnected in simulation (known issue 13) | `make gls` (synthesis), `make gls-sim GLS_ARGS=--verilator`; on the RTL `make gls-rtl` (150,074 cycles in 13 s) |
 | macro memory at the chip size | reported | 278.4 Mbit in 3,809 fakeram macros, of which 3,321 fakeram7_2048x39 | `make synth` |
@@ -145,13 +145,13 @@ Layout gave the following (`make pnr-<unit>`, 1,667 ps, slack in ps, cell counts
 | ovf_state_mem | layout | 13,555 after global routing |  | 276.5 / 30.8 after global routing | 435.7 / 20.1 after global routing |  | fourth attempt, at a smaller layout size of two beams and 8 macros on a compact core: clean at both corners through global routing, then detailed routing ran out of a 5 GB limit at about 21% of its first pass on one thread (4.95 GB at 20%); the router's memory follows the core area (doc/implementation.rst, Router memory); the previous size of 16 macros was clean through global routing with 67.3 ps of WC setup on this release's RTL and ran out at 15% under the same limit; a run on two threads was stopped at its start to free memory for the other layouts |
 | ovf_rfi | test | 45,236 after synthesis |  |  |  |  | not run: about 13 to 17 GB at one router thread and several hours with the machine alone, which this release gave to the whole-chip syntheses, the gate-level run and the module layouts |
 | ovf_cluster | layout | 48,805 after synthesis |  |  |  |  | not run: about 13 to 19 GB at one router thread and several hours with the machine alone, as for ovf_rfi |
-| ovf_dd_engine | sub-blocks | 93,535 whole |  |  |  |  | laid out as the modules of its hierarchy (`make pnr-sub-ovf_dd_engine`); ovf_dd_jobbuf, ovf_dd_plan, ovf_dd_seq, ovf_dd_lane, ovf_dd_issue and ovf_dd_trial_out clean, ovf_dd_bank_fifo clean through global routing; the unit's own top module (about 9% of its cells, from the modules' syntheses) stays outside layout |
+| ovf_dd_engine | sub-blocks | 93,535 whole |  |  |  |  | laid out as the modules of its hierarchy (`make pnr-sub-ovf_dd_engine`); every module clean; the unit's own top module (about 9% of its cells, from the modules' syntheses) stays outside layout |
 | ovf_dd_seq (module) | layout | 3,587 | 468 | 18.7 / 28.9 | 338.1 / 26.4 | 0 | clean (this release, 22.5 min, 1.96 GB at two threads) |
 | ovf_dd_lane (module, four instances) | layout | 2,491 | 393 | 372.9 / 25.8 | 752.8 / 20.0 | 0 | clean (this release, 25.7 min, 1.79 GB at two threads) |
 | ovf_dd_jobbuf (module) | layout | 11,859 | 1,883 | 300.7 / 51.5 | 722.3 / 37.3 | 0 | clean (this release, first attempt, 50.7 min, detailed routing 38.7 min and 4.48 GB at one thread) |
 | ovf_dd_plan (module) | layout | 4,506 | 6,057 with 16 macros | 32.3 / 131.7 | 326.9 / 27.5 | 0 | clean (this release, second attempt, with the 380 ps port latency of the gated-macro modules, a hold margin of 70 ps and the full hold-buffer allowance, 1,713 hold buffers, 21.8 min, 4.54 GB at two threads); the first attempt routed clean but missed BC hold by 26.1 ps on 163 outputs |
 | ovf_dd_trial_out (module) | layout | 20,885 | 2,818 | 183.8 / 65.5 | 479.7 / 39.6 | 0 | clean (this release, first attempt, resumed from the global routing of the previous release's tree, whose engine RTL and flow settings equal this release's; detailed routing 1 h 2 min and 6.53 GB at one thread) |
-| ovf_dd_bank_fifo (module) | layout | 17,931 after synthesis |  | 9.8 / met after global routing |  |  | first attempt, clean through global routing with no overflow (105 hold buffers); detailed routing, about 5.5 to 6.6 GB at one thread, not run for lack of time; its worst path, push_valid to push_drop, also runs from port to port |
+| ovf_dd_bank_fifo (module) | layout | 17,349 | 2,395 | 42.0 / 60.9 | 349.9 / 41.0 | 0 | clean (this release, first attempt; 34.2 min in all, detailed routing 32.9 min and 6.08 GB at two threads) |
 | ovf_dd_issue (module) | layout | 19,432 | 2,323 | 26.3 / 60.2 | 335.7 / 26.7 | 0 | clean (this release, second attempt, with LVT cells beside RVT for this module, 735 LVT cells after layout; detailed routing 24.5 min and 6.19 GB at two threads); the first attempt, with RVT only, missed WC setup by 25.3 ps on the port-to-port path from lf_total to lf_pop, which the SDC charges with both port delays |
 | ovf_mf | sub-blocks | 143,539 whole |  |  |  |  | laid out as the modules of its hierarchy (`make pnr-sub-ovf_mf`), ovf_mf_tables at its own size; ovf_mf_stats, ovf_mf_box and ovf_mf_snr clean, ovf_mf_ram and ovf_mf_tables as in their rows; the unit's own top module (about 10% of its cells, from the modules' syntheses) stays outside layout |
 | ovf_mf_stats (module) | layout | 14,630 | 2,212 | 17.7 / 49.2 | 587.5 / 18.2 | 0 | clean (this release, 1 h 47 min, 4.86 GB at one thread) |
@@ -201,8 +201,8 @@ Each line gives an issue and its reason. Top-level scenarios that fail on a dete
 10. The whole chip meets 1,667 ps before placement with its hierarchy kept, which is the block's sign-off figure before layout, and misses it flat, which is reported for information. Both runs were made on this release's final RTL. With the hierarchy kept (`make synth SYNTH_HIERARCHICAL=1`, 1 h 23 min, of which 1 h 8 min in Yosys and ABC) the worst slack is +34.95 ps with no failing endpoint, on a path inside ovf_dd_engine from a lane's write-back valid to the error event register (34 cells). The previous release's failing group, from the clusterer's beam view into the estimate and ridge-end registers of ovf_cluster_merge (-16.26 ps, 144 endpoints), meets with the eight registered copies of the view.
 
     The flat run (`make synth`, 1 h 8 min) gives -197.58 ps, TNS -174,431 ps and a minimum period of 1,864.58 ps, with its worst path inside ovf_ingest's time accumulator (em_time to nx_time, 35 cells), which has 524 ps of slack in ovf_ingest's own synthesis. ABC maps the flat top as one network with one delay budget and recovers area on every path that is not its critical one, up to that budget, and OpenSTA then times those paths later than ABC estimated. On the previous release's netlists the ovf_mf path from the reciprocal square root to the sigma multiplier arrived at 1,258 ps over 28 cells in ovf_mf's own synthesis and at 1,938 ps over 41 weaker cells in the flat chip, and a copy of ovf_ingest with one single-stage 32 by 32 multiplier beside it dropped ovf_ingest's worst slack from +172 to -184 ps on paths the multiplier does not touch. The flat figure therefore follows the mapping more than the RTL. The RTL groups of the previous release's flat run (the stream input, the APB address decode, the RFI spectrum limit, the normalizer's reciprocal square root, ovf_mf's factor select and output FIFO) were put behind registers in this release, and its worst slack moved from -663.04 ps to -197.58 ps while its TNS grew from -73,603 ps to -174,431 ps. The failing endpoints of this run were not grouped by unit.
-11. `make pnr` does not pass. Of the 13 units, ovf_decimator (this release), ovf_peak, ovf_dma, ovf_trigger, ovf_regs, ovf_norm_requant, ovf_norm_stats and ovf_ingest (earlier releases, RTL unchanged since except as the layout table says) are laid out clean at WC and BC. Of the split units' modules, ovf_mf_stats, ovf_mf_box, ovf_dd_seq, ovf_dd_lane, ovf_dd_jobbuf, ovf_dd_plan and ovf_dd_trial_out are clean. ovf_dd_issue is clean at its second attempt, with LVT cells beside RVT for its port-to-port path from lf_total to lf_pop, which the SDC charges with both port delays while in the engine it runs from register to register through the level FIFO. ovf_dd_bank_fifo was clean through global routing (WC setup 9.8 ps on its own port-to-port path from push_valid to push_drop), and its detailed routing was not run. ovf_mf_snr is clean at its second attempt, with LVT cells beside RVT, after its first attempt missed WC setup by 19.7 ps on the input port sn_factors into width 7's first multiplier stage, whose 500 ps port budget leaves the multiplier too little of the cycle when the module is laid out alone. ovf_mf_ram and ovf_mf_tables stopped in clock tree synthesis at their first attempts and were clean through global routing at their second, with the 380 ps port latency, and their routers ran out of 7 and 7.5 GB limits in the first pass (a third run of ovf_mf_tables on two threads reached 90% of its first pass at 8.75 GB and was stopped to free memory). The detailed router keeps every finished worker of a batch until the batch is written back, so its memory follows the core area as well as the cells, and units whose cores macros fill need more than their cells suggest (doc/implementation.rst, Router memory). ovf_state_mem's fourth attempt, at two beams and 8 macros on a compact core, was clean at both corners through global routing and its router ran out of a 5 GB limit at about 21% of its first pass on one thread (a run on two threads was stopped at its start to free memory for the other layouts), so its best figure stays clean through global routing. Its port latency of 600 ps was chosen for the tree of 16 macros, and the two-beam tree reaches its sinks 355 to 446 ps (WC) and 196 to 274 ps (BC) from the port, so that value no longer stands for a neighbour on a tree like this one. ovf_decimator is clean on this release's RTL at its fourth attempt, with its router on two threads (7.4 GB), after a run on one thread had run out of a 6 GB limit. ovf_rfi (45,236 cells) and ovf_cluster (48,805) were not run, because each needs about 13 to 19 GB on one router thread and several hours with the machine to itself, which this release gave to the whole-chip syntheses, the gate-level run and the module layouts. Splitting them along their hierarchy would leave 45% of ovf_rfi's cells (9 of its 10 macros) and 28% of ovf_cluster's outside layout. Each module is timed against the SDC's port delays, so the paths between modules inside a unit are not timed at layout, and the glue of the split units' own top modules stays outside layout. ovf_mf_stats and ovf_dd_seq keep only 17.7 and 18.7 ps of WC setup slack. The layout figure stays a miss, with the best figure of each unit in the table above.
-12. Power is reported for every unit from its netlist at the test size before placement, because no unit had a clean layout at hand when it was measured. The layouts that came out clean late in this release (ovf_decimator, ovf_dd_jobbuf, ovf_dd_plan, ovf_dd_issue and ovf_dd_trial_out) were not measured. Netlist figures have no wires and no clock tree, so they count the cells' switching and clock power low (the layouts of earlier releases gave 1.4 to 2.0 times the netlists' power for the cells of ovf_peak, ovf_dma and ovf_trigger). The chip-size figures are estimates from the test-size dump and the macro and cell counts of `make synth`, not a simulation of the chip. In the dump's window only four records reach the DMA, and none passes its record RAM, so its power is that of a nearly idle host ring. ovf_mf takes 98% of its flops from the dump, and every other unit all of them.
+11. `make pnr` does not pass. Of the 13 units, ovf_decimator (this release), ovf_peak, ovf_dma, ovf_trigger, ovf_regs, ovf_norm_requant, ovf_norm_stats and ovf_ingest (earlier releases, RTL unchanged since except as the layout table says) are laid out clean at WC and BC. Of the split units' modules, all seven of ovf_dd_engine and three of ovf_mf's five are clean. ovf_dd_issue is clean at its second attempt, with LVT cells beside RVT for its port-to-port path from lf_total to lf_pop, which the SDC charges with both port delays while in the engine it runs from register to register through the level FIFO. ovf_mf_snr is clean at its second attempt, with LVT cells beside RVT, after its first attempt missed WC setup by 19.7 ps on the input port sn_factors into width 7's first multiplier stage, whose 500 ps port budget leaves the multiplier too little of the cycle when the module is laid out alone. ovf_mf_ram and ovf_mf_tables stopped in clock tree synthesis at their first attempts and were clean through global routing at their second, with the 380 ps port latency, and their routers ran out of 7 and 7.5 GB limits in the first pass (a third run of ovf_mf_tables on two threads reached 90% of its first pass at 8.75 GB and was stopped to free memory). The detailed router keeps every finished worker of a batch until the batch is written back, so its memory follows the core area as well as the cells, and units whose cores macros fill need more than their cells suggest (doc/implementation.rst, Router memory). ovf_state_mem's fourth attempt, at two beams and 8 macros on a compact core, was clean at both corners through global routing and its router ran out of a 5 GB limit at about 21% of its first pass on one thread (a run on two threads was stopped at its start to free memory for the other layouts), so its best figure stays clean through global routing. Its port latency of 600 ps was chosen for the tree of 16 macros, and the two-beam tree reaches its sinks 355 to 446 ps (WC) and 196 to 274 ps (BC) from the port, so that value no longer stands for a neighbour on a tree like this one. ovf_decimator is clean on this release's RTL at its fourth attempt, with its router on two threads (7.4 GB), after a run on one thread had run out of a 6 GB limit. ovf_rfi (45,236 cells) and ovf_cluster (48,805) were not run, because each needs about 13 to 19 GB on one router thread and several hours with the machine to itself, which this release gave to the whole-chip syntheses, the gate-level run and the module layouts. Splitting them along their hierarchy would leave 45% of ovf_rfi's cells (9 of its 10 macros) and 28% of ovf_cluster's outside layout. Each module is timed against the SDC's port delays, so the paths between modules inside a unit are not timed at layout, and the glue of the split units' own top modules stays outside layout. ovf_mf_stats and ovf_dd_seq keep only 17.7 and 18.7 ps of WC setup slack. The layout figure stays a miss, with the best figure of each unit in the table above.
+12. Power is reported for every unit from its netlist at the test size before placement, because no unit had a clean layout at hand when it was measured. The layouts that came out clean late in this release (ovf_decimator, five of ovf_dd_engine's modules and ovf_mf_snr) were not measured. Netlist figures have no wires and no clock tree, so they count the cells' switching and clock power low (the layouts of earlier releases gave 1.4 to 2.0 times the netlists' power for the cells of ovf_peak, ovf_dma and ovf_trigger). The chip-size figures are estimates from the test-size dump and the macro and cell counts of `make synth`, not a simulation of the chip. In the dump's window only four records reach the DMA, and none passes its record RAM, so its power is that of a nearly idle host ring. ovf_mf takes 98% of its flops from the dump, and every other unit all of them.
 13. The gate-level netlist rewrite of earlier releases read the pins of a cell from the first period of its statement, and every clock gate of the netlist carries an escaped hierarchical name with a period in it, so all 317 clock gates were left unconnected and every gated clock, macro clocks included, was dead in those simulations. Their four rounds reached no macro read, so they passed. The rewrite now reads the pins after the instance name and stops on any pin that a cell does not have, and the longer test of this release found the fault (before the fix the netlist gave 138,352 plan errors and no trial). The Icarus run checks reset only, because Icarus ran about one cycle per second on the netlist and had not finished the plan writes after 71 minutes. Verilator builds the five largest modules as libraries and sees a combinational loop across the wrappers of ovf_dd_engine and ovf_state_mem (eng_sm_rd_valid to sm_rd_stall), which it settles by iterating, because a wrapper hides that sm_rd_stall is a register. The gate-level test runs one resolution on the 31-sample plan at 1,200 cycles a round, so the other four resolutions, the RFI flags and DMA backpressure have not run as gates.
 14. Before placement the state memory meets 1,667 ps with 46 ps to spare in its own synthesis, on the input path from eng_sm_wr_addr to sm_rd_stall, which now starts at the engine's registered head row. ovf_rfi's buffer and flag RAMs now take their requests from registered copies, one per group of four macros, and return their data through a register stage, so the address net that drove 17 macros with a 1.18 ns slew is gone; no layout has checked the new stage. In ovf_dd_engine the widest nets after chip-size unit synthesis were the row FIFO's read pointer (2,421 loads behind 269 buffers, 10 deep), the issue queue's read pointer (1,327 to 1,678 loads) and the sm_rd_stall input (1,565 loads), before the registered head row; they were not measured again.
 15. The decimator's input-to-output path from nrq_epoch through nrq_ready to rtq_ready (68 ps of slack in the previous release) and its combinational dec_time are removed: its inputs enter skid buffers whose readies are flops, and dec_time is read through a flop, so the clusterer takes a point's time one cycle after its tag. The decimator was not synthesized again in this release.
