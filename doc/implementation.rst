@@ -121,7 +121,7 @@ The matched filter's macro modules show the same. ovf_mf_tables (5,765 cells aft
 Sub-blocks
 ==========
 
-ovf_dd_engine and ovf_mf are past the router's memory on this machine at every parameter set that the RTL accepts. They are laid out as the modules of their own hierarchy instead, each module alone with the unit's file list, layout parameters, configuration and SDC. ``make pnr-sub-<unit>`` lays out the modules of one unit, and ``make pnr`` lays out the modules in place of the unit. A module instantiated more than once (the four engine lanes) is laid out once. Each module runs the router on two threads, or on one where two threads would need more than 5 GB at the figures of section Router memory (``PNR_CORES_<module>`` in the Makefile).
+ovf_dd_engine and ovf_mf are past the router's memory on this machine at every parameter set that the RTL accepts. They are laid out as the modules of their own hierarchy instead, each module alone with the unit's file list, layout parameters, configuration and SDC. ``make pnr-sub-<unit>`` lays out the modules of one unit, and ``make pnr`` lays out the modules in place of the unit. A module instantiated more than once (the four engine lanes) is laid out once. Each module runs the router on two threads, or on one where two threads needed more memory than the machine had beside its other jobs (``PNR_CORES_<module>`` in the Makefile).
 
 The modules are listed below with their cells after synthesis at the unit's layout parameters (``make pnr-synth-<module>``).
 
