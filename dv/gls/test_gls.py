@@ -4,7 +4,6 @@
 import os
 import sys
 import time
-from collections import Counter
 from pathlib import Path
 
 import cocotb
@@ -17,7 +16,8 @@ from ovf_bfm_util import CLOCK_PS, cycle, wait_cycles, wait_until_cycle
 from ovf_monitors import TriggerMonitor
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tests" / "top"))
-from ovf_top_bench import LIGHT_ROUND_CYCLES, RING_BASE, config_for, noise_rounds  # noqa: E402
+from ovf_top_bench import (LIGHT_ROUND_CYCLES, RING_BASE, compare_trials,        # noqa: E402
+                           compare_triggers, config_for, noise_rounds)
 from ovfmodel.consts import R, TEST_SIZE                                           # noqa: E402
 from ovfmodel.detect import Record                                                 # noqa: E402
 from ovfmodel.dma import DmaModel                                                  # noqa: E402
@@ -160,44 +160,6 @@ async def watch_controls(dut, errors):
 # ============================================================================
 # Checks against the model
 # ============================================================================
-def signed(raw, width=TEST_SIZE.state_w):
-    return raw - (1 << width) if raw >> (width - 1) else raw
-
-
-def check_trials(beats, model):
-    """Every complete trial block seen equals the model's, and warm where the model's is."""
-    expected = model.warm_trials()
-    blocks = {}
-    for beat in beats:
-        if beat["mark"]:
-            continue
-        key = (beat["beam"], beat["res"], beat["rnd"])
-        blocks.setdefault(key, {})[beat["trial"]] = (signed(beat["value"]), beat["warm"])
-    compared = 0
-    for key, trials in blocks.items():
-        if len(trials) != TEST_SIZE.n_dm:
-            continue
-        warm = all(flag for _, flag in trials.values())
-        if key not in expected:
-            assert not warm, f"block {key} warm, model not warm"
-            continue
-        assert warm, f"block {key} not warm, model warm"
-        for trial, (observed, _) in trials.items():
-            assert observed == expected[key][trial], \
-                f"trial {trial} of block {key}: {observed}, model {expected[key][trial]}"
-        compared += 1
-    return compared, len(blocks)
-
-
-def check_triggers(events, model):
-    observed = Counter((t["beam"], t["res"], t["trial"], t["width"], t["snr"], t["time"])
-                       for t in events)
-    expected = Counter((t.beam, t.res, t.trial, t.width, t.snr, t.time)
-                       for t in model.triggers)
-    assert observed == expected, \
-        f"triggers differ: extra {observed - expected}, missing {expected - observed}"
-
-
 def check_records(axi, model):
     """Every burst carries the model's record of its sequence number, at its ring slot."""
     assert not axi.protocol_errors, axi.protocol_errors
@@ -353,12 +315,12 @@ async def test_gate_level(dut):
     # Trials, triggers and records against the model
     compared = 0
     if trials is not None:
-        result = judge("trials", check_trials, trials.beats, model)
+        result = judge("trials", compare_trials, trials.beats, model)
         if result is not None:
             compared, blocks = result
             dut._log.info("%d trial blocks seen at %s, %d warm blocks equal to the model's",
                           blocks, TRIAL_BUS, compared)
-    judge("triggers", check_triggers, triggers.events, model)
+    judge("triggers", compare_triggers, triggers.events, model)
     for event in triggers.events:
         sent = round_cycle.get(pulse.last_round)
         after = "" if sent is None else \

@@ -254,36 +254,10 @@ class Bench:
 
     def check_trials(self):
         """Every warm trial block seen in the window equals the model's."""
-        expected = self.model.warm_trials()
-        blocks = {}
-        for beat in self.trials.beats:
-            if beat["mark"]:
-                continue
-            key = (beat["beam"], beat["res"], beat["rnd"])
-            blocks.setdefault(key, {})[beat["trial"]] = (_signed(beat["value"]), beat["warm"])
-        compared = 0
-        for key, trials in blocks.items():
-            if len(trials) != N_DM:
-                continue
-            warm = all(w for _, w in trials.values())
-            if key in expected:
-                assert warm, f"block {key} not warm, model warm"
-                values = expected[key]
-                for trial, (observed, _) in trials.items():
-                    assert observed == values[trial], \
-                        f"trial {trial} of {key}: {observed}, model {values[trial]}"
-                compared += 1
-            else:
-                assert not warm, f"block {key} warm, model not warm"
-        return compared
+        return compare_trials(self.trials.beats, self.model)[0]
 
     def check_triggers(self):
-        observed = Counter((t["beam"], t["res"], t["trial"], t["width"], t["snr"], t["time"])
-                           for t in self.triggers.events)
-        expected = Counter((t.beam, t.res, t.trial, t.width, t.snr, t.time)
-                           for t in self.model.triggers)
-        assert observed == expected, f"triggers differ: extra {observed - expected}, " \
-                                     f"missing {expected - observed}"
+        compare_triggers(self.triggers.events, self.model)
         return len(self.triggers.events)
 
     def check_records(self, allow_drops=False):
@@ -576,6 +550,45 @@ def _mask(beams):
 
 def _signed(raw, width=TEST_SIZE.state_w):
     return raw - (1 << width) if raw >> (width - 1) else raw
+
+
+def compare_trials(beats, model):
+    """Compare every complete trial block of beats with the model's warm trials.
+
+    Returns the blocks compared and the blocks seen.
+    """
+    expected = model.warm_trials()
+    blocks = {}
+    for beat in beats:
+        if beat["mark"]:
+            continue
+        key = (beat["beam"], beat["res"], beat["rnd"])
+        blocks.setdefault(key, {})[beat["trial"]] = (_signed(beat["value"]), beat["warm"])
+    compared = 0
+    for key, trials in blocks.items():
+        if len(trials) != N_DM:
+            continue
+        warm = all(w for _, w in trials.values())
+        if key in expected:
+            assert warm, f"block {key} not warm, model warm"
+            values = expected[key]
+            for trial, (observed, _) in trials.items():
+                assert observed == values[trial], \
+                    f"trial {trial} of {key}: {observed}, model {values[trial]}"
+            compared += 1
+        else:
+            assert not warm, f"block {key} warm, model not warm"
+    return compared, len(blocks)
+
+
+def compare_triggers(events, model):
+    """The trigger events equal the model's, in any order."""
+    observed = Counter((t["beam"], t["res"], t["trial"], t["width"], t["snr"], t["time"])
+                       for t in events)
+    expected = Counter((t.beam, t.res, t.trial, t.width, t.snr, t.time)
+                       for t in model.triggers)
+    assert observed == expected, f"triggers differ: extra {observed - expected}, " \
+                                 f"missing {expected - observed}"
 
 
 def _first_difference(observed, expected):
