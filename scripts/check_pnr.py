@@ -2,7 +2,8 @@
 # ----------------------------------------------------------------------------
 # check_pnr.py: sign-off checks on routed units
 # ----------------------------------------------------------------------------
-"""Check finished OpenROAD flow runs for routing, DRC, slack and port clocks.
+"""Check finished OpenROAD flow runs for routing, DRC, slack, slew and
+capacitance limits and port clocks.
 
 Usage: check_pnr.py WORK_HOME UNIT
        check_pnr.py --summary WORK_HOME UNIT...
@@ -19,7 +20,8 @@ PLATFORM = "asap7"
 CORNERS = ("WC", "BC")
 NUMBER = r"-?\d+(?:\.\d+)?(?:[Ee][+-]?\d+)?"
 SIGNOFF_KEYS = (["design", "cells", "macros", "cell_area_um2", "core_area_um2",
-                 "unrouted_nets", "design_is_routed"]
+                 "unrouted_nets", "design_is_routed", "max_slew_violations",
+                 "max_cap_violations"]
                 + [f"{kind}_{what}_{corner}" for corner in CORNERS
                    for kind in ("setup", "hold") for what in ("slack", "tns")])
 
@@ -85,6 +87,9 @@ def check(work_home, unit):
     result.update(signoff)
     if signoff["unrouted_nets"] != 0 or signoff["design_is_routed"] != 1:
         failures.append(f"{int(signoff['unrouted_nets'])} unrouted nets")
+    for limit in ("slew", "cap"):
+        if signoff[f"max_{limit}_violations"] != 0:
+            failures.append(f"{int(signoff[f'max_{limit}_violations'])} max {limit} violations")
     for corner in CORNERS:
         for kind in ("setup", "hold"):
             if signoff[f"{kind}_slack_{corner}"] < 0 or signoff[f"{kind}_tns_{corner}"] < 0:

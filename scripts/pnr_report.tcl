@@ -1,5 +1,5 @@
 # ----------------------------------------------------------------------------
-# pnr_report.tcl: per-corner slack, routing and port clocks after layout
+# pnr_report.tcl: per-corner slack, limits, routing and port clocks after layout
 # ----------------------------------------------------------------------------
 # Runs inside the flow's final report, with the routed design and its
 # parasitics loaded. check_pnr.py reads the files written here and fails on
@@ -70,6 +70,15 @@ foreach corner $::env(CORNERS) {
   report_value $report "setup_tns_$corner" [sta::format_time [sta::total_negative_slack_scene_cmd $scene max] 2]
   report_value $report "hold_tns_$corner" [sta::format_time [sta::total_negative_slack_scene_cmd $scene min] 2]
 }
+
+# ============================================================================
+# Slew and capacitance limits
+# ============================================================================
+# The counts cover every pin of every corner, clock nets included; the
+# violators themselves are listed in 6_ovf_drv.rpt.
+report_value $report max_slew_violations [sta::max_slew_violation_count]
+report_value $report max_cap_violations [sta::max_capacitance_violation_count]
+report_check_types -max_slew -max_capacitance -violators > $::env(REPORTS_DIR)/6_ovf_drv.rpt
 
 close $report
 

@@ -155,7 +155,9 @@ ifneq ($(filter $(OVF_TOP),$(OVF_LVT_UNITS)),)
 export ASAP7_USE_VT = RVT LVT
 endif
 
-export PRE_CTS_TCL          = $(OVF_ROOT)/syn/repair_buffers.tcl
+# Before clock tree synthesis the macro clock gates are also resized
+# (syn/macro_clock_gates.tcl).
+export PRE_CTS_TCL          = $(OVF_ROOT)/syn/pre_cts.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(OVF_ROOT)/syn/repair_buffers.tcl
 
 # ============================================================================
