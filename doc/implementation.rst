@@ -64,9 +64,12 @@ flop-memory units         30% utilization, placement density 0.45, one site of p
                           on each side of every cell (ovf_ingest, ovf_norm_stats)
 threshold voltages        RVT, with LVT added on ovf_dd_issue and ovf_mf_snr
                           (``OVF_LVT_UNITS``)
+macro clock gates         ICGx4 before clock tree synthesis (``syn/macro_clock_gates.tcl``)
 ========================  =============================================================
 
 At its layout size the state memory holds 8 fakeram7_2048x39 macros, which are 166.6 um high. Its core of about 216 um by 194 um (42,275 um^2) takes them in one row on its bottom edge and leaves a band of about 22 um for the cells above them (section Router memory). Banks 0 and 1 sit left of a channel of cells in the middle and banks 2 and 3 right of it, with the right group against the right edge of the core. Every macro stands upright or mirrored left to right, so that its clock, enable and address pins, which sit at the top of its pin edge, face the cells. At the earlier size of 16 macros, the macro placer had turned 12 of the 16 upside down to bring the read data pins up, which left their clock pins 165 um from the nearest cell row. A leaf buffer then drove four macros through those wires, with 909 ps of slew at the fast corner, and hold at 575 address pins failed by up to 255 ps. Hold repair stopped after 89 buffers with 231 ps still missing. Placed by hand, the row needed 451 hold buffers after clock tree synthesis and no setup repair.
+
+The clock gate wrapper instantiates ICGx1, the smallest gate, because clock tree synthesis buffers the fan-out of a gate that clocks flops. A gate in front of a macro drives the macro's clock pin alone (25 fF), and clock tree synthesis adds no buffer after it. In the layout of ovf_dd_plan nine such nets reached 514 ps of slew at WC against the library's limit of 320 ps. Before clock tree synthesis the flow therefore resizes every ICGx1 whose gated clock reaches macro pins only to ICGx4, which stays within the limit up to 92 fF, and the detailed placement after clock tree synthesis legalizes the wider cells. The netlist of synthesis and the gate-level test keep ICGx1, which has the same function.
 
 ovf_dd_issue is laid out with the LVT cells of the platform beside the RVT cells. Laid out alone, the module holds a combinational path from ``lf_total`` to ``lf_pop``, and the SDC charges it with both port delays, which leaves 617 ps for its logic. In the engine this path runs from register to register through the level FIFO. With RVT cells only, the repair at floorplan met the path by 0.4 ps on wire-load estimates, the port buffers inserted at placement then left it 39 ps short, and the repairs after clock tree synthesis and global routing found no move on its chain of OR gates. The routed layout missed by 25.3 ps. A setup margin of 60 ps for the repairs left the path at -31.0 ps after clock tree synthesis, and timing-driven placement is already the flow's default. With LVT cells available, synthesis maps 1,862 of the module's 19,526 cells to LVT, and the path has 0.7 ps of slack after global routing. The routed layout keeps 735 LVT cells of 19,432 and meets at both corners, with 26.3 ps of WC setup slack on that path. The LVT cells add leakage to this module only.
 
@@ -226,6 +229,7 @@ Sign-off checks
 - the detailed router leaves no DRC violation;
 - worst setup and hold slack and their total negative slack are not below zero at WC and at BC;
 - ``check_setup`` reports no unconstrained endpoint, missing clock, loop or multiple clock;
+- no pin exceeds its library's maximum slew or capacitance at any corner (the violators are listed in ``6_ovf_drv.rpt``);
 - the input paths at both corners are launched by ``clk_io`` carrying its source latency after clock tree synthesis.
 
 The summary reads a report that the flow writes at the end of each run, together with the router's metrics. A missing report or value, or a line that it does not know, fails the unit. A unit whose flow stops is also failed by name, because its older reports could otherwise be read.

@@ -1,15 +1,10 @@
 # ----------------------------------------------------------------------------
 # macro_clock_gates.tcl: drive strength of the macro clock gates
 # ----------------------------------------------------------------------------
-# The clock gate wrapper (ovf_clock_gate) instantiates the smallest gate,
-# ICGx1, because clock tree synthesis buffers the fan-out of a gate that
-# drives flops. A gate in front of a macro drives that macro's clock pin
-# alone (25 fF) with no buffer after it, and with its wire the x1 cell
-# reaches about 514 ps of slew at the slow corner against the library's
-# 320 ps limit. Before clock tree synthesis, every ICGx1 whose gated clock
-# reaches only macro pins is therefore resized to ICGx4, which meets the
-# limit up to 92 fF. The detailed placement that follows clock tree
-# synthesis legalizes the wider cells. Sourced through PRE_CTS_TCL.
+# A gate in front of a macro drives its clock pin alone, with no buffer from
+# clock tree synthesis after it, and an ICGx1 reached 514 ps of slew there
+# against a 320 ps limit. Such gates are resized to ICGx4 before clock tree
+# synthesis, whose detailed placement then legalizes them.
 set ovf_block [ord::get_db_block]
 set ovf_resized 0
 foreach inst [$ovf_block getInsts] {
