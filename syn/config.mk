@@ -117,7 +117,10 @@ endif
 # at the fast one, and at the default 60 ps hold repair ran out of buffers on
 # the inputs. 380 ps lies below every slow-corner span and above every
 # fast-corner span.
-OVF_GATED_MACRO_UNITS = ovf_mf_ram ovf_mf_tables ovf_dd_plan
+# ovf_rfi joined them once its ten macros were gated: at 60 ps its output
+# nst_ready missed setup by 104 ps after clock tree synthesis, launched from
+# flops about 470 ps down the tree, and hold repair took 3,624 buffers.
+OVF_GATED_MACRO_UNITS = ovf_mf_ram ovf_mf_tables ovf_dd_plan ovf_rfi
 
 ifneq ($(filter $(OVF_TOP),$(OVF_GATED_MACRO_UNITS)),)
 export OVF_IO_LATENCY = 380
