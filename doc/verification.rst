@@ -451,7 +451,7 @@ Cover point              Checker          Event
 Formal proofs
 =============
 
-SymbiYosys proves the units below at small sizes. ``make formal`` runs each job in ``dv/formal`` as one sby call, three jobs at a time with up to two tasks of a job at once, and passes only when the status file of every task reads PASS, so a failed, undecided, timed-out or missing proof fails the target. Each property is also written as a concurrent assertion in the unit's bound checker, which runs in every Verilator test of that unit. The table below gives each task with its size, engine and depth, and its run time in the ``make formal`` step of the ``.ci/run`` that gave the coverage figures, on an eight-core machine shared with other jobs, where the whole target took 81 s. The three state-memory rows come from a later ``make formal`` run with one job at a time (``FORMAL_JOBS=1``) on the same machine at a load average of about 40, where the whole target took 559 s and the state-memory job 371 s.
+SymbiYosys proves the units below at small sizes. ``make formal`` runs each job in ``dv/formal`` as one sby call, three jobs at a time with up to two tasks of a job at once, and passes only when the status file of every task reads PASS, so a failed, undecided, timed-out or missing proof fails the target. Each property is also written as a concurrent assertion in the unit's bound checker, which runs in every Verilator test of that unit. The table below gives each task with its size, engine and depth, and its run time in the ``make formal`` step of the ``.ci/run`` that gave the coverage figures, on an eight-core machine shared with other jobs, where the whole target took 81 s. The three state-memory rows come from a later ``make formal`` run with one job at a time (``FORMAL_JOBS=1``) on the same machine at a load average of about 40, where the whole target took 559 s and the state-memory job 371 s. The three mf_bank rows come from ``make formal`` run on a copy of the tree that held only that job, which took 3 s in all.
 
 ======================  ====================================  =============  ======================  ========
 Task                    Unit and size                         Engine         Depth                   Time
@@ -473,6 +473,12 @@ state_mem bank          ``ovf_state_bank``, 4 lanes, read     smtbmc yices   unb
 state_mem slots         ``ovf_state_mem``, 4 lanes, 4 banks   smtbmc yices   unbounded, k-induction  315 s
                         reduced to their return contract,                    of depth 4
                         read delay 10
+mf_bank small           ``ovf_mf``, 2 beams, 32 channels, 32  abc pdr        unbounded               1 s
+                        trials, data path cut
+mf_bank test            ``ovf_mf``, 4 beams, 64 channels,     abc pdr        unbounded               1 s
+                        128 trials, data path cut
+mf_bank reach           ``ovf_mf``, 2 beams, 32 channels, 32  smtbmc yices   cover, 40 cycles        2 s
+                        trials, data path cut
 ======================  ====================================  =============  ======================  ========
 
 The properties and the checker assertions that carry them in simulation are listed below.
@@ -515,9 +521,11 @@ Unit                    Property                                                
 ``ovf_state_mem``       two different words never map to one bank and row               ``a_hash_distinct``
 ``ovf_state_mem``       a read returns the youngest write to its word accepted before   ``a_return_data``
                         its own cycle
+``ovf_mf``              the tables' bank select changes only while no seed read is in   ``a_bank_seed_hold``,
+                        stages 2 to 4 and no factor read is in stages 6 to 8            ``a_bank_factor_hold``
 ======================  ==============================================================  ========================================
 
-The inputs of each proof are constrained only as the protocol or the surrounding logic constrains them, and reset may be asserted in any cycle. The AXI4 slave of the DMA proof sets AWREADY and WREADY freely, answers a burst only after its address and last beat were accepted, and may return any BRESP. Software frees only published slots, the ring size stays fixed while the block runs, and the ring base is one aligned constant. Records arrive in any cycle, and the record data is left out because no property reads it. The level FIFO is popped by at most the values in its prefetch buffer. The issue proof admits a group only when the queue has room and releases a scoreboard entry only for an issued write, and it assumes that the write-back holds at most 64 writes of one beam. The engine checker asserts the scoreboard count below 192 in simulation.
+The inputs of each proof are constrained only as the protocol or the surrounding logic constrains them, and reset may be asserted in any cycle. The AXI4 slave of the DMA proof sets AWREADY and WREADY freely, answers a burst only after its address and last beat were accepted, and may return any BRESP. Software frees only published slots, the ring size stays fixed while the block runs, and the ring base is one aligned constant. Records arrive in any cycle, and the record data is left out because no property reads it. The level FIFO is popped by at most the values in its prefetch buffer. The issue proof admits a group only when the queue has room and releases a scoreboard entry only for an issued write, and it assumes that the write-back holds at most 64 writes of one beam. The engine checker asserts the scoreboard count below 192 in simulation. Every input of the matched-filter proof is free.
 
 The drop count of the DMA is proved with a bound on the drop debt, the pending drop events. The debt plus the number of outstanding bursts, less one while a burst's beats are still read from the FIFO, plus the number of records above 30 in the record FIFO never exceeds 10, so the 6-bit debt never saturates.
 
@@ -542,6 +550,16 @@ the return-valid stages reset to ones                     bank   no return durin
 a bank issues a read only while two are queued            bank   every read returned by cycle 9       9     ``a_forward_window``
 a read served from the write buffer is not returned       bank   every read returned by cycle 9       13    ``a_return_deadline``
 ========================================================  =====  ===================================  ====  =======================
+
+The bank proof of the matched filter cuts two parts of ``ovf_mf`` to values that are free in every cycle. A free value can take every value of the logic it replaces, so a cut only adds behaviours and a pass holds for the unit as written. The history and statistics macros, the box sums, the statistics update and the S/N stages (``ovf_mf_ram``, ``ovf_mf_box``, ``ovf_mf_stats`` and ``ovf_mf_snr``) are black boxes, because no handshake, valid bit or bank select reads their data. The seeded flags and ages of the streams are cut as well. They are clocked by the gated beam clocks, which the proof's one-clock model would clock on every cycle, and they only decide whether a trial reads a table. The proof script fails if a latch is left after the cuts, so a flop on a gated clock cannot enter the model unnoticed. The reach task shows a bank change after a seed read and a factor read at step 27. The proof was run on three faults planted in copies of ``ovf_mf``, with the small task and with a bounded check (smtbmc yices, 12 cycles). Both failed on every copy. The table below gives the property that failed and the step of the bounded check.
+
+========================================================  ==========================  ====
+Fault                                                     Property that failed        Step
+========================================================  ==========================  ====
+a new epoch enters without waiting for the pipeline       no seed read in flight      4
+the drain leaves out stages 0 and 1                       no seed read in flight      4
+the drain leaves out stages 4 to 6                        no factor read in flight    8
+========================================================  ==========================  ====
 
 Two proofs are bounded at 8 cycles from reset, because their unbounded versions did not finish within ten minutes. The order proof of the level FIFO (k-induction over a shadow copy of every stored value was tried) carries values through the staging slots, the banks and the prefetch buffer, but wrap-around of the bank and prefetch pointers is not shown to be reached. The scoreboard proof (abc pdr and k-induction over the queue contents were tried) covers groups entering the queue, their issue at stage 1 and the release of their writes, and a copy of the unit without the scoreboard check fails it at step 4. Both rules are checked without a bound in simulation, by ``a_level_head`` and ``a_level_hazard``. The scoreboard proof turns undefined values of the netlist into free inputs (``setundef -anyseq``), which can only widen the behaviours it checks.
 
@@ -596,7 +614,7 @@ T23  ``ovf_decim_jobs`` time read        table read at the job queue's tag      
 T24  ``ovf_cluster_view`` copies         view uses the select ahead of its register          cluster_random                 checker (view select)
 T25  ``ovf_cluster`` time tag            tag taken from the point FIFO head                  cluster_time_fifo_empty        testbench (trigger time)
 T26  ``ovf_mf`` head register            head data loads while the head is held              mf_exact                       checker (output hold)
-T27  ``ovf_mf_tables`` bank stage        bank select one stage early                         ``test_mf`` entry              survived (rule asserted)
+T27  ``ovf_mf_tables`` bank stage        bank select one stage early                         ``test_mf`` entry              survived (rule proved)
 ===  ==================================  ==================================================  =============================  ========================
 
 T19, T22 and T25 survived that run. Each got a new test or checker, and the three rows were run again with the tests named in the table, which killed all three (T19 in 35 s, T22 in 20 s and T25 in 62 s). T27 still survives.
@@ -609,6 +627,6 @@ T25 takes the clusterer's time tag from the head of the point FIFO rather than f
 
 T27 selects the factor copy with the bank one stage early. A new epoch, and with it a new plan bank, enters the matched filter only into an empty pipeline, so the fault is argued to be equivalent at the ports of ``ovf_mf``. eqy cannot decide it at the boundary of the mutated module. It was run between ``ovf_mf_tables`` of this release and the mutated copy, at the test size with the sat strategy of the drawn rows, and stopped after 987 of its 10,832 partitions had been proved equivalent. The partition of the bank register, run alone with the SymbiYosys task that eqy wrote for it, fails at step 2, because ``tab_bank`` is a free input at that boundary.
 
-The rule that makes the fault harmless is checked in simulation instead. The tables decode ``tab_bank`` with each read request and register it again for the copy select of the read data, so a seed read needs one bank from stage 1 to stage 4 and a factor read from stage 5 to stage 8. ``ovf_mf_chk`` asserts that ``tab_bank`` changes only while no seed read is in stages 2 to 4 (``a_bank_seed_hold``) and no factor read is in stages 6 to 8 (``a_bank_factor_hold``). Under that rule the early select of T27 sees the same bank as the register that it bypasses. The row runs all seven test-size tests of the ``test_mf`` entry, of which ``mf_exact`` alone swaps the plan bank, while trials of the old epoch are still in the pipeline. All seven pass with the new assertions on this release's RTL, and all seven pass with the fault, which therefore survives. At the top level ``test_plan_change_in_flight``, which swaps the plan while sweeps are in flight, passes with the assertions both on this release's RTL and with the fault. On a copy whose tables take ``cfg_plan_bank`` in place of ``mf_bank_act``, ``a_bank_factor_hold`` fails in ``mf_exact``, so the assertion is reached. The rule is checked only in the cycles that the tests reach. No proof over ``ovf_mf`` was run, so T27 is neither proved equivalent nor waived.
+The rule that makes the fault harmless is proved over ``ovf_mf`` instead, and checked in simulation. The tables decode ``tab_bank`` with each read request and register it again for the copy select of the read data, so a seed read needs one bank from stage 1 to stage 4 and a factor read from stage 5 to stage 8. ``ovf_mf_chk`` asserts that ``tab_bank`` changes only while no seed read is in stages 2 to 4 (``a_bank_seed_hold``) and no factor read is in stages 6 to 8 (``a_bank_factor_hold``). Under that rule the early select of T27 sees the same bank as the register that it bypasses. The row runs all seven test-size tests of the ``test_mf`` entry, of which ``mf_exact`` alone swaps the plan bank, while trials of the old epoch are still in the pipeline. All seven pass with the new assertions on this release's RTL, and all seven pass with the fault, which therefore survives. At the top level ``test_plan_change_in_flight``, which swaps the plan while sweeps are in flight, passes with the assertions both on this release's RTL and with the fault. On a copy whose tables take ``cfg_plan_bank`` in place of ``mf_bank_act``, ``a_bank_factor_hold`` fails in ``mf_exact``, so the assertion is reached. The mf_bank job of ``make formal`` proves both assertions without a bound at the layout size and the test size of ``ovf_mf``. That the early select then changes nothing at the ports rests on reading the RTL. The S/N of a trial reaches the output only while its stream is live, and the statistics only on an update step. A live trial of a valid resolution is an update step, and an update step reads its factors in stage 5, so its factors are selected in stage 8 with the bank that the rule holds still. No proof or equivalence check covers that step, so T27 is neither proved equivalent nor waived.
 
 T05 survived the engine tests when it was first written, because with every beam enabled no first-of-level operation met its case. The engine test ``one_beam_short_levels`` was added for it.
