@@ -126,7 +126,7 @@ formal:
 	  dir=$(FORMAL_DIR)/$$name$${task:+_$$task}; \
 	  status=$$(awk 'NR == 1 { print $$1 }' $$dir/status 2>/dev/null || true); \
 	  seconds=$$(sed -n 's/.*summary: Elapsed clock time.*(\([0-9]*\)).*/\1/p' $$dir/logfile.txt 2>/dev/null || true); \
-	  printf '%-16s %-8s %-8s %s s\n' "$$name" "$${task:--}" "$${status:-MISSING}" "$${seconds:-?}"; \
+	  printf '%-16s %-12s %-8s %s s\n' "$$name" "$${task:--}" "$${status:-MISSING}" "$${seconds:-?}"; \
 	  [ "$$status" = PASS ] || failed=1; \
 	done < $(FORMAL_DIR)/runs.txt; \
 	[ $$failed -eq 0 ] || { echo "formal: FAILED (logs in $(FORMAL_DIR))"; exit 1; }
