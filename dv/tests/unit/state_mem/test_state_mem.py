@@ -1,6 +1,8 @@
 # ----------------------------------------------------------------------------
 # test_state_mem.py: state-memory ordering, delay and hash tests
 # ----------------------------------------------------------------------------
+import json
+import os
 import random
 import sys
 from pathlib import Path
@@ -12,20 +14,30 @@ from cocotb.triggers import FallingEdge, Timer
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1] / "common"))
 
+from ovf_build import TEST_SIZE  # noqa: E402
+
 # ============================================================================
-# Sizes (test build)
+# Sizes
 # ============================================================================
-N_BEAM = 4
-N_CHAN = 64
-STREAM_WORDS = 6144
+# parameters of the state memory's layout (PNR_PARAMS_ovf_state_mem)
+LAYOUT_SIZE = {"N_BEAM": 2, "N_CHAN": 64, "N_DM": 64, "STREAM_WORDS": 1536,
+               "SM_LANES": 2, "SM_BANKS": 4, "SM_WBUF_DEPTH": 4}
+
+# The pytest entry passes the build's parameters in OVF_STATE_MEM_SIZE, so
+# that the bench and the simulator agree. Without it the test size applies.
+SIZE = json.loads(os.environ.get("OVF_STATE_MEM_SIZE", "null")) or TEST_SIZE
+N_BEAM = SIZE["N_BEAM"]
+N_CHAN = SIZE["N_CHAN"]
+STREAM_WORDS = SIZE["STREAM_WORDS"]
 N_RES = 5
-LANES = 4
-BANKS = 16
+LANES = SIZE.get("SM_LANES", 4)
+BANKS = SIZE.get("SM_BANKS", 16)
+WBUF_DEPTH = SIZE.get("SM_WBUF_DEPTH", 8)
 READ_DELAY = 10
-WBUF_DEPTH = 8
-BEAM_W = 2
-BANK_W = 4
-STATE_W = 4 + 6
+BEAM_W = max(1, (N_BEAM - 1).bit_length())
+BANK_W = (BANKS - 1).bit_length()
+STATE_W = 4 + (N_CHAN - 1).bit_length()
+BEAMS = list(range(N_BEAM))
 WORDS = N_RES * STREAM_WORDS
 ADDR_W = (WORDS - 1).bit_length()
 ROWS = WORDS // BANKS
@@ -104,6 +116,8 @@ class Bench:
         self.stats = {"cycles": 0, "stall": 0, "not_ready": 0, "reads": 0,
                       "writes": 0, "checked": 0, "undefined": 0, "longest_stall": 0}
         self.stall_run = 0
+        self.watch_buffers = False
+        self.deepest_buffer = 0
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
@@ -164,6 +178,10 @@ class Bench:
         for _ in range(cycles):
             await FallingEdge(dut.clk)
             self.check_returns()
+            if self.watch_buffers:
+                for bank in range(BANKS):
+                    occupancy = int(dut.g_bank[bank].u_bank.wb_count.value)
+                    self.deepest_buffer = max(self.deepest_buffer, occupancy)
             stall = int(dut.sm_rd_stall.value)
             ready = int(dut.sm_wr_ready.value)
             reads, writes, sleep = generator(self)
@@ -264,9 +282,9 @@ async def random_mixed(dut):
     bench = Bench(dut)
     await bench.start()
     hot = [rng.randrange(WORDS) for _ in range(96)]
-    await bench.run(random_traffic(rng, 0.6, 0.6, hot, [0, 1, 2, 3]), 6000)
-    await bench.run(random_traffic(rng, 0.8, 0.8, list(range(WORDS)), [0, 3]), 3000)
-    await bench.run(random_traffic(rng, 0.3, 0.9, hot[:8], [2]), 3000)
+    await bench.run(random_traffic(rng, 0.6, 0.6, hot, BEAMS), 6000)
+    await bench.run(random_traffic(rng, 0.8, 0.8, list(range(WORDS)), [0, N_BEAM - 1]), 3000)
+    await bench.run(random_traffic(rng, 0.3, 0.9, hot[:8], [min(2, N_BEAM - 1)]), 3000)
     await bench.drain()
     bench.report("random_mixed")
 
@@ -278,7 +296,7 @@ async def one_bank(dut):
     rng = random.Random(12)
     bench = Bench(dut)
     await bench.start()
-    for bank in (0, 5, 15):
+    for bank in (0, 5 % BANKS, BANKS - 1):
         addrs = [addr_of(bank, rng.randrange(ROWS)) for _ in range(24)]
         assert all(bank_of(a) == bank for a in addrs)
         await bench.run(random_traffic(rng, 1.0, 1.0, addrs, [1]), 1500)
@@ -327,6 +345,7 @@ async def read_after_write(dut):
     rng = random.Random(14)
     bench = Bench(dut)
     await bench.start()
+    beam = min(2, N_BEAM - 1)
     words = [addr_of(3, rng.randrange(ROWS)) for _ in range(4)] + [rng.randrange(WORDS)]
     for gap in range(0, 13):
         for word in words:
@@ -342,12 +361,12 @@ async def read_after_write(dut):
                 reads = [None] * LANES
                 writes = [None] * LANES
                 if action in ("write", "both"):
-                    writes = [(2, word, random_data(rng)) for _ in range(LANES)]
+                    writes = [(beam, word, random_data(rng)) for _ in range(LANES)]
                 if action in ("read", "both"):
-                    reads = [(2, word)] * LANES
+                    reads = [(beam, word)] * LANES
                 # a read one cycle after as well
                 if step == gap + 1:
-                    reads[0] = (2, word)
+                    reads[0] = (beam, word)
                 return reads, writes, b.sleep
 
             await bench.run(generator, gap + 3)
@@ -361,6 +380,7 @@ async def full_write_buffers(dut):
     then reads check every word."""
     rng = random.Random(15)
     bench = Bench(dut)
+    bench.watch_buffers = True
     await bench.start()
     words = [addr_of(bank, row) for bank in range(BANKS) for row in rng.sample(range(ROWS), 12)]
     queue = list(words)
@@ -371,7 +391,7 @@ async def full_write_buffers(dut):
         for lane in range(LANES):
             if queue:
                 writes[lane] = (0, queue.pop(), random_data(rng))
-        reads = [(0, addr_of(7, rng.randrange(ROWS))) for _ in range(LANES)]
+        reads = [(0, addr_of(7 % BANKS, rng.randrange(ROWS))) for _ in range(LANES)]
         return reads, writes, b.sleep
 
     await bench.run(burst, 200)
@@ -379,7 +399,9 @@ async def full_write_buffers(dut):
     await bench.run(random_traffic(rng, 1.0, 0.0, words, [0]), 600)
     await bench.drain()
     bench.report("full_write_buffers")
+    dut._log.info("deepest write buffer %d of %d", bench.deepest_buffer, WBUF_DEPTH)
     assert bench.stats["not_ready"] > 20, "write buffers never filled"
+    assert bench.deepest_buffer == WBUF_DEPTH, "no write buffer reached its depth"
 
 
 @cocotb.test()
@@ -391,23 +413,24 @@ async def sleep_wake(dut):
     bench = Bench(dut)
     await bench.start()
     addrs = [rng.randrange(WORDS) for _ in range(64)]
-    await bench.run(random_traffic(rng, 0.5, 0.8, addrs, [0, 1, 2, 3]), 1000)
+    awake = [beam for beam in BEAMS if beam != 1]
+    await bench.run(random_traffic(rng, 0.5, 0.8, addrs, BEAMS), 1000)
 
     def others(b):
-        reads, writes, _ = random_traffic(rng, 0.5, 0.5, addrs, [0, 2, 3])(b)
+        reads, writes, _ = random_traffic(rng, 0.5, 0.5, addrs, awake)(b)
         return reads, writes, 0b0010
 
     await bench.run(others, 300)
 
     def wake(b):
-        reads, writes, _ = random_traffic(rng, 0.5, 0.5, addrs, [0, 2, 3])(b)
+        reads, writes, _ = random_traffic(rng, 0.5, 0.5, addrs, awake)(b)
         return reads, writes, 0
 
     await bench.run(wake, 1)
     undefined_before = bench.stats["undefined"]
     await bench.run(random_traffic(rng, 0.6, 0.3, addrs, [1]), 300)
     assert bench.stats["undefined"] > undefined_before, "no read of a lost word"
-    await bench.run(random_traffic(rng, 0.5, 0.8, addrs, [0, 1, 2, 3]), 1500)
+    await bench.run(random_traffic(rng, 0.5, 0.8, addrs, BEAMS), 1500)
     await bench.drain()
     bench.report("sleep_wake")
 
@@ -490,31 +513,51 @@ MEMORY_TESTS = ["random_mixed", "one_bank", "ring_strides", "read_after_write",
                 "full_write_buffers", "sleep_wake", "reset_in_traffic"]
 
 
-def test_state_mem():
-    from ovf_build import REPO, TEST_SIZE, run_cocotb
+def run_memory(build_name, size):
+    from ovf_build import REPO, run_cocotb
     run_cocotb(
         toplevel="ovf_state_mem",
         filelists=["rtl/state_mem/state_mem.f"],
         test_module="test_state_mem",
-        build_name="state_mem/sim",
-        parameters=TEST_SIZE,
+        build_name=build_name,
+        parameters=size,
         extra_sources=[REPO / "dv/sva/ovf_state_mem_chk.sv", REPO / "dv/sva/ovf_chk_arm.sv"],
         testcase=MEMORY_TESTS,
         test_dir=HERE,
+        extra_env={"OVF_STATE_MEM_SIZE": json.dumps(size)},
     )
 
 
-def test_xor_hash_test_size():
-    from ovf_build import TEST_SIZE, run_cocotb
+def run_hash(build_name, size):
+    from ovf_build import run_cocotb
+    hash_size = {name: value for name, value in size.items()
+                 if name not in ("SM_LANES", "SM_WBUF_DEPTH")}
     run_cocotb(
         toplevel="ovf_xor_hash",
         filelists=["rtl/state_mem/state_mem.f"],
         test_module="test_state_mem",
-        build_name="state_mem/hash_test",
-        parameters=TEST_SIZE,
+        build_name=build_name,
+        parameters=hash_size,
         testcase=["hash_exhaustive"],
         test_dir=HERE,
+        extra_env={"OVF_STATE_MEM_SIZE": json.dumps(size)},
     )
+
+
+def test_state_mem():
+    run_memory("state_mem/sim", TEST_SIZE)
+
+
+def test_state_mem_layout_size():
+    run_memory("state_mem/sim_layout", LAYOUT_SIZE)
+
+
+def test_xor_hash_test_size():
+    run_hash("state_mem/hash_test", TEST_SIZE)
+
+
+def test_xor_hash_layout_size():
+    run_hash("state_mem/hash_layout", LAYOUT_SIZE)
 
 
 def test_xor_hash_chip_size():
