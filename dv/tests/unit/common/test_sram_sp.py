@@ -215,3 +215,21 @@ def test_sram_sp(width, depth, macros, in_stages, out_stages):
         defines=defines,
         test_dir=HERE,
     )
+
+
+# The footprint choice never selects fakeram7_64x256, because ten
+# fakeram7_64x28 macros hold any slice it would (64 words of up to 280 bits)
+# in 1,860 um^2 against its 1,892. Its instance is therefore run directly.
+def test_sram_macro_64x256():
+    from ovf_build import REPO, run_cocotb
+    run_cocotb(
+        toplevel="ovf_sram_macro_tb",
+        filelists=["rtl/common/common.f"],
+        test_module="test_sram_sp",
+        build_name="common/sram_macro_64x256",
+        parameters={"WIDTH": 256, "DEPTH": 64},
+        extra_sources=[HERE / "ovf_sram_macro_tb.sv", REPO / "dv/sva/ovf_sram_sp_chk.sv",
+                       REPO / "dv/gls/fakeram7_models.v",
+                       REPO / "dv/sva/macros/ovf_fakeram_chk.sv"],
+        test_dir=HERE,
+    )
