@@ -275,6 +275,9 @@ response in mid-stream, random backpressure                                     
                                                                                                                  full, error
                                                                                                                  clear)
 every trial above the candidate threshold                  test_every_trial_crosses                              passing
+state memory loses, duplicates and reorders nothing, at    ``make formal`` (six state_mem tasks),                passing
+the test size and at the layout's lanes and write-buffer   test_state_mem.py
+depth
 host ring under random AW, W and B stalls, software        test_top_host.py test_host_ring_stress, seeds 1 to 6  passing
 moving DMA_RD_IDX, counters and interrupts over APB
 lost packet, long-silent beam, sequence restart at 0       test_gaps_and_restart                                 passing
@@ -451,7 +454,7 @@ Cover point              Checker          Event
 Formal proofs
 =============
 
-SymbiYosys proves the units below at small sizes. ``make formal`` runs each job in ``dv/formal`` as one sby call, three jobs at a time with up to two tasks of a job at once, and passes only when the status file of every task reads PASS, so a failed, undecided, timed-out or missing proof fails the target. Each property is also written as a concurrent assertion in the unit's bound checker, which runs in every Verilator test of that unit. The table below gives each task with its size, engine and depth, and its run time in the ``make formal`` step of the ``.ci/run`` that gave the coverage figures, on an eight-core machine shared with other jobs, where the whole target took 81 s. The three state-memory rows come from a later ``make formal`` run with one job at a time (``FORMAL_JOBS=1``) on the same machine at a load average of about 40, where the whole target took 559 s and the state-memory job 371 s.
+SymbiYosys proves the units below at small sizes. ``make formal`` runs each job in ``dv/formal`` as one sby call, three jobs at a time with up to two tasks of a job at once, and passes only when the status file of every task reads PASS, so a failed, undecided, timed-out or missing proof fails the target. Each property is also written as a concurrent assertion in the unit's bound checker, which runs in every Verilator test of that unit. The table below gives each task with its size, engine and depth, and its run time in the ``make formal`` step of the ``.ci/run`` that gave the coverage figures, on an eight-core machine shared with other jobs, where the whole target took 81 s. The three state-memory rows come from a later ``make formal`` run with one job at a time (``FORMAL_JOBS=1``) on the same machine at a load average of about 40, where the whole target took 559 s and the state-memory job 371 s. The three layout rows come from a ``make formal`` run of this release with ``FORMAL_JOBS=1`` at a load average of about 14, where the whole target took 228 s and the state-memory job, with all six of its tasks, 195 s. Run alone with two tasks at a time, the three layout tasks took 38 s together.
 
 ======================  ====================================  =============  ======================  ========
 Task                    Unit and size                         Engine         Depth                   Time
@@ -471,6 +474,13 @@ state_mem flow          ``ovf_state_mem``, 2 lanes, 4 banks,  abc pdr        unb
 state_mem bank          ``ovf_state_bank``, 4 lanes, read     smtbmc yices   unbounded, k-induction  273 s
                         delay 10                                             of depth 3
 state_mem slots         ``ovf_state_mem``, 4 lanes, 4 banks   smtbmc yices   unbounded, k-induction  315 s
+                        reduced to their return contract,                    of depth 4
+                        read delay 10
+state_mem layout_flow   ``ovf_state_mem``, 2 lanes, 4 banks,  abc pdr        unbounded               194 s
+                        write buffers of 4, read delay 10
+state_mem layout_bank   ``ovf_state_bank``, 2 lanes, write    smtbmc yices   unbounded, k-induction  147 s
+                        buffers of 4, read delay 10                          of depth 3
+state_mem layout_slots  ``ovf_state_mem``, 2 lanes, 4 banks   smtbmc yices   unbounded, k-induction  151 s
                         reduced to their return contract,                    of depth 4
                         read delay 10
 ======================  ====================================  =============  ======================  ========
@@ -527,21 +537,24 @@ The slots task takes ``ovf_state_mem`` with every bank replaced by ``ovf_state_b
 
 These sizes cover the design for the following reasons. The read delay, the write-buffer depth, the RAM stages, the four-bit tick and, in the bank and slots tasks, the four lanes are those of the chip, so every queue depth, risk level and return window in those proofs is the one that is built. The tracked word, lane and start are free, so each property holds for every read. Four banks give each bank both busy and idle neighbours, and the bank task leaves the other banks free, so its result holds for any bank count. Two beams exercise the beam compare of the forwarding and the sleep of one beam beside an awake one, and two rows give a hit and a miss for every row compare. The flow task runs at two lanes, where a bank raises its risk flags above 5 queued reads or 6 buffered writes, against 3 and 4 with four lanes, because an abc pdr run at four lanes was stopped after eight minutes without a result. That the stall clears at four lanes is therefore checked only in simulation, by ``a_stall_bounded``.
 
-The properties were shown to fail on faults planted in copies of the RTL. Each copy was run as a bounded check (abc bmc3, 24 cycles) at the size of its task with the helper invariants taken out of the proof wrapper, so that the property itself is reached. The last fault was run at two lanes, because at four lanes the check had not reached step 13 after nine minutes. Most copies also ran ``test_state_mem`` with the bound checker. The table below gives the first step at which the property failed and the first checker assertion that failed in simulation, which stops the test.
+The three layout tasks repeat the flow, bank and slots tasks with the two lanes and the write buffers of four entries with which the state memory is laid out (``PNR_PARAMS_ovf_state_mem`` in the Makefile). There a bank raises its risk flags above 5 queued reads or 2 buffered writes, and a stall lasts at most 14 cycles. The channel count, the DM count and the stream size set only the address and data widths and the RAM depth, so they stay at the small size. At the layout's 1,920 rows of 10 bits per bank and beam the RAM wrapper maps to fakeram7_2048x39 macros, whose contents the bank task cannot follow. The stubs of the slots task keep only the return contract, so layout_slots differs from slots in its lane count alone.
 
-========================================================  =====  ===================================  ====  =======================
-Fault                                                     Task   Property that failed                 Step  First checker assertion
-========================================================  =====  ===================================  ====  =======================
-``sm_tick`` of ``ovf_state_mem`` held still               slots  no two banks on one return slot      8     not run
-each bank's read select compares the low bank bit only    slots  no two banks on one return slot      7     ``a_return_slot_once``
-the bank bits of the address map leave out the low group  slots  address map invertible               2     ``a_hash_distinct``
-the output reads the slot of the read one cycle younger   slots  youngest older write when due        14    not run
-a return tag carries its read's slot plus one             bank   return 4 to 9 cycles after its read  7     ``a_return_owner``
-a return tag carries lane 0 for every read                bank   return of a read the bank holds      7     ``a_return_slot_once``
-the return-valid stages reset to ones                     bank   no return during reset               2     not run
-a bank issues a read only while two are queued            bank   every read returned by cycle 9       9     ``a_forward_window``
-a read served from the write buffer is not returned       bank   every read returned by cycle 9       13    ``a_return_deadline``
-========================================================  =====  ===================================  ====  =======================
+The properties were shown to fail on faults planted in copies of the RTL. Each copy was run as a bounded check (abc bmc3, 24 cycles) at the size of its task with the helper invariants taken out of the proof wrapper, so that the property itself is reached. The last fault was run at two lanes, because at four lanes the check had not reached step 13 after nine minutes. The write-risk fault was run with smtbmc yices, because abc bmc3 stopped with an error while writing its trace, and its simulation column comes from ``test_state_mem_layout_size``. Most copies also ran ``test_state_mem`` with the bound checker. The table below gives the first step at which the property failed and the first checker assertion that failed in simulation, which stops the test.
+
+========================================================  ===========  ===================================  ====  =======================
+Fault                                                     Task         Property that failed                 Step  First checker assertion
+========================================================  ===========  ===================================  ====  =======================
+``sm_tick`` of ``ovf_state_mem`` held still               slots        no two banks on one return slot      8     not run
+each bank's read select compares the low bank bit only    slots        no two banks on one return slot      7     ``a_return_slot_once``
+the bank bits of the address map leave out the low group  slots        address map invertible               2     ``a_hash_distinct``
+the output reads the slot of the read one cycle younger   slots        youngest older write when due        14    not run
+a return tag carries its read's slot plus one             bank         return 4 to 9 cycles after its read  7     ``a_return_owner``
+a return tag carries lane 0 for every read                bank         return of a read the bank holds      7     ``a_return_slot_once``
+the return-valid stages reset to ones                     bank         no return during reset               2     not run
+a bank issues a read only while two are queued            bank         every read returned by cycle 9       9     ``a_forward_window``
+a read served from the write buffer is not returned       bank         every read returned by cycle 9       13    ``a_return_deadline``
+the write risk level of a bank one entry higher           layout_bank  youngest older write at the return   9     ``a_write_buffer``
+========================================================  ===========  ===================================  ====  =======================
 
 Two proofs are bounded at 8 cycles from reset, because their unbounded versions did not finish within ten minutes. The order proof of the level FIFO (k-induction over a shadow copy of every stored value was tried) carries values through the staging slots, the banks and the prefetch buffer, but wrap-around of the bank and prefetch pointers is not shown to be reached. The scoreboard proof (abc pdr and k-induction over the queue contents were tried) covers groups entering the queue, their issue at stage 1 and the release of their writes, and a copy of the unit without the scoreboard check fails it at step 4. Both rules are checked without a bound in simulation, by ``a_level_head`` and ``a_level_hazard``. The scoreboard proof turns undefined values of the netlist into free inputs (``setundef -anyseq``), which can only widen the behaviours it checks.
 
@@ -601,7 +614,7 @@ T27  ``ovf_mf_tables`` bank stage        bank select one stage early            
 
 T19, T22 and T25 survived that run. Each got a new test or checker, and the three rows were run again with the tests named in the table, which killed all three (T19 in 35 s, T22 in 20 s and T25 in 62 s). T27 still survives.
 
-T19 connects the clock pin of one macro size to the free clock. The data is unchanged, and ``ovf_sram_macro_chk`` cannot see a macro wired around its gate, because it counts the edges of the gate's output rather than those at the macro's clock pin. ``ovf_fakeram_chk`` is therefore bound to the macro models in the macro cases of ``test_sram_sp``. From the third edge at a macro's clock pin it asserts that every edge there comes with the macro's chip enable high, which the gate guarantees and a free clock breaks in the first idle cycle. The eight earlier macro cases of ``test_sram_sp`` reached only four of the nine macro sizes, so four cases were added whose shapes the wrapper maps to fakeram7_64x28, 256x32, 256x34 and 256x256. No shape that was tried maps to fakeram7_64x256, which no case reaches. All twelve macro cases pass with the checker on this release's RTL. The same fault, applied on a copy to the fakeram7_256x34 instance instead, was killed by ``a_pin_edge_is_access`` in case ``[34-256-True-1-1]``.
+T19 connects the clock pin of one macro size to the free clock. The data is unchanged, and ``ovf_sram_macro_chk`` cannot see a macro wired around its gate, because it counts the edges of the gate's output rather than those at the macro's clock pin. ``ovf_fakeram_chk`` is therefore bound to the macro models in the macro cases of ``test_sram_sp``. From the third edge at a macro's clock pin it asserts that every edge there comes with the macro's chip enable high, which the gate guarantees and a free clock breaks in the first idle cycle. The eight earlier macro cases of ``test_sram_sp`` reached only four of the nine macro sizes, so four cases were added whose shapes the wrapper maps to fakeram7_64x28, 256x32, 256x34 and 256x256. No shape maps to fakeram7_64x256, because ten fakeram7_64x28 macros hold any slice that it would hold (64 words of up to 280 bits) in a footprint of 1,860 um^2 against its 1,892 um^2. ``test_sram_macro_64x256`` therefore drives ``ovf_sram_macro`` at that size directly, through a harness with the wrapper's ports (``dv/tests/unit/common/ovf_sram_macro_tb.sv``), and runs the three tests of ``test_sram_sp`` on it with both clock checkers bound. All twelve macro cases and the direct case pass with the checker on this release's RTL, and the same fault applied on a copy to the fakeram7_64x256 instance was killed by ``a_pin_edge_is_access`` in the direct case. The same fault, applied on a copy to the fakeram7_256x34 instance instead, was killed by ``a_pin_edge_is_access`` in case ``[34-256-True-1-1]``.
 
 T22 lets the decimator's input skid buffer take a beat while the out-of-reset flag still holds ``nrq_ready`` low, so a beat offered in the first cycle after reset enters twice. The case arises only at the unit boundary, because at the top level the requantizer's valid is itself a reset flop. ``decim_first_cycle_after_reset`` offers a configuration marker on the sample bus and a round time on ``rtq`` in the cycle in which ``rst_n`` rises, checks that ``nrq_ready`` and ``rtq_ready`` are low in that cycle, holds both until they are taken, and compares 18 rounds of jobs with the model. It then checks that no further job follows. With the fault the marker enters twice and the unit emits 36 jobs against the model's 35.
 
