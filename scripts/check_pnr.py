@@ -127,7 +127,7 @@ def show(result, failures):
     print(f"check_pnr: {result['unit']}")
     for key in SIGNOFF_KEYS[1:] + ["tree_latency", "port_latency", "drc"]:
         text = f"{result[key]:g}" if isinstance(result[key], float) else result[key]
-        print(f"  {key:<18} {text}")
+        print(f"  {key:<20} {text}")
     for failure in failures:
         print(f"  FAIL {failure}")
     print(f"check_pnr: {result['unit']}: {'FAIL' if failures else 'pass'}")
