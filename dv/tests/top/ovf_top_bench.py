@@ -356,6 +356,11 @@ class Bench:
                              f"{failures[0]}"
 
     def crossing_failures(self):
+        """Every breach of the third invariant (see crossing_breaches), errors first."""
+        errors, overdue = self.crossing_breaches()
+        return errors + overdue
+
+    def crossing_breaches(self):
         """Third invariant: a trigger follows every trigger-threshold crossing within the bound.
 
         Every live S/N at or above the THRESH.TRIG of its epoch at the matched
@@ -365,8 +370,10 @@ class Bench:
         holding_point) and so to that point's cluster after every merge. The
         cluster's trigger, paired with the block's trigger of the same payload,
         must come before round R + TRIGGER_BOUND_ROUNDS is sent, R being the
-        crossing's round. Logs the figures and returns the breaches, so that a
-        scenario can log its own figures before it fails.
+        crossing's round. Logs the figures and returns (errors, overdue), so that a
+        scenario can log its own figures before it fails. overdue holds the crossings
+        whose cluster's trigger equals the model's but comes after that round, and
+        errors every other breach.
         """
         monitor = self.crossings
         assert monitor.running, "the crossing monitor was never started"
@@ -422,7 +429,7 @@ class Bench:
         for index, order in enumerate(ledger.trigger_cluster):
             fired.setdefault(ledger.final(order), index)
         trigger_cycles = self._paired_trigger_cycles()
-        late, pending, worst = [], 0, None
+        late, overdue, pending, worst = [], [], 0, None
         for key in sorted(observed):
             step, trial = key[:3], key[3]
             rnd = key[2]
@@ -452,16 +459,17 @@ class Bench:
             latency = (when - self.round_sent[rnd]) / self.period
             worst = latency if worst is None else max(worst, latency)
             if when > deadline:
-                late.append(f"{name}: trigger {latency:.1f} spectra after round {rnd}")
+                overdue.append(f"{name}: trigger {latency:.1f} spectra after round {rnd}")
         self.dut._log.info("third invariant: %d crossings of THRESH.TRIG at the matched filter "
                            "in %d jobs, %d live trials, %d differ from the model, %d without a "
                            "trigger in time, %d not yet due, largest latency after a crossing "
-                           "%s spectra", len(observed), len(done), beats, len(wrong), len(late),
-                           pending, "-" if worst is None else f"{worst:.1f}")
-        for line in wrong[:20] + late[:20]:
+                           "%s spectra", len(observed), len(done), beats, len(wrong),
+                           len(late) + len(overdue), pending,
+                           "-" if worst is None else f"{worst:.1f}")
+        for line in wrong[:20] + late[:20] + overdue[:20]:
             self.dut._log.error("%s", line)
         self.crossing_figures = (len(observed), worst)
-        return wrong + late
+        return wrong + late, overdue
 
     def round_deadline(self, rnd):
         """Cycle at which round index rnd + TRIGGER_BOUND_ROUNDS was, or would be, emitted."""
