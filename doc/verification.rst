@@ -73,7 +73,7 @@ Sensitivity grid
 
 The amplitude of each pulse is set so that the float64 search of the model, run on the pulse alone without noise, finds exactly its nominal S/N. This search is the sensitivity reference of the model document (exact normalization, zero-DM subtraction, nearest-sample delays, the ten boxcars over their exact noise sigma, x1 to x8). At equal amplitude it finds 0.82 to 0.995 of the exact-template S/N, the lowest for one-sample pulses split over two samples. The reference of each pulse is the same search on the noisy input that the block receives. A pulse scores the highest S/N among the records of its beam that end from 48 rounds before the pulse to 48 rounds plus its width after it, and its ratio is that S/N over the reference. The target is a mean ratio of at least 0.90 with no pulse below 0.75. The ratio to the exact-template S/N is logged for information.
 
-Each pulse must also be reported within one trial and one sample at the reported resolution and get a matching trigger within 64 spectra. The scenarios compare every job, trigger and record with the model as well.
+Each pulse must also be reported within one trial and one sample at the reported resolution and get a matching trigger within 64 spectra. The scenarios compare every job, trigger, record and counter with the model as well, and check the third invariant and the latency of every trigger after its cluster's peak.
 
 Trigger latency
 ---------------
@@ -197,7 +197,7 @@ These builds held no bound checker. The top build now compiles every checker of 
 Checks
 ======
 
-The table below maps each requirement and corner case to the test that covers it and gives its state. "Model" means the check runs against the reference model only. "Expected failure" means that the test is marked as a strict expected failure. A top-level scenario so marked (``dv/tests/top/test_top.py`` and ``test_top_review.py``) is listed with its measured figures among the README's known issues, and a review finding with its reason in the design review. The mark of ``test_pulses_full_rate``, ``test_decimation_boundary`` and ``test_repeat_pulse`` excuses only the detection targets that each is known to miss (``KNOWN_MISSES``), checked after every other check of the scenario, so a difference from the model, a counter, a dropped record or a breach of the third invariant still fails it. The grid scenarios keep a mark that excuses any failed check.
+The table below maps each requirement and corner case to the test that covers it and gives its state. "Model" means the check runs against the reference model only. "Expected failure" means that the test is marked as a strict expected failure. A top-level scenario so marked (``dv/tests/top/test_top.py`` and ``test_top_review.py``) is listed with its measured figures among the README's known issues, and a review finding with its reason in the design review. The mark of each such scenario excuses only the detection targets that it is known to miss (``KNOWN_MISSES``), checked after every other check of the scenario, so a difference from the model, a counter, a dropped record, a protocol error, the watchdog or a dead simulator still fails it. In ``test_pulses_full_rate``, ``test_decimation_boundary`` and ``test_repeat_pulse`` a breach of the third invariant also fails. The marks of the two grids excuse two targets. The first is a pulse reported outside one trial or one sample, together with its missing trigger. The second is a crossing of THRESH.TRIG whose trigger equals the model's but comes more than 64 spectra after the crossing's round (R-5). A grid still fails on a mean ratio below 0.90, a pulse below 0.75, a pulse reported in place without a matching trigger, a crossing that differs from the model or whose cluster never triggers, and a trigger more than 64 spectra after its cluster's peak.
 
 =========================================================  ====================================================  ==================
 Requirement or case                                        Test                                                  State

@@ -933,18 +933,21 @@ KNOWN_FAILING = {
     "test_repeat_pulse": "both width-16 pulses reported 2 and 3 trials off in DM and 3 samples "
                          "early, at x1, the only resolution enabled",
     "test_sensitivity_grid": "two of 38 pulses reported outside one trial and one sample, "
-                             "mean 0.920, lowest 0.777",
+                             "without a matching trigger, and 997 crossings of THRESH.TRIG "
+                             "triggered later than 64 spectra",
     "test_sensitivity_grid_shuffled": "two of 38 pulses reported outside one trial and one "
-                                      "sample, mean 0.914, lowest 0.792",
+                                      "sample, without a matching trigger, and 844 crossings "
+                                      "of THRESH.TRIG triggered later than 64 spectra",
 }
 
-# Detection targets that each of the short marked scenarios misses. Only a miss of these
-# raises TargetMiss, so a failure of any other check fails CI. The grids of
-# test_top_detect.py keep the wider mark.
+# Detection targets that each marked scenario misses. Only a miss of these raises
+# TargetMiss, so a failure of any other check fails CI.
 KNOWN_MISSES = {
     "test_decimation_boundary": {"trigger", "sensitivity"},
     "test_pulses_full_rate": {"trigger", "accuracy"},
     "test_repeat_pulse": {"trigger", "accuracy"},
+    "test_sensitivity_grid": {"invariant", "accuracy"},
+    "test_sensitivity_grid_shuffled": {"invariant", "accuracy"},
 }
 
 HERE = Path(__file__).resolve().parent
@@ -1011,9 +1014,8 @@ def top_param(testcase):
     if testcase in LONG_TESTS:
         marks.append(pytest.mark.long)
     if testcase in KNOWN_FAILING:
-        excused = KnownMiss if testcase in KNOWN_MISSES else ScenarioFailure
         marks.append(pytest.mark.xfail(reason=KNOWN_FAILING[testcase], strict=True,
-                                       raises=excused))
+                                       raises=KnownMiss))
     return pytest.param(testcase, marks=marks, id=testcase)
 
 

@@ -9,15 +9,20 @@ import numpy as np
 import cocotb
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
-from ovf_top_bench import Bench, config_for, noise_rounds, q88               # noqa: E402
+from ovf_top_bench import (TRIGGER_BOUND_ROUNDS, Bench, config_for,        # noqa: E402
+                           noise_rounds, q88)
 import ovf_detect_scenarios as scenarios                                     # noqa: E402
 import ovf_top_scenarios as recipes                                          # noqa: E402
 from ovfmodel import search                                                  # noqa: E402
 from ovfmodel.consts import TEST_SIZE                                        # noqa: E402
 from ovfmodel.detect import Record                                           # noqa: E402
 from ovfmodel.plan import compile_plan                                       # noqa: E402
+from test_top import check_targets, watchdog                                 # noqa: E402
 
 MID_ROUND_CYCLES = 1600
+INGEST_COUNTERS = ("SPECTRA", "ROUNDS", "GAP_FILLED", "LATE", "RESYNC", "LOST", "BAD_PACKET",
+                   "DISABLED")
+CLUSTER_COUNTERS = ("POINTS", "CLUSTERS", "EARLY_CLOSE", "TRIGGERS")
 
 
 def log_time(dut, name, start):
@@ -28,11 +33,27 @@ def written_records(bench):
     return [Record.from_words(words) for _, words, _ in bench.axi.bursts]
 
 
+async def check_counters(bench):
+    """Counters equal the model's, with every closed record written and none dropped."""
+    model = bench.model
+    expected = {f"CNT_{name}": model.ingest.counts[name] for name in INGEST_COUNTERS}
+    expected.update({f"CNT_{name}": model.clusterer.counts[name] for name in CLUSTER_COUNTERS})
+    expected.update({"CNT_JOBS": sum(1 for job in model.trace.jobs if job.beams),
+                     "CNT_RECORDS": len(model.records), "CNT_DROPPED": 0, "CNT_AXI_ERR": 0,
+                     "CNT_PLAN_ERR": 0})
+    observed = {name: await bench.read_counter(name) for name in expected}
+    stalls = await bench.read_counter("CNT_STALL")
+    bench.dut._log.info("counters %s, CNT_STALL %d", observed, stalls)
+    differ = {name: (observed[name], expected[name]) for name in expected
+              if observed[name] != expected[name]}
+    assert not differ, f"counters differ from the model as (block, model): {differ}"
+
+
 # ============================================================================
 # Sensitivity
 # ============================================================================
-async def run_grid(dut, name, recipe):
-    """Run the grid recipe and check the detection targets."""
+async def run_grid(dut, testcase, name, recipe):
+    """Run the grid recipe, compare it with the model, then check the detection targets."""
     start = time.time()
     plan, pulses, kinds, data = recipe.plan, recipe.pulses, recipe.kinds, recipe.data
     resolutions, trial_scale = recipe.resolutions, recipe.trial_scale
@@ -59,28 +80,44 @@ async def run_grid(dut, name, recipe):
     log_time(dut, name, start)
 
     bench.check_jobs()
-    breaches = bench.crossing_failures()
+    errors, overdue = bench.crossing_breaches()
     bench.check_triggers()
     bench.check_trigger_latency()
     bench.check_records()
-    assert not breaches, f"{len(breaches)} crossings of THRESH.TRIG without their trigger in " \
-                         f"time, first {breaches[0]}"
-    assert ratios.mean() >= 0.90, f"mean S/N ratio {ratios.mean():.3f} below 0.90"
-    assert not weak, f"{len(weak)} pulses below 75% of the optimum"
-    assert not misplaced, f"{len(misplaced)} pulses reported outside one trial and one sample"
-    assert not late, f"{len(late)} pulses without a matching trigger within the bound"
+    await check_counters(bench)
+    assert not errors, f"{len(errors)} crossings of THRESH.TRIG that differ from the model or " \
+                       f"lack the model's trigger, first {errors[0]}"
+
+    # detection targets
+    low = ratios.mean() < 0.90 or weak
+
+    # A pulse reported off in DM or time has no matching trigger either, so only the
+    # pulses reported in place count against the trigger target.
+    unplaced = {id(row["pulse"]) for row in misplaced}
+    untriggered = [pulse for pulse in late if id(pulse) not in unplaced]
+    check_targets(dut, testcase, {
+        "invariant": f"{len(overdue)} crossings of THRESH.TRIG with their trigger later than "
+                     f"{TRIGGER_BOUND_ROUNDS} spectra, first {overdue[0]}" if overdue else None,
+        "sensitivity": f"mean S/N ratio {ratios.mean():.3f}, {len(weak)} pulses below 75% of "
+                       f"the optimum" if low else None,
+        "accuracy": f"{len(misplaced)} of {len(rows)} pulses reported outside one trial and "
+                    f"one sample, {len(late) - len(untriggered)} of them without a matching "
+                    f"trigger" if misplaced else None,
+        "trigger": f"{len(untriggered)} of {len(rows)} pulses reported in place without a "
+                   f"matching trigger within the bound" if untriggered else None})
 
 
-@cocotb.test()
+@cocotb.test(**watchdog("test_sensitivity_grid"))
 async def test_sensitivity_grid(dut):
     """Reported S/N against the float64 optimum over DM, width and phase, narrow pulses first."""
-    await run_grid(dut, "sensitivity grid", recipes.sensitivity_grid())
+    await run_grid(dut, "test_sensitivity_grid", "sensitivity grid", recipes.sensitivity_grid())
 
 
-@cocotb.test()
+@cocotb.test(**watchdog("test_sensitivity_grid_shuffled"))
 async def test_sensitivity_grid_shuffled(dut):
     """The same grid with the pulse order shuffled, so that wide pulses also come first."""
-    await run_grid(dut, "shuffled sensitivity grid", recipes.sensitivity_grid_shuffled())
+    await run_grid(dut, "test_sensitivity_grid_shuffled", "shuffled sensitivity grid",
+                   recipes.sensitivity_grid_shuffled())
 
 
 # ============================================================================
@@ -103,7 +140,7 @@ def _by_range(records):
     return counts
 
 
-@cocotb.test()
+@cocotb.test(**watchdog("test_false_alarm_rate"))
 async def test_false_alarm_rate(dut):
     """Pure Gaussian noise at the threshold where the float64 search expects 100 events."""
     start = time.time()
