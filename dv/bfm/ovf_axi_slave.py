@@ -4,7 +4,8 @@
 import random
 from collections import deque
 
-from cocotb.triggers import First, RisingEdge, Timer
+from cocotb.triggers import FallingEdge, First, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 
 from ovf_bfm_util import CLOCK_PS, cycle, value
 
@@ -96,38 +97,40 @@ class AxiWriteSlave:
     async def run(self):
         dut = self.dut
         while True:
+            # Every cycle's readies and response are driven from the falling edge before
+            # the rising edge that samples them. Driven from a timer that ends on a
+            # rising edge, they would be applied at that edge, a cycle early.
+            await FallingEdge(self.clock)
             if not self.busy():
-                dut.m_axi_awready.value = 0
-                dut.m_axi_wready.value = 0
+                self._drive(0, 0, False)
                 await First(RisingEdge(dut.m_axi_awvalid), RisingEdge(dut.m_axi_wvalid))
-            elif self._only_waiting():
-                # sleep through a response delay instead of waking on every edge
-                dut.m_axi_awready.value = 0
-                dut.m_axi_wready.value = 0
-                dut.m_axi_bvalid.value = 0
-                before = cycle()
-                await First(Timer(self.pending[0][0] * CLOCK_PS, unit="ps"),
-                            RisingEdge(dut.m_axi_awvalid), RisingEdge(dut.m_axi_wvalid))
-                for entry in self.pending:
-                    entry[0] -= cycle() - before
                 continue
+            if self._only_waiting():
+                # sleep through a response delay instead of waking on every edge
+                self._drive(0, 0, False)
+                start = get_sim_time("ps")
+                await First(Timer(self.pending[0][0] * CLOCK_PS - CLOCK_PS // 2, unit="ps"),
+                            RisingEdge(dut.m_axi_awvalid), RisingEdge(dut.m_axi_wvalid))
+                await FallingEdge(self.clock)
+                passed = round((get_sim_time("ps") - start) / CLOCK_PS)
+                for entry in self.pending:
+                    entry[0] -= passed
             if self.stalls is None:
-                dut.m_axi_awready.value = int(self.rng.random() < self.aw_rate)
-                dut.m_axi_wready.value = int(self.rng.random() < self.w_rate)
+                aw_ready = self.rng.random() < self.aw_rate
+                w_ready = self.rng.random() < self.w_rate
                 # Draw even while a response is held, so that the AW and W
                 # sequences do not depend on BREADY.
                 draw_b = bool(self.pending) and self.pending[0][0] <= 0 and \
                     self.rng.random() < self.b_rate
                 offer_b = self.b_offered or draw_b
             else:
-                dut.m_axi_awready.value = int(self._ready("aw", self.aw_rate))
-                dut.m_axi_wready.value = int(self._ready("w", self.w_rate))
+                aw_ready = self._ready("aw", self.aw_rate)
+                w_ready = self._ready("w", self.w_rate)
                 offer_b = self.b_offered or (bool(self.pending) and self.pending[0][0] <= 0
                                              and self._ready("b", self.b_rate))
             self.b_offered = offer_b
-            dut.m_axi_bvalid.value = int(offer_b)
-            if offer_b:
-                dut.m_axi_bresp.value = self.pending[0][1]
+            self._drive(aw_ready, w_ready, offer_b)
+
             await RisingEdge(self.clock)
             if self.check_handshakes:
                 self._check_handshakes()
@@ -149,9 +152,16 @@ class AxiWriteSlave:
                 self.b_events.append((cycle(), self.pending[0][1]))
                 self.pending.popleft()
                 self.b_offered = False
-                dut.m_axi_bvalid.value = 0
             for entry in self.pending:
                 entry[0] -= 1
+
+    def _drive(self, aw_ready, w_ready, offer_b):
+        dut = self.dut
+        dut.m_axi_awready.value = int(aw_ready)
+        dut.m_axi_wready.value = int(w_ready)
+        dut.m_axi_bvalid.value = int(offer_b)
+        if offer_b:
+            dut.m_axi_bresp.value = self.pending[0][1]
 
     def _ready(self, channel, rate):
         """Ready (or BVALID) of one channel under its own random stalls."""
