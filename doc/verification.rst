@@ -14,13 +14,16 @@ The bus models in ``dv/bfm`` wake Python on the clock only while a transfer is p
 =====================  ==========================================================================
 Model                  Behaviour
 =====================  ==========================================================================
-AxisSource             spectra from prepared beat lists, random source gaps, full-rate pacing
+AxisSource             spectra from prepared beat lists, random source gaps, full-rate pacing,
+                       every beat driven while the clock is low and offered at the first rising
+                       edge after the call
 ApbMaster              APB4 reads and writes, each driven from a falling edge with a setup phase,
                        PSLVERR returned and checked
-AxiWriteSlave          host memory, random AWREADY, WREADY and BVALID, BVALID held with its response
-                       until BREADY, response delays and errors, address and response times for the
-                       ring checker, reset with the block, and optionally stalls of each channel on
-                       their own, long response delays and checks of the AW and W handshakes
+AxiWriteSlave          host memory, random AWREADY, WREADY and BVALID driven from the falling edge,
+                       BVALID held with its response until BREADY, response delays and errors,
+                       address and response times for the ring checker, reset with the block, and
+                       optionally stalls of each channel on their own, long response delays and
+                       checks of the AW and W handshakes
 TriggerMonitor         every ``trig_valid`` cycle with its payload
 CrossingMonitor        every live ``mf_*`` trial at or above the run's lowest THRESH.TRIG, and every
                        job end marker, filtered in the simulator by the bound module
@@ -28,6 +31,25 @@ CrossingMonitor        every live ``mf_*`` trial at or above the run's lowest TH
 HandshakeMonitor       accepted beats of a valid/ready bus (``dec_job``, and ``eng_tr`` in a window)
 WriteMonitor           every write of the job buffer (``dec_jb``)
 =====================  ==========================================================================
+
+The drivers never write a port in the time step of a rising edge. A value written from a timer that ends at a rising edge is taken by that edge, while the same value written after a wait on that edge is taken by the next one, so such a model would put a beat, a gap or a response one cycle early depending on how the caller reached the time step. AxisSource therefore drives from the falling edge, or at once when the call comes while the clock is low, and drops TVALID at the falling edge after the last handshake of a packet. A gap of n cycles leaves TVALID low at exactly n rising edges. AxiWriteSlave drives every cycle from the falling edge before the rising edge that samples it, and ends its response sleep half a cycle before the edge it waits for, so that BVALID is sampled high exactly the drawn delay d (at least one cycle) after the handshake that completes a burst.
+
+``dv/tests/unit/bfm/test_bfm.py`` checks these rules on a stub (``ovf_bus_stub``) that has the top-level stream and AXI port names, a registered TREADY and BREADY pattern and a write master. Its five tests cover calls from every point of the cycle, caller and source gaps, back-to-back packets under TREADY stalls, the response delay from 1 to 20 cycles, and 24 bursts under random readies, BREADY stalls, long delays and SLVERR responses.
+
+The bound checker ``ovf_bus_chk`` asserts the handshake rules at the ports of ``ovf_top`` in every top-level build, and at the stub's ports in test_bfm.py. The table below lists its assertions.
+
+==========================  ===================================================================
+Assertion                   Rule
+==========================  ===================================================================
+a_tvalid_held               TVALID stays high until TREADY
+a_tpayload_stable           TDATA and TLAST hold while TVALID is high and TREADY low
+a_awvalid_held              AWVALID stays high until AWREADY, with every AW field held
+a_wvalid_held               WVALID stays high until WREADY, with WDATA, WSTRB and WLAST held
+a_bvalid_held               BVALID stays high until BREADY, with BRESP and BID held
+a_response_after_burst      BVALID only for a burst whose address and last data beat were
+                            taken at an earlier edge, so there is never more than one response
+                            per burst
+==========================  ===================================================================
 
 Top-level tests
 ===============
@@ -284,6 +306,12 @@ access phase without a setup phase: two wait states,       test_regs.py test_acc
 one effect, PSLVERR as usual
 ``s_axis_tready`` independent of ``s_axis_tvalid`` in      test_ingest.py test_ready_from_register               passing
 its cycle, under source gaps and sink stalls
+bus models: beat at the first rising edge after the        test_bfm.py (five tests on a port stub)               passing
+call, gaps of exactly n cycles, BVALID d cycles after
+the burst, one response per burst, in order
+stream input and AXI4 write handshakes at the top's        ovf_bus_chk, bound in every top-level build           passing
+ports: valid held, payload stable, one response per
+burst
 =========================================================  ====================================================  ==================
 
 Design review items

@@ -131,11 +131,7 @@ class TrialMonitor:
 
 
 async def send_packet(dut, beats):
-    """Send one packet, driving every beat from the falling edge.
-
-    The top-level bench's source drives just after the rising edge, and in
-    Icarus that loses beats of back-to-back packets, so it is not used here.
-    """
+    """Send one packet, driving every beat from the falling edge."""
     for tdata, tlast in beats:
         await FallingEdge(dut.clk)
         dut.s_axis_tdata.value = tdata
