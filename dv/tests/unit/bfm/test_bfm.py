@@ -161,6 +161,7 @@ async def stream_gaps(dut):
     monitor.beats.clear()
     source = AxisSource(dut, dut.clk, gap_rate=1.0, gap_max=1)
     await source.send_packet([(index, int(index == 7)) for index in range(8)])
+    await wait_cycles(2)
     edges = [beat[0] for beat in monitor.beats]
     assert [later - earlier for earlier, later in zip(edges, edges[1:])] == [2] * 7, edges
 
