@@ -32,7 +32,7 @@ HandshakeMonitor       accepted beats of a valid/ready bus (``dec_job``, and ``e
 WriteMonitor           every write of the job buffer (``dec_jb``)
 =====================  ==========================================================================
 
-The drivers never write a port in the time step of a rising edge. A value written from a timer that ends at a rising edge is taken by that edge, while the same value written after a wait on that edge is taken by the next one, so such a model would put a beat, a gap or a response one cycle early depending on how the caller reached the time step. AxisSource therefore drives from the falling edge, or at once when the call comes while the clock is low, and drops TVALID at the falling edge after the last handshake of a packet. A gap of n cycles leaves TVALID low at exactly n rising edges. AxiWriteSlave drives every cycle from the falling edge before the rising edge that samples it, and ends its response sleep half a cycle before the edge it waits for, so that BVALID is sampled high exactly the drawn delay d (at least one cycle) after the handshake that completes a burst.
+AxisSource and AxiWriteSlave never write a port in the time step of a rising edge. A value written from a timer that ends at a rising edge is taken by that edge, while the same value written after a wait on that edge is taken by the next one, so such a model would put a beat, a gap or a response one cycle early depending on how the caller reached the time step. AxisSource therefore drives from the falling edge, or at once when the call comes while the clock is low, and drops TVALID at the falling edge after the last handshake of a packet. A gap of n cycles leaves TVALID low at exactly n rising edges. AxiWriteSlave drives every cycle from the falling edge before the rising edge that samples it, and ends its response sleep half a cycle before the edge it waits for, so that BVALID is sampled high exactly the drawn delay d (at least one cycle) after the handshake that completes a burst.
 
 ``dv/tests/unit/bfm/test_bfm.py`` checks these rules on a stub (``ovf_bus_stub``) that has the top-level stream and AXI port names, a registered TREADY and BREADY pattern and a write master. Its five tests cover calls from every point of the cycle, caller and source gaps, back-to-back packets under TREADY stalls, the response delay from 1 to 20 cycles, and 24 bursts under random readies, BREADY stalls, long delays and SLVERR responses.
 
