@@ -98,6 +98,9 @@ class Bench:
         self.register_events = []          # (cycle, name, value) of ring register writes
         self.latencies = []                # trigger latency of each pulse found, in rounds
         self.pulse_latency = {}            # id(pulse) -> latency in rounds, or None
+        self.stalls = None                 # CNT_STALL at the last latency check
+        self.stalls_cycle = None           # cycle of that read
+        self.last_send_cycle = 0
         dut.test_en.value = 0
 
     async def start(self, monitors=True):
@@ -183,6 +186,27 @@ class Bench:
     async def read_counter(self, name):
         return await self.apb.read(counter(name))
 
+    async def read_stalls(self):
+        """CNT_STALL, read for the latency checks of the run."""
+        self.stalls = await self.read_counter("CNT_STALL")
+        self.stalls_cycle = cycle()
+        return self.stalls
+
+    def input_rate_failure(self):
+        """Why the run lies outside the input-rate condition of the latency bound, or None.
+
+        The trigger latency bound holds only while the engine keeps up with the input,
+        so every latency check also needs CNT_STALL = 0 over the whole run. A count read
+        before the last round was sent cannot tell, and fails.
+        """
+        assert self.stalls is not None and self.stalls_cycle >= self.last_send_cycle, \
+            "CNT_STALL was not read after the last round was sent"
+        if self.stalls:
+            return f"CNT_STALL {self.stalls}: the input was held back by a full job queue, " \
+                   f"outside the input-rate condition of the {TRIGGER_BOUND_ROUNDS}-spectrum " \
+                   f"latency bound"
+        return None
+
     # ------------------------------------------------------------------------
     # Traffic
     # ------------------------------------------------------------------------
@@ -211,6 +235,7 @@ class Bench:
                     self.model.packet(beam, seq, data[index, beam])
                     self.note_rounds()
                 self.sent_packets += 1
+        self.last_send_cycle = cycle()
 
     def note_rounds(self):
         """Give every round the model has emitted since the last call the present cycle."""
@@ -288,13 +313,14 @@ class Bench:
         last = max(self.round_cycle)
         return self.round_cycle[last] + (target - last) * self.period
 
-    def check_pulses(self, pulses, trial_scale):
+    async def check_pulses(self, pulses, trial_scale):
         """Pulses without a trigger within the bound that matches them in beam, DM and time.
 
         The latency of each pulse found, in spectra from the one that completes
         the pulse at the trigger's resolution, goes to self.latencies, and the
-        largest is logged.
+        largest is logged with CNT_STALL, which input_rate_failure judges.
         """
+        await self.read_stalls()
         misses = []
         self.latencies = []
         self.pulse_latency = {}
@@ -315,19 +341,22 @@ class Bench:
                 misses.append(pulse)
             else:
                 self.latencies.append(latency)
-        self.dut._log.info("largest trigger latency %.1f spectra over %d of %d pulses",
-                           max(self.latencies, default=0.0), len(self.latencies), len(pulses))
+        self.dut._log.info("largest trigger latency %.1f spectra over %d of %d pulses, "
+                           "CNT_STALL %d", max(self.latencies, default=0.0),
+                           len(self.latencies), len(pulses), self.stalls)
         return misses
 
-    def check_trigger_latency(self):
+    async def check_trigger_latency(self):
         """Every trigger within the bound of the round of its cluster's peak point.
 
         A cluster triggers at or after its first trigger-threshold crossing, and
         its peak is the crossing that the trigger answers. Each block trigger is
         paired in order with the model's trigger of the same payload. Returns the
         largest latency in spectra and fails on a trigger later than
-        TRIGGER_BOUND_ROUNDS or on a peak whose round was never sent.
+        TRIGGER_BOUND_ROUNDS, on a peak whose round was never sent, or on CNT_STALL
+        other than zero.
         """
+        await self.read_stalls()
         cycles = {}
         for event in self.triggers.events:
             key = tuple(event[name] for name in ("beam", "res", "trial", "width", "snr", "time"))
@@ -344,18 +373,23 @@ class Bench:
             if rounds > TRIGGER_BOUND_ROUNDS:
                 late.append((trigger, rounds))
         self.dut._log.info("largest latency after a cluster's peak %.1f spectra over %d "
-                           "triggers, %d late", worst, len(self.model.triggers), len(late))
+                           "triggers, %d late, CNT_STALL %d", worst, len(self.model.triggers),
+                           len(late), self.stalls)
         assert not late, f"{len(late)} triggers later than {TRIGGER_BOUND_ROUNDS} spectra " \
                          f"after their peak, first {late[0]}"
+        stalled = self.input_rate_failure()
+        assert not stalled, stalled
         return worst
 
-    def check_crossings(self):
-        """Fail on the first breach of the third invariant (see crossing_failures)."""
-        failures = self.crossing_failures()
+    async def check_crossings(self):
+        """Fail on a breach of the third invariant (see crossing_failures) or on CNT_STALL."""
+        failures = await self.crossing_failures()
         assert not failures, f"{len(failures)} breaches of the third invariant, first " \
                              f"{failures[0]}"
+        stalled = self.input_rate_failure()
+        assert not stalled, stalled
 
-    def crossing_failures(self):
+    async def crossing_failures(self):
         """Third invariant: a trigger follows every trigger-threshold crossing within the bound.
 
         Every live S/N at or above the THRESH.TRIG of its epoch at the matched
@@ -366,8 +400,10 @@ class Bench:
         cluster's trigger, paired with the block's trigger of the same payload,
         must come before round R + TRIGGER_BOUND_ROUNDS is sent, R being the
         crossing's round. Logs the figures and returns the breaches, so that a
-        scenario can log its own figures before it fails.
+        scenario can log its own figures before it fails. CNT_STALL is read and
+        logged with them, and input_rate_failure judges it.
         """
+        await self.read_stalls()
         monitor = self.crossings
         assert monitor.running, "the crossing monitor was never started"
         width = len(self.dut.mf_snr)
@@ -456,8 +492,9 @@ class Bench:
         self.dut._log.info("third invariant: %d crossings of THRESH.TRIG at the matched filter "
                            "in %d jobs, %d live trials, %d differ from the model, %d without a "
                            "trigger in time, %d not yet due, largest latency after a crossing "
-                           "%s spectra", len(observed), len(done), beats, len(wrong), len(late),
-                           pending, "-" if worst is None else f"{worst:.1f}")
+                           "%s spectra, CNT_STALL %d", len(observed), len(done), beats,
+                           len(wrong), len(late), pending,
+                           "-" if worst is None else f"{worst:.1f}", self.stalls)
         for line in wrong[:20] + late[:20]:
             self.dut._log.error("%s", line)
         self.crossing_figures = (len(observed), worst)

@@ -79,14 +79,16 @@ class TargetMiss(AssertionError):
     """A detection target that the scenario's KNOWN_MISSES entry names was missed."""
 
 
-def check_targets(dut, testcase, results):
+def check_targets(dut, bench, testcase, results):
     """Fail on the detection targets, checked after every other check of the scenario.
 
-    results maps each target to its failure message, or None where it was met. A missed
+    results maps each target to its failure message, or None where it was met. The
+    input-rate condition of the latency bound (CNT_STALL = 0) is added to them. A missed
     target that KNOWN_MISSES lists for the scenario raises TargetMiss, which alone the
     scenario's expected-failure mark excuses. Any other missed target fails as usual.
     """
     known = KNOWN_MISSES.get(testcase, set())
+    results = {**results, "input rate": bench.input_rate_failure()}
     missed = {name: message for name, message in results.items() if message}
     for name, message in missed.items():
         dut._log.warning("target %s missed%s: %s", name, " (known)" if name in known else "",
@@ -97,9 +99,9 @@ def check_targets(dut, testcase, results):
         raise TargetMiss("; ".join(missed.values()))
 
 
-def judge(dut, bench, recipe, **options):
+async def judge(dut, bench, recipe, **options):
     """Judged pulses without a trigger in time, and those reported off, both logged."""
-    misses = bench.check_pulses(recipe.pulses, recipe.trial_scale)
+    misses = await bench.check_pulses(recipe.pulses, recipe.trial_scale)
     log_misses(dut, misses)
     wrong = bench.check_accuracy(recipe.pulses, recipe.trial_scale, **options)
     log_accuracy(dut, wrong)
@@ -150,7 +152,7 @@ async def test_register_reset_and_access(dut):
     assert await bench.apb.read(R["WIN_PLAN"]) == 0
     await bench.apb.write(reg("IRQ_ENABLE"), 0xFF)
     assert await bench.apb.read(reg("IRQ_ENABLE")) == 0xFF
-    bench.check_crossings()
+    await bench.check_crossings()
     log_time(dut, "registers", start)
 
 
@@ -186,7 +188,7 @@ async def test_commit_rules(dut):
     assert await bench.apb.read(reg("THRESH")) == 0x01000100
     await bench.drain(8)
     bench.check_jobs()
-    bench.check_crossings()
+    await bench.check_crossings()
     assert not bench.triggers.events
     log_time(dut, "commit rules", start)
 
@@ -205,14 +207,14 @@ async def test_pulses_full_rate(dut):
     jobs = bench.check_jobs()
     compared = bench.check_trials()
     assert compared > 0, "no warm trial block was compared"
-    breaches = bench.crossing_failures()
+    breaches = await bench.crossing_failures()
     bench.check_triggers()
     records = bench.check_records()
     spectra = await bench.read_counter("CNT_SPECTRA")
     dropped = await bench.read_counter("CNT_DROPPED")
     lost = {name: await bench.read_counter(name)
             for name in ("CNT_STALL", "CNT_LATE", "CNT_BAD_PACKET", "CNT_GAP_FILLED")}
-    misses, wrong = judge(dut, bench, recipe)
+    misses, wrong = await judge(dut, bench, recipe)
     false = bench.unmatched_triggers(pulses, recipe.trial_scale)
     for event in false:
         dut._log.warning("trigger matching no pulse %s", event)
@@ -226,7 +228,7 @@ async def test_pulses_full_rate(dut):
     assert not any(lost.values()), f"input counters not zero: {lost}"
     assert dropped == 0, f"{dropped} records dropped"
     assert_invariant(breaches)
-    check_targets(dut, "test_pulses_full_rate", {
+    check_targets(dut, bench, "test_pulses_full_rate", {
         "trigger": f"{len(misses)} of {len(pulses)} pulses missed" if misses else None,
         "accuracy": f"{len(wrong)} of {len(pulses)} pulses reported off in DM or time"
                     if wrong else None})
@@ -243,10 +245,10 @@ async def test_dm0_burst_on_pulse(dut):
     pulses = recipe.pulses
     bench = await recipes.run(dut, recipe)
     bench.check_jobs()
-    breaches = bench.crossing_failures()
+    breaches = await bench.crossing_failures()
     bench.check_triggers()
     bench.check_records()
-    misses, wrong = judge(dut, bench, recipe)
+    misses, wrong = await judge(dut, bench, recipe)
     false = bench.unmatched_triggers(pulses, recipe.trial_scale)
     low_dm = [r for r in bench.model.records if r.delay_min < 4]
     dut._log.info("%d bursts, %d records at delay below 4, spectra clipped %d",
@@ -257,6 +259,7 @@ async def test_dm0_burst_on_pulse(dut):
     assert not misses, f"{len(misses)} of {len(pulses)} pulses missed"
     assert not wrong, f"{len(wrong)} of {len(pulses)} pulses reported off in DM or time"
     assert_invariant(breaches)
+    check_targets(dut, bench, "test_dm0_burst_on_pulse", {})
 
 
 @cocotb.test(**watchdog("test_decimation_boundary"))
@@ -268,10 +271,10 @@ async def test_decimation_boundary(dut):
     bench = await recipes.run(dut, recipe)
     bench.check_jobs()
     compared = bench.check_trials()
-    breaches = bench.crossing_failures()
+    breaches = await bench.crossing_failures()
     bench.check_triggers()
     bench.check_records()
-    misses, wrong = judge(dut, bench, recipe, until=until)
+    misses, wrong = await judge(dut, bench, recipe, until=until)
     weak, wrong_res = [], []
     for pulse, res in zip(pulses, recipe.placed):
         found = [r for r in bench.model.records
@@ -293,7 +296,7 @@ async def test_decimation_boundary(dut):
     log_time(dut, "decimation boundary", start)
     assert compared > 0, "no warm trial block was compared"
     assert_invariant(breaches)
-    check_targets(dut, "test_decimation_boundary", {
+    check_targets(dut, bench, "test_decimation_boundary", {
         "trigger": f"{len(misses)} of {len(pulses)} pulses missed" if misses else None,
         "resolution": f"pulses beyond the finer ranges not found at their resolution: "
                       f"{wrong_res}" if wrong_res else None,
@@ -323,7 +326,7 @@ async def test_every_trial_crosses(dut):
     await bench.send(data, rounds=range(212, 300))
     await bench.drain()
     bench.check_jobs()
-    breaches = bench.crossing_failures()
+    breaches = await bench.crossing_failures()
     bench.check_triggers()
     written = bench.check_records(allow_drops=True)
     counts = bench.model.clusterer.counts
@@ -344,6 +347,7 @@ async def test_every_trial_crosses(dut):
     assert records + dropped == clusters, "a closed record was neither written nor dropped"
     assert spectra == bench.sent_packets, f"CNT_SPECTRA {spectra}, sent {bench.sent_packets}"
     assert_invariant(breaches)
+    check_targets(dut, bench, "test_every_trial_crosses", {})
 
 
 # ============================================================================
@@ -397,7 +401,7 @@ async def test_dma_ring_and_errors(dut):
     await bench.drain(20)
 
     bench.check_jobs()
-    breaches = bench.crossing_failures()
+    breaches = await bench.crossing_failures()
     bench.check_triggers()
     bench.check_records(allow_drops=True)
     wrong = bench.check_accuracy(pulses, recipe.trial_scale, slack=recipe.slack)
@@ -435,6 +439,7 @@ async def test_dma_ring_and_errors(dut):
     assert irq_status >> R["IRQ_AXI_ERR"] & 1, "IRQ_AXI_ERR not latched"
     assert not wrong, f"{len(wrong)} of {len(pulses)} pulses reported off in DM or time"
     assert_invariant(breaches)
+    check_targets(dut, bench, "test_dma_ring_and_errors", {})
 
 
 # ============================================================================
@@ -448,12 +453,12 @@ async def test_gaps_and_restart(dut):
     judged = recipe.pulses
     bench = await recipes.run(dut, recipe, source_gaps=0.05)
     bench.check_jobs()
-    breaches = bench.crossing_failures()
+    breaches = await bench.crossing_failures()
     bench.check_triggers()
     bench.check_records()
     resyncs = await bench.read_counter("CNT_RESYNC")
     lost_count = await bench.read_counter("CNT_LOST")
-    misses, wrong = judge(dut, bench, recipe)
+    misses, wrong = await judge(dut, bench, recipe)
     log_time(dut, "gaps and restart", start)
     assert resyncs >= 1
     assert lost_count >= 1
@@ -461,6 +466,7 @@ async def test_gaps_and_restart(dut):
     assert not misses, f"{len(misses)} of {len(judged)} pulses missed"
     assert not wrong, f"{len(wrong)} of {len(judged)} pulses reported off in DM or time"
     assert_invariant(breaches)
+    check_targets(dut, bench, "test_gaps_and_restart", {})
 
 
 @cocotb.test(**watchdog("test_plan_change_in_flight"))
@@ -472,15 +478,16 @@ async def test_plan_change_in_flight(dut):
     bench = await recipes.run(dut, recipe, dma=False)
     bench.check_jobs()
     bench.check_trials()
-    breaches = bench.crossing_failures()
+    breaches = await bench.crossing_failures()
     bench.check_triggers()
-    misses, wrong = judge(dut, bench, recipe)
+    misses, wrong = await judge(dut, bench, recipe)
     dut._log.info("%d of %d pulses judged after the swap", len(judged), len(recipe.injected))
     log_time(dut, "plan change", start)
     assert judged, "no pulse after the new plan's streams are live"
     assert not misses, f"{len(misses)} of {len(judged)} pulses missed"
     assert not wrong, f"{len(wrong)} of {len(judged)} pulses reported off in DM or time"
     assert_invariant(breaches)
+    check_targets(dut, bench, "test_plan_change_in_flight", {})
 
 
 @cocotb.test(**watchdog("test_beam_sleep_and_wake"))
@@ -492,14 +499,15 @@ async def test_beam_sleep_and_wake(dut):
     bench = await recipes.run(dut, recipe, dma=False)
     bench.check_jobs()
     bench.check_trials()
-    breaches = bench.crossing_failures()
+    breaches = await bench.crossing_failures()
     bench.check_triggers()
-    misses, wrong = judge(dut, bench, recipe)
+    misses, wrong = await judge(dut, bench, recipe)
     log_time(dut, "sleep and wake", start)
     assert not misses, f"{len(misses)} of {len(pulses)} pulses missed, " \
                        f"{sum(p.beam == 2 for p in misses)} of them in beam 2"
     assert not wrong, f"{len(wrong)} of {len(pulses)} pulses reported off in DM or time"
     assert_invariant(breaches)
+    check_targets(dut, bench, "test_beam_sleep_and_wake", {})
 
 
 # ============================================================================
@@ -513,10 +521,10 @@ async def test_repeat_pulse(dut):
     plan, pulses, data = recipe.plan, recipe.pulses, recipe.data
     bench = await recipes.run(dut, recipe)
     bench.check_jobs()
-    breaches = bench.crossing_failures()
+    breaches = await bench.crossing_failures()
     bench.check_triggers()
     bench.check_records()
-    misses, wrong = judge(dut, bench, recipe)
+    misses, wrong = await judge(dut, bench, recipe)
     weak = []
     for index, pulse in enumerate(pulses):
         found = [r for r in bench.model.records if event_near(r, pulse, slack=32)]
@@ -528,7 +536,7 @@ async def test_repeat_pulse(dut):
             weak.append((pulse.beam, pulse.dm_delay, pulse.width, round(ratio, 2)))
     log_time(dut, "repeated pulse", start)
     assert_invariant(breaches)
-    check_targets(dut, "test_repeat_pulse", {
+    check_targets(dut, bench, "test_repeat_pulse", {
         "trigger": f"{len(misses)} of {len(pulses)} pulses missed" if misses else None,
         "sensitivity": f"second pulses below 75% of the optimum: {weak}" if weak else None,
         "accuracy": f"{len(wrong)} of {len(pulses)} pulses reported off in DM or time"
@@ -589,12 +597,13 @@ async def test_beams_without_plan(dut):
     await bench.send(data, rounds=range(settle, data.shape[0]), period=LIGHT_ROUND_CYCLES)
     await bench.drain(80)
     later = pulses[TEST_SIZE.n_beam:]
-    misses = bench.check_pulses(later, recipes.FULL_SCALE)
+    misses = await bench.check_pulses(later, recipes.FULL_SCALE)
     log_misses(dut, misses)
-    breaches = bench.crossing_failures()
+    breaches = await bench.crossing_failures()
     log_time(dut, "beams without a plan", start)
     assert not misses, f"{len(misses)} of {len(later)} pulses missed after the plan swap"
     assert_invariant(breaches)
+    check_targets(dut, bench, "test_beams_without_plan", {})
 
 
 # ============================================================================
@@ -788,7 +797,7 @@ async def test_reset_release(dut):
     await bench.wait_commit(limit_rounds=4)
     await wait_cycles(4)
     assert value(dut.irq) == 1, "no irq for COMMIT_DONE"
-    bench.check_crossings()
+    await bench.check_crossings()
 
     # a reset shorter than one clock period, with irq high and the APB setup phase in
     # the second cycle after it
@@ -815,7 +824,7 @@ async def test_reset_release(dut):
     assert await bench.read_counter("CNT_SPECTRA") == 1
     assert await bench.read_counter("CNT_DISABLED") == 1
     assert value(dut.irq) == 0
-    bench.check_crossings()
+    await bench.check_crossings()
     log_time(dut, "reset release", start)
 
 
@@ -884,7 +893,7 @@ async def test_reset_in_traffic(dut):
     await bench.send(data, rounds=range(1, 200), first_seq=999)
     await bench.drain(40)
     bench.check_jobs()
-    bench.check_crossings()
+    await bench.check_crossings()
     bench.check_triggers()
     bench.check_records(allow_drops=True)
     log_time(dut, "reset in traffic", start)

@@ -40,7 +40,7 @@ async def run_grid(dut, name, recipe):
 
     # figures from the records the block wrote
     rows = scenarios.score_pulses(written_records(bench), data, plan, pulses, resolutions)
-    late = bench.check_pulses(pulses, trial_scale)
+    late = await bench.check_pulses(pulses, trial_scale)
     for row, kind in zip(rows, kinds):
         dut._log.info("%-11s %s%s%s", kind, scenarios.describe(row, trial_scale),
                       "" if row["position"] else "  POSITION",
@@ -59,9 +59,9 @@ async def run_grid(dut, name, recipe):
     log_time(dut, name, start)
 
     bench.check_jobs()
-    breaches = bench.crossing_failures()
+    breaches = await bench.crossing_failures()
     bench.check_triggers()
-    bench.check_trigger_latency()
+    await bench.check_trigger_latency()
     bench.check_records()
     assert not breaches, f"{len(breaches)} crossings of THRESH.TRIG without their trigger in " \
                          f"time, first {breaches[0]}"
@@ -131,9 +131,9 @@ async def test_false_alarm_rate(dut):
     log_time(dut, "false alarm rate", start)
 
     bench.check_jobs()
-    bench.check_crossings()
+    await bench.check_crossings()
     bench.check_triggers()
-    bench.check_trigger_latency()
+    await bench.check_trigger_latency()
     bench.check_records()
     assert len(expected) / 2 <= len(observed) <= 2 * len(expected), \
         f"{len(observed)} events, float64 search expects {len(expected)}"

@@ -419,7 +419,10 @@ async def test_host_ring_stress(dut):
     publish_cycles = [c for c, resp in bench.axi.b_events if resp == 0]
     trigger_cycles = [event["cycle"] for event in bench.triggers.events]
     errors = list(host.errors) + list(bench.axi.protocol_errors)
-    errors += bench.crossing_failures()
+    errors += await bench.crossing_failures()
+    stalled = bench.input_rate_failure()
+    if stalled:
+        errors.append(stalled)
 
     # Ring order, exactly once, and what software read from each slot
     if any(b <= a for a, b in zip(seqs, seqs[1:])):

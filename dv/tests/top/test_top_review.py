@@ -44,6 +44,11 @@ def assert_invariant(breaches):
                          f"time, first {breaches[0]}"
 
 
+def assert_input_rate(bench):
+    stalled = bench.input_rate_failure()
+    assert not stalled, stalled
+
+
 def written_records(bench):
     return [Record.from_words(words) for _, words, _ in bench.axi.bursts]
 
@@ -90,12 +95,11 @@ async def test_early_close_in_pulse(dut):
     recipe = early_close_in_pulse()
     bench = await recipes.run(dut, recipe)
     bench.check_jobs()
-    breaches = bench.crossing_failures()
+    breaches = await bench.crossing_failures()
     bench.check_triggers()
     bench.check_records()
     counts = bench.model.clusterer.counts
     early = await bench.read_counter("CNT_EARLY_CLOSE")
-    stalls = await bench.read_counter("CNT_STALL")
     triggers = [t for t in bench.triggers.events if in_early_pulse(t)]
     records = [r for r in written_records(bench)
                if r.beam == 0 and r.delay_max >= EARLY_FLOOR]
@@ -104,10 +108,11 @@ async def test_early_close_in_pulse(dut):
     for record in records:
         dut._log.info("record of the pulse: %s", record)
     dut._log.info("%d early closes (model %d), %d clusters, CNT_STALL %d, %.1f s of wall time",
-                  early, counts["EARLY_CLOSE"], counts["CLUSTERS"], stalls, time.time() - start)
+                  early, counts["EARLY_CLOSE"], counts["CLUSTERS"], bench.stalls,
+                  time.time() - start)
     assert early == counts["EARLY_CLOSE"], f"CNT_EARLY_CLOSE {early}, model " \
                                            f"{counts['EARLY_CLOSE']}"
-    assert stalls == 0, f"CNT_STALL {stalls}"
+    assert_input_rate(bench)
     assert_invariant(breaches)
     assert any(r.flags & FLAG_EARLY for r in records), \
         "the lanes did not fill the table while the pulse's cluster was open"
@@ -161,7 +166,7 @@ async def test_input_stops_after_pulse(dut):
     recipe = input_stops_after_pulse()
     bench = await recipes.run(dut, recipe)
     bench.check_jobs()
-    breaches = bench.crossing_failures()
+    breaches = await bench.crossing_failures()
     bench.check_triggers()
     bench.check_records()
 
@@ -182,17 +187,16 @@ async def test_input_stops_after_pulse(dut):
     records = [r for r in reference.records
                if any(pulse_matches(r, pulse, recipe.trial_scale) for pulse in recipe.pulses)]
 
-    stalls = await bench.read_counter("CNT_STALL")
-    misses = bench.check_pulses(recipe.pulses, recipe.trial_scale)
+    misses = await bench.check_pulses(recipe.pulses, recipe.trial_scale)
     written = [r for r in written_records(bench)
                if any(pulse_matches(r, pulse, recipe.trial_scale) for pulse in recipe.pulses)]
     dut._log.info("%d of %d pulses without a trigger within %d spectra, %d of their records "
                   "written (continued model %d), last round sent %d, newest processed round "
                   "%s in the model, CNT_STALL %d, %.1f s of wall time", len(misses),
                   len(recipe.pulses), TRIGGER_BOUND_ROUNDS, len(written), len(records),
-                  STOP_END + STOP_AFTER - 1, bench.model.clusterer.newest, stalls,
+                  STOP_END + STOP_AFTER - 1, bench.model.clusterer.newest, bench.stalls,
                   time.time() - start)
-    assert stalls == 0, f"CNT_STALL {stalls}"
+    assert_input_rate(bench)
     assert_invariant(breaches)
     assert not misses and len(written) >= len(records), \
         f"FR-10: {len(misses)} of {len(recipe.pulses)} pulses without a trigger within " \
