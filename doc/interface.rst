@@ -416,7 +416,7 @@ A cluster closes when the newest processed round passes its last round by more t
 Latency
 -------
 
-The bound on trigger latency is 64 rounds from the round that completes the pulse at its widest box. The table below gives the budget at the chip's full rate, with M = 16 and TRIG_HOLD = 16.
+The bound on trigger latency is 64 rounds from the round that completes the pulse at its widest box. It assumes that the input stays within full rate, which is 16,384 spectra per second for each beam. At 600 MHz that is one round every 36,621 cycles at the chip size, or 8.94 cycles per channel-sample. The test size keeps the same cycles per channel-sample, so its full rate is one round every 2,289 cycles. Within full rate the engine keeps up with every beam and resolution enabled, so its job queue does not fill and CNT_STALL stays at zero. The table below gives the budget at the chip's full rate, with M = 16 and TRIG_HOLD = 16.
 
 ===========================================  =====================
 Stage                                        Rounds, worst case
@@ -435,6 +435,8 @@ The first line covers the register stages of the front end. The input stage at t
 The clusterer line allows for the round in which every resolution completes a step, once in 16 rounds. Up to N_BEAM x N_RES x N_DM/2 points (10,240 at the chip size) then arrive at four cycles each, which takes 1.12 rounds at 600 MHz.
 
 The hold is counted from the peak point's round by the newest round that the clusterer has processed, so it runs in parallel with the stages behind it only in part. Software that needs a shorter bound lowers TRIG_HOLD or the SK block.
+
+A source faster than full rate fills the job queue, and so can a long backpressure from the point FIFO at any rate. The block then holds ``s_axis_tready`` low and counts every held cycle with ``s_axis_tvalid`` high in CNT_STALL, as section `Input stream`_ states. No spectrum is dropped, but rounds wait at the input for as long as the source stays ahead, so the latency grows with the backlog and has no bound. The 64-round bound therefore holds only over an interval in which CNT_STALL does not advance.
 
 Plan format
 ===========
