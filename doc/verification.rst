@@ -90,6 +90,8 @@ The number of crossings and the largest latency from a crossing's round to its t
 
 ``Bench.check_trigger_latency`` checks every trigger, including those of noise, against the round of its cluster's peak point. Every block trigger, paired in order with the model trigger of equal payload, must come within 64 spectra of that round. The grid and false-alarm scenarios run this check as well.
 
+The bound holds only within the input-rate condition of the interface specification (section Latency), so every latency check also requires CNT_STALL = 0 for its run. ``check_pulses``, ``crossing_failures`` and ``check_trigger_latency`` each read CNT_STALL over APB when they run and log it with their figures. ``check_crossings`` and ``check_trigger_latency`` fail at once when it is not zero. The scenarios of ``test_top.py`` judge it as the target "input rate" after every other check, so an expected-failure mark excuses a stall only where ``KNOWN_MISSES`` names that target. The review and host-ring scenarios fail on it beside their own latency checks. A count read before the last round was sent fails the check, because it does not cover the run. A reset in traffic clears the counter together with the model, so ``test_reset_in_traffic`` is judged on the run after its reset.
+
 The table below gives the figures of the grid runs. The first two rows were measured on the RTL that reported each point's own trial, and the next two on the RTL with the run-centre estimate, all with the matched-filter and normalizer settings at their reset values. The next two come from the reference model with the run-centre estimate, the deployed register values and the matched filter's S/N from the largest product. The next two were measured on the RTL two releases ago (``make test-long``), which adds the peak finder's test over time and gives the same figures. The last two were measured on the previous release's RTL, with the sixteenth run floor, the ridge ends and the follower clusters, and again on this release's RTL with the same figures. Model figures stand for the RTL's because the block's records equal the model's in every grid run, but the latency needs the RTL.
 
 =========================  ============  =====  ======  ==========  ===  ==========  =======  ==============================
