@@ -416,7 +416,7 @@ A cluster closes when the newest processed round passes its last round by more t
 Latency
 -------
 
-The bound on trigger latency is 64 rounds from the round that completes the pulse at its widest box. It assumes that the input stays within full rate, which is 16,384 spectra per second for each beam. At 600 MHz that is one round every 36,621 cycles at the chip size, or 8.94 cycles per channel-sample. The test size keeps the same cycles per channel-sample, so its full rate is one round every 2,289 cycles. Within full rate the engine keeps up with every beam and resolution enabled, so its job queue does not fill and CNT_STALL stays at zero. The table below gives the budget at the chip's full rate, with M = 16 and TRIG_HOLD = 16.
+The bound on trigger latency is 64 rounds from the round that completes the pulse at its widest box. It assumes that the input stays within full rate, which is 16,384 spectra per second for each beam. At 600 MHz that is one round every 36,621 cycles at the chip size, or 8.94 cycles per channel-sample. The test size keeps the same cycles per channel-sample, so its full rate is one round every 2,289 cycles. Within full rate the engine keeps up with every beam and resolution enabled, so in normal operation its job queue does not fill and CNT_STALL stays at zero. The table below gives the budget at the chip's full rate, with M = 16 and TRIG_HOLD = 16.
 
 ===========================================  =====================
 Stage                                        Rounds, worst case
