@@ -942,9 +942,11 @@ KNOWN_FAILING = {
     "test_repeat_pulse": "both width-16 pulses reported 2 and 3 trials off in DM and 3 samples "
                          "early, at x1, the only resolution enabled",
     "test_sensitivity_grid": "two of 38 pulses reported outside one trial and one sample, "
-                             "mean 0.920, lowest 0.777",
+                             "mean 0.920, lowest 0.777, and CNT_STALL 4,367,327 at 1,800 "
+                             "cycles a round, above full rate",
     "test_sensitivity_grid_shuffled": "two of 38 pulses reported outside one trial and one "
-                                      "sample, mean 0.914, lowest 0.792",
+                                      "sample, mean 0.914, lowest 0.792, and CNT_STALL "
+                                      "4,589,516 at 1,800 cycles a round, above full rate",
 }
 
 # Detection targets that each of the short marked scenarios misses. Only a miss of these
