@@ -301,7 +301,9 @@ FR-8   A full table closes the cluster opened earliest in the        high      O
 FR-10  The input stops after a pulse (end of a scan). No round       medium    Open. A flush bit of COMMIT could trigger and close every     test_top_review.test_input_stops_after_pulse
        closes, so no job end marker advances the newest processed              cluster at its marker                                         (failing)
        round, and the pulse's trigger and record never come
-FR-13  The 64-spectrum bound assumes that the engine keeps up with   medium    Open. The specification is to state the input-rate            test_top.test_pulses_full_rate and both scenarios of
-       the input. A source faster than full rate stalls the input,             condition, and every latency check is to require CNT_STALL =  test_top_review (CNT_STALL = 0 beside their latency
-       and the latency then grows with the job queue                           0                                                             checks)
+FR-13  The 64-spectrum bound assumes that the engine keeps up with   medium    Fixed. The specification states full rate (16,384 spectra     every top-level scenario with a latency check
+       the input. A source faster than full rate stalls the input,             per second for each beam) as the condition of the bound, and  (Bench.check_pulses, crossing_failures,
+       and the latency then grows with the job queue                           that above it the input stalls (CNT_STALL) and the latency    check_trigger_latency); both sensitivity grids stall
+                                                                               has no bound. Every top-level latency check requires          at 1,800 cycles a round (make test-long, failing)
+                                                                               CNT_STALL = 0
 =====  ============================================================  ========  ============================================================  ====================================================
