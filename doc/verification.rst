@@ -90,7 +90,7 @@ The number of crossings and the largest latency from a crossing's round to its t
 
 ``Bench.check_trigger_latency`` checks every trigger, including those of noise, against the round of its cluster's peak point. Every block trigger, paired in order with the model trigger of equal payload, must come within 64 spectra of that round. The grid and false-alarm scenarios run this check as well.
 
-The bound holds only within the input-rate condition of the interface specification (section Latency), so every latency check also requires CNT_STALL = 0 for its run. ``check_pulses``, ``crossing_failures`` and ``check_trigger_latency`` each read CNT_STALL over APB when they run and log it with their figures. ``check_crossings`` and ``check_trigger_latency`` fail at once when it is not zero. The scenarios of ``test_top.py`` judge it as the target "input rate" after every other check, so an expected-failure mark excuses a stall only where ``KNOWN_MISSES`` names that target. The review and host-ring scenarios fail on it beside their own latency checks. A count read before the last round was sent fails the check, because it does not cover the run. A reset in traffic clears the counter together with the model, so ``test_reset_in_traffic`` is judged on the run after its reset.
+The bound holds only within the input-rate condition of the interface specification (section Latency), so every latency check also requires CNT_STALL = 0 for its run. ``check_pulses``, ``crossing_failures`` and ``check_trigger_latency`` each read CNT_STALL over APB when they run and log it with their figures. ``check_crossings`` and ``check_trigger_latency`` fail at once when it is not zero. The scenarios of ``test_top.py`` that call ``crossing_failures`` judge it as the target "input rate" after every other check, so an expected-failure mark excuses a stall only where ``KNOWN_MISSES`` names that target. The review and host-ring scenarios fail on it beside their own latency checks. A count read before the last round was sent fails the check, because it does not cover the run. A reset in traffic clears the counter together with the model, so ``test_reset_in_traffic`` is judged on the run after its reset.
 
 Several scenarios send rounds faster than full rate with fewer resolutions enabled. One round every 1,200 cycles at x1 alone is sent by ``test_dm0_burst_on_pulse``, ``test_dma_ring_and_errors``, ``test_repeat_pulse``, ``test_beams_without_plan``, ``test_reset_in_traffic``, both review scenarios and every host-ring seed. ``test_false_alarm_rate`` sends one every 1,600 cycles at x1 and x2, and both grids one every 1,800 cycles at x1 to x8. The engine keeps up with such a run only if CNT_STALL stays at zero, which held in every one of them except the grids.
 
