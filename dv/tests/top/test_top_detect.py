@@ -61,7 +61,7 @@ async def run_grid(dut, testcase, name, recipe):
 
     # figures from the records the block wrote
     rows = scenarios.score_pulses(written_records(bench), data, plan, pulses, resolutions)
-    late = bench.check_pulses(pulses, trial_scale)
+    late = await bench.check_pulses(pulses, trial_scale)
     for row, kind in zip(rows, kinds):
         dut._log.info("%-11s %s%s%s", kind, scenarios.describe(row, trial_scale),
                       "" if row["position"] else "  POSITION",
@@ -80,9 +80,9 @@ async def run_grid(dut, testcase, name, recipe):
     log_time(dut, name, start)
 
     bench.check_jobs()
-    errors, overdue = bench.crossing_breaches()
+    errors, overdue = await bench.crossing_breaches()
     bench.check_triggers()
-    bench.check_trigger_latency()
+    await bench.check_trigger_latency()
     bench.check_records()
     await check_counters(bench)
     assert not errors, f"{len(errors)} crossings of THRESH.TRIG that differ from the model or " \
@@ -168,9 +168,9 @@ async def test_false_alarm_rate(dut):
     log_time(dut, "false alarm rate", start)
 
     bench.check_jobs()
-    bench.check_crossings()
+    await bench.check_crossings()
     bench.check_triggers()
-    bench.check_trigger_latency()
+    await bench.check_trigger_latency()
     bench.check_records()
     assert len(expected) / 2 <= len(observed) <= 2 * len(expected), \
         f"{len(observed)} events, float64 search expects {len(expected)}"
