@@ -31,9 +31,10 @@ PULSE_GAP = 64
 # samples, and so skips the 2,832 rounds of blanking of the x16 streams.
 GRID_RESOLUTIONS = 0xF
 
-# Cycles per round. x1 to x8 need about 1,700 cycles of engine work per round
-# at the test size.
-GRID_ROUND_CYCLES = 1800
+# Cycles per round: full rate at the test size, the input rate under which the
+# latency bound is specified. At 1,800 cycles the engine fell behind after
+# about 200 rounds and held the input back (CNT_STALL above 4 million).
+GRID_ROUND_CYCLES = 2289
 
 
 def first_live_round(plan, resolutions, settle=16):
