@@ -95,7 +95,7 @@ async def run_grid(dut, testcase, name, recipe):
     # pulses reported in place count against the trigger target.
     unplaced = {id(row["pulse"]) for row in misplaced}
     untriggered = [pulse for pulse in late if id(pulse) not in unplaced]
-    check_targets(dut, testcase, {
+    check_targets(dut, bench, testcase, {
         "invariant": f"{len(overdue)} crossings of THRESH.TRIG with their trigger later than "
                      f"{TRIGGER_BOUND_ROUNDS} spectra, first {overdue[0]}" if overdue else None,
         "sensitivity": f"mean S/N ratio {ratios.mean():.3f}, {len(weak)} pulses below 75% of "
