@@ -303,7 +303,7 @@ FR-10  The input stops after a pulse (end of a scan). No round       medium    O
        round, and the pulse's trigger and record never come
 FR-13  The 64-spectrum bound assumes that the engine keeps up with   medium    Fixed. The specification states full rate (16,384 spectra     every top-level scenario with a latency check
        the input. A source faster than full rate stalls the input,             per second for each beam) as the condition of the bound, and  (Bench.check_pulses, crossing_failures,
-       and the latency then grows with the job queue                           that above it the input stalls (CNT_STALL) and the latency    check_trigger_latency); both sensitivity grids stall
-                                                                               has no bound. Every top-level latency check requires          at 1,800 cycles a round (make test-long, failing)
+       and the latency then grows with the job queue                           that above it the input stalls (CNT_STALL) and the latency    check_trigger_latency); both sensitivity grids run
+                                                                               has no bound. Every top-level latency check requires          at full rate with CNT_STALL = 0 (make test-long)
                                                                                CNT_STALL = 0
 =====  ============================================================  ========  ============================================================  ====================================================

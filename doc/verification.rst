@@ -91,7 +91,7 @@ The DMA scenario earlier saw at most two bursts outstanding, because its records
 Sensitivity grid
 ----------------
 
-``test_top_detect.py`` scores the sensitivity target on a grid of pulses. The grid holds 32 pulses at delays of 6, 30, 64 and 110 base samples, widths of 1, 3, 8 and 16 base samples and arrival phases of 0 and 0.5 of a sample, all at S/N 20. Two bright wide pulses (width 32, delays 40 and 90, S/N 40) and four low-DM wide pulses (widths 16 and 32, delays 12 to 32, S/N 20) are added. The pulses are dealt to the four beams in turn, and each pulse reaches the top of the band 64 rounds after the previous pulse of its beam has ended. Resolutions x1 to x8 are searched, at 1,800 cycles per round. The engine does not keep up with that rate, so the input is held back. CNT_STALL reached 4,367,327 narrow first and 4,589,516 shuffled (``make test-long``). Both grids therefore fail the input-rate condition of their latency checks. Their latency figures below do not show the bound either, because each round's latency is counted from the cycle at which it was sent, after any hold. ``test_sensitivity_grid`` sends the pulses narrowest first. ``test_sensitivity_grid_shuffled`` sends them in an order drawn once with seed 7, so that wide and bright pulses also come before narrow ones on a beam.
+``test_top_detect.py`` scores the sensitivity target on a grid of pulses. The grid holds 32 pulses at delays of 6, 30, 64 and 110 base samples, widths of 1, 3, 8 and 16 base samples and arrival phases of 0 and 0.5 of a sample, all at S/N 20. Two bright wide pulses (width 32, delays 40 and 90, S/N 40) and four low-DM wide pulses (widths 16 and 32, delays 12 to 32, S/N 20) are added. The pulses are dealt to the four beams in turn, and each pulse reaches the top of the band 64 rounds after the previous pulse of its beam has ended. Resolutions x1 to x8 are searched at full rate, one round every 2,289 cycles. At 1,800 cycles per round, as in earlier releases, the engine fell behind after about 200 rounds and held the input back (CNT_STALL above 4.3 million), so those runs were outside the input-rate condition of the latency bound and their latency figures overstated it, since each round's latency is counted from the cycle at which it was sent. At full rate CNT_STALL stays at zero in both grids. ``test_sensitivity_grid`` sends the pulses narrowest first. ``test_sensitivity_grid_shuffled`` sends them in an order drawn once with seed 7, so that wide and bright pulses also come before narrow ones on a beam.
 
 The amplitude of each pulse is set so that the float64 search of the model, run on the pulse alone without noise, finds exactly its nominal S/N. This search is the sensitivity reference of the model document (exact normalization, zero-DM subtraction, nearest-sample delays, the ten boxcars over their exact noise sigma, x1 to x8). At equal amplitude it finds 0.82 to 0.995 of the exact-template S/N, the lowest for one-sample pulses split over two samples. The reference of each pulse is the same search on the noisy input that the block receives. A pulse scores the highest S/N among the records of its beam that end from 48 rounds before the pulse to 48 rounds plus its width after it, and its ratio is that S/N over the reference. The target is a mean ratio of at least 0.90 with no pulse below 0.75. The ratio to the exact-template S/N is logged for information.
 
@@ -114,7 +114,7 @@ The number of crossings and the largest latency from a crossing's round to its t
 
 The bound holds only within the input-rate condition of the interface specification (section Latency), so every latency check also requires CNT_STALL = 0 for its run. ``check_pulses``, ``crossing_failures`` and ``check_trigger_latency`` each read CNT_STALL over APB when they run and log it with their figures. ``check_crossings`` and ``check_trigger_latency`` fail at once when it is not zero. The scenarios of ``test_top.py`` that call ``crossing_failures`` judge it as the target "input rate" after every other check, so an expected-failure mark excuses a stall only where ``KNOWN_MISSES`` names that target. The review and host-ring scenarios fail on it beside their own latency checks. A count read before the last round was sent fails the check, because it does not cover the run. A reset in traffic clears the counter together with the model, so ``test_reset_in_traffic`` is judged on the run after its reset.
 
-Several scenarios send rounds faster than full rate with fewer resolutions enabled. One round every 1,200 cycles at x1 alone is sent by ``test_dm0_burst_on_pulse``, ``test_dma_ring_and_errors``, ``test_repeat_pulse``, ``test_beams_without_plan``, ``test_reset_in_traffic``, both review scenarios and every host-ring seed. ``test_false_alarm_rate`` sends one every 1,600 cycles at x1 and x2, and both grids one every 1,800 cycles at x1 to x8. The engine keeps up with such a run only if CNT_STALL stays at zero, which held in every one of them except the grids.
+Several scenarios send rounds faster than full rate with fewer resolutions enabled. One round every 1,200 cycles at x1 alone is sent by ``test_dm0_burst_on_pulse``, ``test_dma_ring_and_errors``, ``test_repeat_pulse``, ``test_beams_without_plan``, ``test_reset_in_traffic``, both review scenarios and every host-ring seed. ``test_false_alarm_rate`` sends one every 1,600 cycles at x1 and x2. The engine keeps up with such a run only if CNT_STALL stays at zero, which held in every one of them.
 
 The table below gives the figures of the grid runs. The first two rows were measured on the RTL that reported each point's own trial, and the next two on the RTL with the run-centre estimate, all with the matched-filter and normalizer settings at their reset values. The next two come from the reference model with the run-centre estimate, the deployed register values and the matched filter's S/N from the largest product. The next two were measured on the RTL two releases ago (``make test-long``), which adds the peak finder's test over time and gives the same figures. The last two were measured on the previous release's RTL, with the sixteenth run floor, the ridge ends and the follower clusters, and again on this release's RTL with the same figures. Model figures stand for the RTL's because the block's records equal the model's in every grid run, but the latency needs the RTL.
 

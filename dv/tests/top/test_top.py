@@ -942,10 +942,10 @@ KNOWN_FAILING = {
     "test_repeat_pulse": "both width-16 pulses reported 2 and 3 trials off in DM and 3 samples "
                          "early, at x1, the only resolution enabled",
     "test_sensitivity_grid": "two of 38 pulses reported outside one trial and one sample, "
-                             "without a matching trigger, and 997 crossings of THRESH.TRIG "
+                             "without a matching trigger, and 223 crossings of THRESH.TRIG "
                              "triggered later than 64 spectra",
     "test_sensitivity_grid_shuffled": "two of 38 pulses reported outside one trial and one "
-                                      "sample, without a matching trigger, and 844 crossings "
+                                      "sample, without a matching trigger, and 218 crossings "
                                       "of THRESH.TRIG triggered later than 64 spectra",
 }
 
