@@ -116,7 +116,7 @@ The bound holds only within the input-rate condition of the interface specificat
 
 Several scenarios send rounds faster than full rate with fewer resolutions enabled. One round every 1,200 cycles at x1 alone is sent by ``test_dm0_burst_on_pulse``, ``test_dma_ring_and_errors``, ``test_repeat_pulse``, ``test_beams_without_plan``, ``test_reset_in_traffic``, both review scenarios and every host-ring seed. ``test_false_alarm_rate`` sends one every 1,600 cycles at x1 and x2. The engine keeps up with such a run only if CNT_STALL stays at zero, which held in every one of them.
 
-The table below gives the figures of the grid runs. The first two rows were measured on the RTL that reported each point's own trial, and the next two on the RTL with the run-centre estimate, all with the matched-filter and normalizer settings at their reset values. The next two come from the reference model with the run-centre estimate, the deployed register values and the matched filter's S/N from the largest product. The next two were measured on the RTL two releases ago (``make test-long``), which adds the peak finder's test over time and gives the same figures. The last two were measured on the previous release's RTL, with the sixteenth run floor, the ridge ends and the follower clusters, and again on this release's RTL with the same figures. Model figures stand for the RTL's because the block's records equal the model's in every grid run, but the latency needs the RTL.
+The table below gives the figures of the grid runs. The first two rows were measured on the RTL that reported each point's own trial, and the next two on the RTL with the run-centre estimate, all with the matched-filter and normalizer settings at their reset values. The next two come from the reference model with the run-centre estimate, the deployed register values and the matched filter's S/N from the largest product. The next two were measured on the RTL two releases ago (``make test-long``), which adds the peak finder's test over time and gives the same figures. The last two were measured on the previous release's RTL, with the sixteenth run floor, the ridge ends and the follower clusters, and again on this release's RTL with the same figures. Every row up to these was measured at 1,800 cycles a round, with the input held back, so its latency is counted from rounds that were sent late. The last two rows come from this release's runs at full rate (``make test-long``), which give the same detection figures with CNT_STALL at zero. Model figures stand for the RTL's because the block's records equal the model's in every grid run, but the latency needs the RTL.
 
 =========================  ============  =====  ======  ==========  ===  ==========  =======  ==============================
 Configuration              Order         Mean   Lowest  Below 0.75  Off  No trigger  Latency  Source
@@ -131,6 +131,8 @@ time test                  narrow first  0.920  0.777   0 of 38     3    3      
 time test                  shuffled      0.864  0.000   3 of 38     7    7           35.5     test_sensitivity_grid_shuffled
 ridge ends, followers      narrow first  0.920  0.777   0 of 38     2    2           35.5     test_sensitivity_grid
 ridge ends, followers      shuffled      0.914  0.792   0 of 38     2    2           35.5     test_sensitivity_grid_shuffled
+full rate                  narrow first  0.920  0.777   0 of 38     2    2           20.9     test_sensitivity_grid
+full rate                  shuffled      0.914  0.792   0 of 38     2    2           20.9     test_sensitivity_grid_shuffled
 =========================  ============  =====  ======  ==========  ===  ==========  =======  ==============================
 
 Before the follower clusters, pulses of a beam that followed a bright or wide pulse within about 32 samples of the coarse resolution that found it were merged into its cluster and got no record or trigger of their own. The widest box of that resolution holds the earlier pulse for 32 of its samples (256 rounds at x8), so points kept crossing THRESH.CAND over a widening DM span and linked within LINK_T. The shuffled order puts a delay-30 and a delay-6 pulse of beam 2 behind the delay-90 bright pulse, and the low-DM pulse of delay 16 on beam 1 behind the delay-40 bright pulse. A triggered cluster now takes a point only when the point's box starts by the peak round plus the delay difference, and a late point opens a follower cluster that the triggered one cannot absorb, so every such pulse has its own record and trigger. The follower clusters add two records in the narrow-first order and three in the shuffled order on the model.
