@@ -92,8 +92,8 @@ Every figure below names the make target or test that measured it. Targets are t
 | top-level simulation speed | 50,000 cycles per second (aim) | 19,400 cycles per CPU second at full rate in an earlier release's plain build (4,650 with the runner's defaults), not measured again; `make test` now runs a coverage build, 3% to 35% slower | test_top.test_sim_speed |
 | spectra dropped, four beams at full rate, random AW, W and B backpressure | none | none (input stall, late, bad-packet and gap counters zero) | test_top.test_pulses_full_rate |
 | host ring under random AW, W and B stalls with software service over APB | every record once in ring order, ring full honoured, at most four outstanding | seeds 1 and 2 pass in `make test`, seeds 3 to 6 in `make test-long` | test_top_host.test_host_ring_stress |
-| trigger latency after the spectrum completing the pulse at its widest box | 64 spectra | largest 21.7 spectra in test_repeat_pulse, 20.9 in test_pulses_full_rate, 20.8 in test_beams_without_plan, 20.7 in test_dm0_burst_on_pulse, 19.9 in test_beam_sleep_and_wake, 18.9 in test_gaps_and_restart, 18.7 in test_plan_change_in_flight and 17.6 in test_decimation_boundary (one pulse below THRESH.TRIG without a trigger, known issue 3); 35.5 spectra in both grids, where every trigger came within 35.5 spectra of its cluster's peak and 2 pulses of each grid had no matching trigger (known issue 1) | every top-level scenario with pulses; `make test-long` |
-| trigger after every S/N at or above THRESH.TRIG at the matched filter (third invariant) | within 64 spectra of the crossing's round | no breach in any short scenario, largest 48.3 spectra in test_repeat_pulse, 45.2 in test_beam_sleep_and_wake and 37.4 in test_beams_without_plan, 34.6 or less in the others, none in test_false_alarm_rate (41.7) or host-ring seeds 3 to 6; missed in both sensitivity grids, 997 of 31,688 crossings narrow first and 844 of 30,550 shuffled without a trigger within 64 spectra, the latest 91.7 spectra after its crossing (known issue 8) | every top-level scenario but test_sim_speed, in `make test` |
+| trigger latency after the spectrum completing the pulse at its widest box | 64 spectra | largest 21.7 spectra in test_repeat_pulse, 20.9 in test_pulses_full_rate, 20.8 in test_beams_without_plan, 20.7 in test_dm0_burst_on_pulse, 19.9 in test_beam_sleep_and_wake, 18.9 in test_gaps_and_restart, 18.7 in test_plan_change_in_flight and 17.6 in test_decimation_boundary (one pulse below THRESH.TRIG without a trigger, known issue 3); 20.9 spectra in both grids at full rate, where every trigger came within 19.9 spectra of its cluster's peak and 2 pulses of each grid had no matching trigger (known issue 1) | every top-level scenario with pulses; `make test-long` |
+| trigger after every S/N at or above THRESH.TRIG at the matched filter (third invariant) | within 64 spectra of the crossing's round | no breach in any short scenario, largest 48.3 spectra in test_repeat_pulse, 45.2 in test_beam_sleep_and_wake and 37.4 in test_beams_without_plan, 34.6 or less in the others, none in test_false_alarm_rate (41.7) or host-ring seeds 3 to 6; missed in both sensitivity grids at full rate, 223 of 31,688 crossings narrow first and 218 of 30,550 shuffled without a trigger within 64 spectra, the latest 76.9 spectra after its crossing (known issue 8) | every top-level scenario but test_sim_speed, in `make test` |
 | sensitivity, 38 pulses over DM, width and phase | mean at least 0.90 of the float64 optimum, none below 0.75 | narrow first: mean 0.920, lowest 0.777, none below 0.75, 2 pulses outside one trial or one sample and without a matching trigger; shuffled: mean 0.914, lowest 0.792, none below 0.75, 2 off and without a matching trigger (known issue 1) | test_top_detect.test_sensitivity_grid and test_sensitivity_grid_shuffled (`make test-long`) |
 | ratio to the exact-template matched filter (information, not a target) |  | mean 0.881 narrow first, 0.872 shuffled | test_top_detect.test_sensitivity_grid |
 | false events on pure noise | within a factor of two of about 100 expected | 134 against 100 at a threshold of 3.696 (28, 34 and 72 against 20, 27 and 53 by DM range, each within a factor of two); every one of 166 triggers within 20.3 spectra of its cluster's peak (previous release); no crossing of THRESH.TRIG without its trigger, largest 41.7 spectra after a crossing | test_top_detect.test_false_alarm_rate (`make test-long`) |
@@ -102,7 +102,7 @@ Every figure below names the make target or test that measured it. Targets are t
 | plan path-delay error, largest and mean | reduce from 1.35 samples | 0.99 and 0.28 samples at the test size, 1.49 and 0.35 at the chip size | dv/model/tests/test_plan.py |
 | engine load from the compiled plan | within a round | 26,046 of 36,621 cycles (71%) at the chip size, 1,757 of 2,289 (77%) at the test size | plan compiler (doc/model.rst) |
 | coverage of the RTL | 90% of lines and of branches, every cover point hit | 99.2% of lines (3,665 of 3,693), 94.3% of branches (12,053 of 12,786), 15 of 15 cover points, 20 exclusions with reasons, from the data of the `make test` run | `make coverage` after `make test` |
-| formal proofs | pass, depth stated | 11 tasks pass: FIFO (4 depths), DMA ring and drop count, level FIFO count, and the state memory's flow (2 lanes), bank and return slots (4 lanes), each unbounded at read delay 10; level FIFO order and hazard scoreboard bounded at 8 cycles (124 s in CI) | `make formal` |
+| formal proofs | pass, depth stated | 17 tasks pass: FIFO (4 depths), DMA ring and drop count, level FIFO count, the state memory's flow (2 lanes), bank and return slots (4 lanes), each unbounded at read delay 10, the same three state-memory tasks at the layout's 2 lanes and write buffers of 4, and the matched filter's table bank select, unbounded at two sizes with a reach cover; level FIFO order and hazard scoreboard bounded at 8 cycles (124 s in CI) | `make formal` |
 | mutants | every mutant killed or proved equivalent | 27 killed, 1 proved equivalent by eqy, 2 waived with reasons (dv/mutants/waivers.tsv), every row's test first passing on the unmutated tree, 364 s | `make mutants` |
 | targeted faults in logic added after the mutant draw (information, outside the drawn 30) |  | 25 rows run together on this release's final tree: 24 killed, among them T13 to T26, written in this release for the register stages, decode, RAM stages and macro clock gates of the previous one, with T19, T22 and T25 killed by unit checks added for them; T27 survives, equivalent at the ports by argument with the argument's rule asserted in ovf_mf_chk (known issue 25) | `scripts/run_mutants.py --table dv/mutants/targeted.tsv --all` |
 | unit timing at 1,667 ps, slow corner, chip size | no negative slack | every unit meets, tightest ovf_mf with 26 ps flat (328 ps with its hierarchy kept) and ovf_state_mem with 46 ps (table below); ovf_decimator, ovf_mf and ovf_cluster measured again on this release's final RTL | `make synth TOP=<unit> FILELIST=<its file list>` |
@@ -187,16 +187,16 @@ The state memory uses 36% of its macro bits, because 14-bit words sit in fakeram
 
 ## Known issues
 
-Each line gives an issue and its reason. Top-level scenarios that fail on a detection target are marked strict expected failures in `dv/tests/top/test_top.py`, and the review findings of known issue 30 in `dv/tests/top/test_top_review.py`, so that they stay in the suite without failing CI, and a scenario that starts to pass fails CI until its mark and its line here are removed. The mark of each short scenario excuses only its listed target misses, which are checked after every other check, so any other failed check, a crash, an assertion or the cycle watchdog still fails it. The marks of the two sensitivity grids excuse any failed check of theirs. The scenario figures below come from a run of every short top-level scenario on this release's RTL (`python3 -m pytest dv/tests/top -m "not long"`), whose records, triggers and trials equal the model's.
+Each line gives an issue and its reason. Top-level scenarios that fail on a detection target are marked strict expected failures in `dv/tests/top/test_top.py`, and the review findings of known issue 30 in `dv/tests/top/test_top_review.py`, so that they stay in the suite without failing CI, and a scenario that starts to pass fails CI until its mark and its line here are removed. The mark of each short scenario excuses only its listed target misses, which are checked after every other check, so any other failed check, a crash, an assertion or the cycle watchdog still fails it. The marks of the two sensitivity grids excuse in the same way only their listed misses (known issues 1 and 8). The scenario figures below come from a run of every short top-level scenario on this release's RTL (`python3 -m pytest dv/tests/top -m "not long"`), whose records, triggers and trials equal the model's.
 
-1. The sensitivity grids miss on this release's RTL (`make test-long`, 598 s for the whole target, every grid and false-event figure equal to the previous release's) through the estimate alone. Narrow first, the mean is 0.920 and the lowest 0.777, with no pulse below 0.75, but 2 of 38 pulses are reported outside one trial or one sample and so have no matching trigger. Shuffled, the mean is 0.914 and the lowest 0.792, with no pulse below 0.75 and 2 off. Every pulse's trigger came within 35.6 spectra of the spectrum that completes it, and both grids also break the third invariant (known issue 8). No pulse is merged into an earlier pulse's cluster any more (follower clusters).
+1. The sensitivity grids miss on this release's RTL (`make test-long`, 691 s for the whole target) through the estimate alone. They now send one round every 2,289 cycles, which is full rate at the test size, and CNT_STALL stays at zero. Earlier releases sent one every 1,800 cycles, above full rate, so the engine held the input back after about 200 rounds (CNT_STALL above 4.3 million) and their latency figures were counted from rounds sent late. The detection figures are the same at both rates. Narrow first, the mean is 0.920 and the lowest 0.777, with no pulse below 0.75, but 2 of 38 pulses are reported outside one trial or one sample and so have no matching trigger. Shuffled, the mean is 0.914 and the lowest 0.792, with no pulse below 0.75 and 2 off. Every pulse's trigger came within 20.9 spectra of the spectrum that completes it, and both grids also break the third invariant (known issue 8). No pulse is merged into an earlier pulse's cluster any more (follower clusters). Each grid's mark excuses only the pulses reported off in DM or time, with their missing triggers, and the crossings of known issue 8 whose trigger equals the model's but comes more than 64 spectra after them. A low mean or lowest ratio, a pulse reported in place without its trigger, any difference from the model in jobs, crossings, triggers, records or counters, a stalled input, a trigger more than 64 spectra after its cluster's peak, the watchdog or a dead simulator fails `make test-long`.
 2. test_pulses_full_rate: two of 16 pulses are reported 1.15 and 1.20 trials off in DM at x4 (the second also one sample early), and their triggers match no pulse. The first is a low-DM width-12 pulse whose x1 and x2 points were within one trial but whose x4 member is the estimate; the second is an estimate one step early on a diagonal ridge. No spectrum is dropped.
 3. test_decimation_boundary: the second width-48 and width-96 pulses reach only 0.66 and 0.52 of the float64 optimum (the others 0.77 to 1.03), and the second width-96 pulse, at S/N 7.9 below THRESH.TRIG, has no trigger. Wide low-DM pulses lose this to three roundings that zero-DM subtraction does not cancel (doc/verification.rst, Loss attribution). A second rounding-error carry, built and measured in the previous release, raised these pulses to 0.84 to 1.01 on the RTL and the narrow-first grid to a mean of 0.971 with no pulse off on the model, but was not taken, because test_beam_sleep_and_wake, which passes, then reports a width-12 pulse 1.28 trials and 2 samples off on a ridge flat within 1%. With it the width-48 pulse's leading edge also needs TRIG_HOLD 20. This release built the carry again in the requantizer, the decimator, the model and the plan compiler, with the RTL equal to the model in every crossing, trigger and record. test_decimation_boundary then passed (0.84 to 1.01 of the optimum, every pulse triggered), but test_dm0_burst_on_pulse (one pulse 1.64 trials off) and test_beam_sleep_and_wake (one pulse 1.28 trials and 2 samples off), which pass without it, failed under every estimate rule tried (known issue 29), so the carry is again not in this release.
 4. test_repeat_pulse: both width-16 pulses are reported 2 and 3 trials off in DM and 3 samples early at x1, the only resolution the scenario enables. Their S/N ridge runs diagonally over trials and rounds and is flat within noise, so noise picks the estimate's step, and the ridge ends span only one sample around it (review finding ER-2, partly fixed). The pulses of a pair end 96 spectra apart.
 5. The review of the estimate and clustering rules left findings open, each listed in doc/design_review.rst: ER-2 (a diagonal ridge still moves the trial by 2 with the peak in its first or last round), ER-6 and R-7 (a cluster that links two events reports one event's position with the other's S/N), ER-7 (a passed-over coarser member is forgotten when the peak rises), R-2 (two maxima of one step within 1/32 merge their runs and report a trial between them), R-3 (a weak second burst whose trial's best box still holds a bright first burst joins the triggered cluster and gets no trigger), R-4 (a burst with a long scattering tail can give a follower with a second trigger and record), R-5 (peaks that keep rising within TRIG_HOLD restart the hold, so the trigger latency has no bound, which breaks the third invariant for such bursts), R-6 (S/N saturated at 65535 over more than 13 trials reports a trial biased low and can split one pulse into two records), R-8 and R-11 (wording of the merged peak's tie and of an early close). ER-2, ER-6 and ER-7 have strict expected-failure model tests; R-2, R-3, R-5 and R-6 have them in dv/model/tests/test_rule_review.py.
 6. Where a plan's trials are closer than one sample of delay (the 31-sample plan of the shorter scenarios), the accuracy check takes one sample of delay as the trial, because no plan resolves DM more finely than its sample.
 7. SEED and FACTOR leave out the decimator's rounding, so the block reports the S/N of low-DM boxes at x2 and coarser about 6% high (14% for the wide boundary pulses); the carry of issue 3 counted it. During its warm-up of 2^NORM_CTRL.SHIFT spectra after a blank the normalizer does not clip, so RFI in that time enters its statistics in full. A wide low-DM pulse has two S/N peaks after zero-DM subtraction, at its leading and trailing edges, and TRIG_HOLD = 16 is shorter than the gap between them, so the trigger can report the leading edge.
-8. Every top-level scenario now checks the third invariant at the matched filter's output (doc/verification.rst): the cluster that the model assigns to each S/N at or above THRESH.TRIG must raise its trigger within 64 spectra of the crossing's round. Every short scenario passes it with no breach in `make test`, the largest latency from a crossing to its trigger being 48.3 spectra (test_repeat_pulse). Both sensitivity grids break it (`make test-long`): 997 of 31,688 crossings narrow first and 844 of 30,550 shuffled get their cluster's trigger later than 64 spectra after the crossing, up to 91.7 spectra, because the hold counts from the peak, and a wide or bright pulse crosses THRESH.TRIG long before its peak (R-5). The grids are already marked expected failures for known issue 1, so CI does not fail on this. The crossing hold of known issue 29 gave no breach in the same grids (largest 44.3 spectra).
+8. Every top-level scenario now checks the third invariant at the matched filter's output (doc/verification.rst): the cluster that the model assigns to each S/N at or above THRESH.TRIG must raise its trigger within 64 spectra of the crossing's round. Every short scenario passes it with no breach in `make test`, the largest latency from a crossing to its trigger being 48.3 spectra (test_repeat_pulse). Both sensitivity grids break it (`make test-long`, at full rate): 223 of 31,688 crossings narrow first and 218 of 30,550 shuffled get their cluster's trigger later than 64 spectra after the crossing, up to 76.9 spectra, because the hold counts from the peak, and a wide or bright pulse crosses THRESH.TRIG long before its peak (R-5). The grids' marks excuse these late triggers, and only where the trigger equals the model's, so `make test-long` does not fail on them. The crossing hold of known issue 29 gave no breach in the same grids (largest 44.3 spectra).
 9. The top level simulates at 19,400 cycles per CPU second (an earlier release, plain build), short of the 50,000 aim. `make test` builds with coverage, which simulates 3% to 35% slower and needs about 2.8 times the memory per build, so test_sim_speed in `make test` reports less than the plain build.
 10. The whole chip meets 1,667 ps before placement with its hierarchy kept, which is the block's sign-off figure before layout, and misses it flat, which is reported for information. Both runs were made on this release's final RTL. With the hierarchy kept (`make synth SYNTH_HIERARCHICAL=1`, 1 h 23 min, of which 1 h 8 min in Yosys and ABC) the worst slack is +34.95 ps with no failing endpoint, on a path inside ovf_dd_engine from a lane's write-back valid to the error event register (34 cells). The previous release's failing group, from the clusterer's beam view into the estimate and ridge-end registers of ovf_cluster_merge (-16.26 ps, 144 endpoints), meets with the eight registered copies of the view.
 
@@ -215,11 +215,11 @@ Each line gives an issue and its reason. Top-level scenarios that fail on a dete
 22. The checker of the RAM wrapper (`ovf_sram_sp_chk`) is armed from its second clock edge rather than the first reset, because `ovf_sram_sp` has no reset. Every bench asserts reset before the first edge.
 23. Each beam's cluster slots sit behind eight per-slot clock gates inside the beam's gate. The gate-level test now runs them on the netlist with its one pulse (67 points, one trigger and one record, equal to the model's), but clock tree synthesis has not run on them, because ovf_cluster is not laid out.
 24. ovf_peak grew from about 615 to 2,402 cells at the test size for its window and the previous step's S/N, and its window now holds 25 trials (RUN_REACH 12), shifting every trial, whose power is not measured. The previous-S/N RAMs are not reset; the specification relies on every stream running a blanked step before its first live one.
-25. Targeted fault T27 of `dv/mutants/targeted.tsv` (ovf_mf_tables takes the factor bank of its output select one stage early) survives every matched-filter test and test_plan_change_in_flight. It changes nothing at the ports as long as the bank select never changes while a factor or seed read is in flight, which ovf_mf's drain before a new epoch provides, and ovf_mf_chk now asserts that rule (a planted fault that switches the bank mid-flight fires it). No proof of the rule or of the fault's equivalence over ovf_mf was run, and eqy on ovf_mf_tables alone cannot prove it, because the bank select is a free input there. The other 24 rows are killed. No macro case of test_sram_sp reaches the fakeram7_64x256 macro. The targeted rows are not run in CI. Their COCOTB_TEST_FILTER matches every test whose name contains it, so a filter can select more than its named test. `xfail_strict = true` in pytest.ini makes every expected-failure mark strict.
+25. Targeted fault T27 of `dv/mutants/targeted.tsv` (ovf_mf_tables takes the factor bank of its output select one stage early) survives every matched-filter test and test_plan_change_in_flight. It changes nothing at the ports as long as the bank select never changes while a factor or seed read is in flight, which ovf_mf's drain before a new epoch provides, and ovf_mf_chk now asserts that rule (a planted fault that switches the bank mid-flight fires it). `make formal` (job mf_bank) proves that rule without a bound over ovf_mf at its layout size and at the test size, with the data path cut to free values. That the rule leaves the ports unchanged is argued from the RTL, not proved, and eqy on ovf_mf_tables alone cannot prove it, because the bank select is a free input there, so T27 is neither proved equivalent nor waived. The other 24 rows are killed. The RAM wrapper never picks fakeram7_64x256, because ten fakeram7_64x28 macros hold the same 64 words of up to 280 bits in a smaller footprint (1,860 against 1,892 um^2), so no memory of the design uses it. test_sram_macro_64x256 drives its instance in ovf_sram_macro directly, with both macro clock checkers bound. The targeted rows are not run in CI. Their COCOTB_TEST_FILTER matches every test whose name contains it, so a filter can select more than its named test. `xfail_strict = true` in pytest.ini makes every expected-failure mark strict.
 26. The follower clusters add records: two more in the narrow-first grid and three in the shuffled one on the model, and a bright burst with a long tail can give a second record (R-4).
 27. A wide pulse found at x4 can give several records, breaking one record per event: the second width-96 pulse of test_decimation_boundary gave four on the RTL before the previous release's clustering changes, because LINK_DELAY = 8 base samples spans only two x4 trials while its points lie 3 to 5 x4 trials apart along its ridge. It was not measured again on this release's RTL, whose accuracy check now takes the record that spans the pulse's delay.
 28. The macro clock gates sit in the macro mapping of the RAM wrapper, which simulation uses only with `OVF_SRAM_MACROS`. `make test` runs that mapping in the macro cases of test_sram_sp alone, where the macro clock checker is bound. The unit tests of ovf_peak, ovf_norm, ovf_rfi, ovf_state_mem, ovf_dd_engine, ovf_mf, ovf_dma and ovf_ram_fifo passed in that mapping with the checker bound (with `-DOVF_SRAM_MACROS=1`, the macro models and the checker file added through `OVF_EXTRA_BUILD_ARGS` as absolute paths, the checker left out where the bench already lists it), and so did the top-level test_beam_sleep_and_wake, while test_pulses_full_rate failed as in issue 2, with a log equal line for line to that of the flop mapping (same triggers, records and cycles). Those runs are not part of CI. The gate-level test now runs the gated macro clocks on the netlist. Clock tree synthesis has run on them in the layouts of ovf_dd_plan, ovf_mf_ram and ovf_mf_tables, where it balances the flops against the gated macro branches and puts them 387 to 583 ps from the port at WC, so those modules are timed with a port latency of 380 ps (doc/implementation.rst, Constraints). No layout of a unit with gated macros has been taken through the whole chip's clock tree.
 29. The clusterer's estimate was redesigned, reviewed and built in this release, and is not in it. Each cluster kept, for every resolution, its best member and a footprint of trials over the runs of the members within 1/32 of that best, reported the coarsest resolution within a quarter of the peak whose members lay beside the peak's in time, and took the trial from the middle of that footprint. The trigger hold counted from the round at which the cluster first reached THRESH.TRIG (TRIG_HOLD 26, a bound of 64 spectra from the crossing), and the S/N was carried unsaturated at 36 bits and saturated only in trig_snr and the record. The RTL equalled the model in every crossing, trigger and record of the short scenarios, with no crossing left without its trigger in time, and an independent review of the rule from the requirements and the specification found fifteen faults, of which three were then fixed in the rule and six in its text, and the model tests written for them found a sixteenth (later triggered records of a wide low-DM pulse). On the model no variant of the rule, with or without the carried rounding of known issue 3, kept every short scenario that passes today passing: without the carry test_gaps_and_restart reported a pulse 5.7 trials off at x2, and with it test_dm0_burst_on_pulse and test_beam_sleep_and_wake missed as in issue 3. The rule also grew ovf_cluster from 66,072 to 288,919 cells at the chip size (+303 ps). R-5 and R-6 therefore stay open (issue 5).
-30. The same review found three faults that also hold for the rules in this release (FR-8, FR-10 and FR-13 in doc/design_review.rst). FR-8 and FR-10 are shown at the ports by strict expected failures in `dv/tests/top/test_top_review.py`, whose jobs, triggers and records equal the model's. In test_early_close_in_pulse eight narrow pulses in low-DM lanes fill beam 0's cluster table while a pulse of delay 110 still crosses THRESH.TRIG, so its cluster closes early and triggers at once, and the rest of the pulse opens a second cluster, which gives two triggers 17.2 rounds apart and two records. In test_input_stops_after_pulse the input stops 2 to 11 rounds after one pulse per beam, so no end marker advances the newest processed round, and none of the four pulses gets its record or the trigger that the model raises 15 to 18 rounds after the completing round when the input goes on. The third-invariant check counts those crossings as not yet due, so only this scenario sees the case. The 64-spectrum bound holds only while the engine keeps up with the input, so that CNT_STALL stays zero, which test_pulses_full_rate and both review scenarios check beside their latency and the other scenarios do not. No scenario was written for FR-13, because a source faster than full rate lies outside the stated input rate.
-31. `make pnr` checks routing, DRC and setup and hold slack, but not maximum slew or capacitance. In ovf_dd_plan's clean layout nine macro clock nets, each driven by the ICGx1 of its macro's clock gate, reach 514 ps of slew against the library's 320 ps limit. The clock gate wrapper uses the smallest gate for every macro, and no larger gate or a buffer after it was tried.
-32. The layout size of the state memory uses a four-entry write buffer, while the formal proofs of the state bank and the simulations use the default depth, so the buffer depth that is laid out is neither proved nor simulated.
+30. The same review found three faults that also hold for the rules in this release (FR-8, FR-10 and FR-13 in doc/design_review.rst). FR-8 and FR-10 are shown at the ports by strict expected failures in `dv/tests/top/test_top_review.py`, whose jobs, triggers and records equal the model's. In test_early_close_in_pulse eight narrow pulses in low-DM lanes fill beam 0's cluster table while a pulse of delay 110 still crosses THRESH.TRIG, so its cluster closes early and triggers at once, and the rest of the pulse opens a second cluster, which gives two triggers 17.2 rounds apart and two records. In test_input_stops_after_pulse the input stops 2 to 11 rounds after one pulse per beam, so no end marker advances the newest processed round, and none of the four pulses gets its record or the trigger that the model raises 15 to 18 rounds after the completing round when the input goes on. The third-invariant check counts those crossings as not yet due, so only this scenario sees the case. FR-13 is fixed in the specification: the 64-spectrum bound holds only while the input stays within full rate, so that CNT_STALL stays at zero (interface specification, section Latency), and every top-level latency check now requires CNT_STALL = 0 for its run. It is zero in every scenario, the sensitivity grids included since they run at full rate (known issue 1). Several short scenarios send faster than full rate with only one or two resolutions enabled, which the engine keeps up with. No scenario checks the behaviour above full rate (stall counted, no spectrum dropped).
+31. A clock gate in front of a macro drives the macro's clock pin alone, and the ICGx1 that the wrapper instantiates reached 514 ps of slew at nine macro clock pins of ovf_dd_plan's layout against the library's 320 ps limit. The layout flow now resizes every such gate to ICGx4 before clock tree synthesis (doc/implementation.rst, Flow settings), and `make pnr` fails a unit on any maximum slew or capacitance violation. The synthesized netlist and the gate-level test keep ICGx1. The layouts of ovf_peak, ovf_rfi and ovf_cluster in this release passed these checks. The clean layouts of earlier releases and of the other modules were made before them, so their slew and capacitance were not checked, and those with macro clock gates (ovf_dd_plan, ovf_mf_ram, ovf_mf_tables, ovf_decimator, ovf_state_mem, ovf_dma) have ICGx1 gates in front of their macros.
+32. The state memory is laid out with two beams, two lanes, four banks and write buffers of four entries. `make formal` proves it at those lanes and that depth (the layout_flow, layout_bank and layout_slots tasks, unbounded), and test_state_mem_layout_size runs the seven memory tests at the full layout parameter set, with a write buffer filling to its four entries. The proofs keep two rows per bank and small widths, because at the layout's RAM depth the wrapper maps to fakeram7_2048x39 macros that the bank proof cannot look into. `make test` runs the layout size in the flop mapping of the RAM wrapper. The macro mapping passed once outside CI with the macro clock checkers bound and with the same figures.
