@@ -289,7 +289,7 @@ R-11   For a cluster that closes early because the table is full,    low       O
 Findings of the review of the footprint estimate
 ================================================
 
-A redesign of the clusterer's estimate and trigger hold was reviewed in the same way from the requirements and the specification, and was not taken (README, known issues). Three of its findings also hold for the rules in force, and the table below lists them.
+A redesign of the clusterer's estimate and trigger hold was reviewed in the same way from the requirements and the specification, and was not taken (README, known issues). Three of its findings also applied to the rules in force, and the table below lists them. FR-8 and FR-10 are open, and FR-13 is fixed in the specification.
 
 =====  ============================================================  ========  ============================================================  ====================================================
 Case   Failing case                                                  Severity  Fix                                                           Covered by

@@ -116,7 +116,7 @@ The bound holds only within the input-rate condition of the interface specificat
 
 Several scenarios send rounds faster than full rate with fewer resolutions enabled. One round every 1,200 cycles at x1 alone is sent by ``test_dm0_burst_on_pulse``, ``test_dma_ring_and_errors``, ``test_repeat_pulse``, ``test_beams_without_plan``, ``test_reset_in_traffic``, both review scenarios and every host-ring seed. ``test_false_alarm_rate`` sends one every 1,600 cycles at x1 and x2. The engine keeps up with such a run only if CNT_STALL stays at zero, which held in every one of them.
 
-The table below gives the figures of the grid runs. The first two rows were measured on the RTL that reported each point's own trial, and the next two on the RTL with the run-centre estimate, all with the matched-filter and normalizer settings at their reset values. The next two come from the reference model with the run-centre estimate, the deployed register values and the matched filter's S/N from the largest product. The next two were measured on the RTL two releases ago (``make test-long``), which adds the peak finder's test over time and gives the same figures. The last two were measured on the previous release's RTL, with the sixteenth run floor, the ridge ends and the follower clusters, and again on this release's RTL with the same figures. Every row up to these was measured at 1,800 cycles a round, with the input held back, so its latency is counted from rounds that were sent late. The last two rows come from this release's runs at full rate (``make test-long``), which give the same detection figures with CNT_STALL at zero. Model figures stand for the RTL's because the block's records equal the model's in every grid run, but the latency needs the RTL.
+The table below gives the figures of the grid runs. The first two rows were measured on the RTL that reported each point's own trial, and the next two on the RTL with the run-centre estimate, all with the matched-filter and normalizer settings at their reset values. The next two come from the reference model with the run-centre estimate, the deployed register values and the matched filter's S/N from the largest product. The next two were measured on the RTL two releases ago (``make test-long``), which adds the peak finder's test over time and gives the same figures. The next two were measured on the previous release's RTL, with the sixteenth run floor, the ridge ends and the follower clusters, and again on this release's RTL with the same figures. Every row up to these was measured at 1,800 cycles a round, with the input held back, so its latency is counted from rounds that were sent late. The last two rows come from this release's runs at full rate (``make test-long``), which give the same detection figures with CNT_STALL at zero. Model figures stand for the RTL's because the block's records equal the model's in every grid run, but the latency needs the RTL.
 
 =========================  ============  =====  ======  ==========  ===  ==========  =======  ==============================
 Configuration              Order         Mean   Lowest  Below 0.75  Off  No trigger  Latency  Source
@@ -225,7 +225,7 @@ These builds held no bound checker. The top build now compiles every checker of 
 Checks
 ======
 
-The table below maps each requirement and corner case to the test that covers it and gives its state. "Model" means the check runs against the reference model only. "Expected failure" means that the test is marked as a strict expected failure. A top-level scenario so marked (``dv/tests/top/test_top.py`` and ``test_top_review.py``) is listed with its measured figures among the README's known issues, and a review finding with its reason in the design review. The mark of each such scenario excuses only the detection targets that it is known to miss (``KNOWN_MISSES``), checked after every other check of the scenario, so a difference from the model, a counter, a dropped record, a protocol error, the watchdog or a dead simulator still fails it. In ``test_pulses_full_rate``, ``test_decimation_boundary`` and ``test_repeat_pulse`` a breach of the third invariant also fails. The marks of the two grids excuse two targets. The first is a pulse reported outside one trial or one sample, together with its missing trigger. The second is a crossing of THRESH.TRIG whose trigger equals the model's but comes more than 64 spectra after the crossing's round (R-5). A grid still fails on a mean ratio below 0.90, a pulse below 0.75, a pulse reported in place without a matching trigger, a crossing that differs from the model or whose cluster never triggers, and a trigger more than 64 spectra after its cluster's peak.
+The table below maps each requirement and corner case to the test that covers it and gives its state. "Model" means the check runs against the reference model only. "Expected failure" means that the test is marked as a strict expected failure. A top-level scenario so marked (``dv/tests/top/test_top.py`` and ``test_top_review.py``) is listed with its measured figures among the README's known issues, and a review finding with its reason in the design review. The mark of each such scenario excuses only the detection targets that it is known to miss (``KNOWN_MISSES``), checked after every other check of the scenario, so a difference from the model, a counter, a dropped record, a protocol error, the watchdog or a dead simulator still fails it. In ``test_pulses_full_rate``, ``test_decimation_boundary`` and ``test_repeat_pulse`` a breach of the third invariant also fails. The marks of the two grids excuse two targets, whatever the number of pulses or crossings that miss them. The first is a pulse reported outside one trial or one sample, together with its missing trigger. The second is a crossing of THRESH.TRIG whose trigger equals the model's but comes more than 64 spectra after the crossing's round (R-5). A grid still fails on a mean ratio below 0.90, a pulse below 0.75, a pulse reported in place without a matching trigger, a crossing that differs from the model or whose cluster never triggers, and a trigger more than 64 spectra after its cluster's peak.
 
 =========================================================  ====================================================  ==================
 Requirement or case                                        Test                                                  State
@@ -252,7 +252,7 @@ a trigger follows each crossing within its bound           Bench.check_triggers 
                                                            test_false_alarm_rate                                 On this release's
                                                                                                                  RTL, latency after
                                                                                                                  the peak at most
-                                                                                                                 35.5 spectra (both
+                                                                                                                 19.9 spectra (both
                                                                                                                  grids) and 20.3
                                                                                                                  (noise)
 four beams at full rate, random DMA backpressure,          test_pulses_full_rate                                 expected failure,
@@ -361,10 +361,9 @@ FR-8   test_top_review.py test_early_close_in_pulse                expected fail
                                                                    known issues
 FR-10  test_top_review.py test_input_stops_after_pulse             expected failure, see the README's
                                                                    known issues
-FR-13  CNT_STALL = 0 required by Bench.check_pulses,               zero in every scenario except the
-       crossing_failures and check_trigger_latency in every        two sensitivity grids, which stall
-       top-level scenario with a latency check                     (expected failure, see the
-                                                                   README's known issues)
+FR-13  CNT_STALL = 0 required by Bench.check_pulses,               passing, zero in every scenario,
+       crossing_failures and check_trigger_latency in every        the sensitivity grids included
+       top-level scenario with a latency check                     (make test, make test-long)
 =====  ==========================================================  ==================================
 
 Findings of the model runs

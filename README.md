@@ -187,7 +187,7 @@ The state memory uses 36% of its macro bits, because 14-bit words sit in fakeram
 
 ## Known issues
 
-Each line gives an issue and its reason. Top-level scenarios that fail on a detection target are marked strict expected failures in `dv/tests/top/test_top.py`, and the review findings of known issue 30 in `dv/tests/top/test_top_review.py`, so that they stay in the suite without failing CI, and a scenario that starts to pass fails CI until its mark and its line here are removed. The mark of each short scenario excuses only its listed target misses, which are checked after every other check, so any other failed check, a crash, an assertion or the cycle watchdog still fails it. The marks of the two sensitivity grids excuse in the same way only their listed misses (known issues 1 and 8). The scenario figures below come from a run of every short top-level scenario on this release's RTL (`python3 -m pytest dv/tests/top -m "not long"`), whose records, triggers and trials equal the model's.
+Each line gives an issue and its reason. Top-level scenarios that fail on a detection target are marked strict expected failures in `dv/tests/top/test_top.py`, and the review findings of known issue 30 in `dv/tests/top/test_top_review.py`, so that they stay in the suite without failing CI, and a scenario that starts to pass fails CI until its mark and its line here are removed. The mark of each short scenario excuses only its listed target misses, which are checked after every other check, so any other failed check, a crash, an assertion or the cycle watchdog still fails it. The marks of the two sensitivity grids excuse in the same way only their listed targets (known issues 1 and 8). A mark excuses a listed target whatever the number of pulses or crossings that miss it. The scenario figures below come from a run of every short top-level scenario on this release's RTL (`python3 -m pytest dv/tests/top -m "not long"`), whose records, triggers and trials equal the model's.
 
 1. The sensitivity grids miss on this release's RTL (`make test-long`, 691 s for the whole target) through the estimate alone. They now send one round every 2,289 cycles, which is full rate at the test size, and CNT_STALL stays at zero. Earlier releases sent one every 1,800 cycles, above full rate, so the engine held the input back after about 200 rounds (CNT_STALL above 4.3 million) and their latency figures were counted from rounds sent late. The detection figures are the same at both rates. Narrow first, the mean is 0.920 and the lowest 0.777, with no pulse below 0.75, but 2 of 38 pulses are reported outside one trial or one sample and so have no matching trigger. Shuffled, the mean is 0.914 and the lowest 0.792, with no pulse below 0.75 and 2 off. Every pulse's trigger came within 20.9 spectra of the spectrum that completes it, and both grids also break the third invariant (known issue 8). No pulse is merged into an earlier pulse's cluster any more (follower clusters). Each grid's mark excuses only the pulses reported off in DM or time, with their missing triggers, and the crossings of known issue 8 whose trigger equals the model's but comes more than 64 spectra after them. A low mean or lowest ratio, a pulse reported in place without its trigger, any difference from the model in jobs, crossings, triggers, records or counters, a stalled input, a trigger more than 64 spectra after its cluster's peak, the watchdog or a dead simulator fails `make test-long`.
 2. test_pulses_full_rate: two of 16 pulses are reported 1.15 and 1.20 trials off in DM at x4 (the second also one sample early), and their triggers match no pulse. The first is a low-DM width-12 pulse whose x1 and x2 points were within one trial but whose x4 member is the estimate; the second is an estimate one step early on a diagonal ridge. No spectrum is dropped.
@@ -220,6 +220,6 @@ Each line gives an issue and its reason. Top-level scenarios that fail on a dete
 27. A wide pulse found at x4 can give several records, breaking one record per event: the second width-96 pulse of test_decimation_boundary gave four on the RTL before the previous release's clustering changes, because LINK_DELAY = 8 base samples spans only two x4 trials while its points lie 3 to 5 x4 trials apart along its ridge. It was not measured again on this release's RTL, whose accuracy check now takes the record that spans the pulse's delay.
 28. The macro clock gates sit in the macro mapping of the RAM wrapper, which simulation uses only with `OVF_SRAM_MACROS`. `make test` runs that mapping in the macro cases of test_sram_sp alone, where the macro clock checker is bound. The unit tests of ovf_peak, ovf_norm, ovf_rfi, ovf_state_mem, ovf_dd_engine, ovf_mf, ovf_dma and ovf_ram_fifo passed in that mapping with the checker bound (with `-DOVF_SRAM_MACROS=1`, the macro models and the checker file added through `OVF_EXTRA_BUILD_ARGS` as absolute paths, the checker left out where the bench already lists it), and so did the top-level test_beam_sleep_and_wake, while test_pulses_full_rate failed as in issue 2, with a log equal line for line to that of the flop mapping (same triggers, records and cycles). Those runs are not part of CI. The gate-level test now runs the gated macro clocks on the netlist. Clock tree synthesis has run on them in the layouts of ovf_dd_plan, ovf_mf_ram and ovf_mf_tables, where it balances the flops against the gated macro branches and puts them 387 to 583 ps from the port at WC, so those modules are timed with a port latency of 380 ps (doc/implementation.rst, Constraints). No layout of a unit with gated macros has been taken through the whole chip's clock tree.
 29. The clusterer's estimate was redesigned, reviewed and built in this release, and is not in it. Each cluster kept, for every resolution, its best member and a footprint of trials over the runs of the members within 1/32 of that best, reported the coarsest resolution within a quarter of the peak whose members lay beside the peak's in time, and took the trial from the middle of that footprint. The trigger hold counted from the round at which the cluster first reached THRESH.TRIG (TRIG_HOLD 26, a bound of 64 spectra from the crossing), and the S/N was carried unsaturated at 36 bits and saturated only in trig_snr and the record. The RTL equalled the model in every crossing, trigger and record of the short scenarios, with no crossing left without its trigger in time, and an independent review of the rule from the requirements and the specification found fifteen faults, of which three were then fixed in the rule and six in its text, and the model tests written for them found a sixteenth (later triggered records of a wide low-DM pulse). On the model no variant of the rule, with or without the carried rounding of known issue 3, kept every short scenario that passes today passing: without the carry test_gaps_and_restart reported a pulse 5.7 trials off at x2, and with it test_dm0_burst_on_pulse and test_beam_sleep_and_wake missed as in issue 3. The rule also grew ovf_cluster from 66,072 to 288,919 cells at the chip size (+303 ps). R-5 and R-6 therefore stay open (issue 5).
-30. The same review found three faults that also hold for the rules in this release (FR-8, FR-10 and FR-13 in doc/design_review.rst). FR-8 and FR-10 are shown at the ports by strict expected failures in `dv/tests/top/test_top_review.py`, whose jobs, triggers and records equal the model's. In test_early_close_in_pulse eight narrow pulses in low-DM lanes fill beam 0's cluster table while a pulse of delay 110 still crosses THRESH.TRIG, so its cluster closes early and triggers at once, and the rest of the pulse opens a second cluster, which gives two triggers 17.2 rounds apart and two records. In test_input_stops_after_pulse the input stops 2 to 11 rounds after one pulse per beam, so no end marker advances the newest processed round, and none of the four pulses gets its record or the trigger that the model raises 15 to 18 rounds after the completing round when the input goes on. The third-invariant check counts those crossings as not yet due, so only this scenario sees the case. FR-13 is fixed in the specification: the 64-spectrum bound holds only while the input stays within full rate, so that CNT_STALL stays at zero (interface specification, section Latency), and every top-level latency check now requires CNT_STALL = 0 for its run. It is zero in every scenario, the sensitivity grids included since they run at full rate (known issue 1). Several short scenarios send faster than full rate with only one or two resolutions enabled, which the engine keeps up with. No scenario checks the behaviour above full rate (stall counted, no spectrum dropped).
+30. The same review found three faults in the rules of this release (FR-8, FR-10 and FR-13 in doc/design_review.rst). FR-8 and FR-10 are open and shown at the ports by strict expected failures in `dv/tests/top/test_top_review.py`, whose jobs, triggers and records equal the model's. In test_early_close_in_pulse eight narrow pulses in low-DM lanes fill beam 0's cluster table while a pulse of delay 110 still crosses THRESH.TRIG, so its cluster closes early and triggers at once, and the rest of the pulse opens a second cluster, which gives two triggers 17.2 rounds apart and two records. In test_input_stops_after_pulse the input stops 2 to 11 rounds after one pulse per beam, so no end marker advances the newest processed round, and none of the four pulses gets its record or the trigger that the model raises 15 to 18 rounds after the completing round when the input goes on. The third-invariant check counts those crossings as not yet due, so only this scenario sees the case. FR-13 is fixed in the specification: the 64-spectrum bound holds only while the input stays within full rate, so that CNT_STALL stays at zero (interface specification, section Latency), and every top-level latency check now requires CNT_STALL = 0 for its run. It is zero in every scenario, the sensitivity grids included since they run at full rate (known issue 1). Several short scenarios send faster than full rate with only one or two resolutions enabled, which the engine keeps up with. No scenario checks the behaviour above full rate (stall counted, no spectrum dropped).
 31. A clock gate in front of a macro drives the macro's clock pin alone, and the ICGx1 that the wrapper instantiates reached 514 ps of slew at nine macro clock pins of ovf_dd_plan's layout against the library's 320 ps limit. The layout flow now resizes every such gate to ICGx4 before clock tree synthesis (doc/implementation.rst, Flow settings), and `make pnr` fails a unit on any maximum slew or capacitance violation. The synthesized netlist and the gate-level test keep ICGx1. The layouts of ovf_peak, ovf_rfi and ovf_cluster in this release passed these checks. The clean layouts of earlier releases and of the other modules were made before them, so their slew and capacitance were not checked, and those with macro clock gates (ovf_dd_plan, ovf_mf_ram, ovf_mf_tables, ovf_decimator, ovf_state_mem, ovf_dma) have ICGx1 gates in front of their macros.
 32. The state memory is laid out with two beams, two lanes, four banks and write buffers of four entries. `make formal` proves it at those lanes and that depth (the layout_flow, layout_bank and layout_slots tasks, unbounded), and test_state_mem_layout_size runs the seven memory tests at the full layout parameter set, with a write buffer filling to its four entries. The proofs keep two rows per bank and small widths, because at the layout's RAM depth the wrapper maps to fakeram7_2048x39 macros that the bank proof cannot look into. `make test` runs the layout size in the flop mapping of the RAM wrapper. The macro mapping passed once outside CI with the macro clock checkers bound and with the same figures.
