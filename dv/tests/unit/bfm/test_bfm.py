@@ -26,6 +26,12 @@ HIGH_PS = CLOCK_PS // 2 + 1
 ALL_READY = 0xFFFF
 STALLS = 0b0110_1001_1100_0101
 BEATS = 4
+RESPONSE_WAIT = 64
+
+
+def time_limit(cycles):
+    """Simulated-time limit of a test, so that a stuck handshake fails it."""
+    return {"timeout_time": cycles * CLOCK_PS, "timeout_unit": "ps"}
 
 
 first_rise_ps = 0
@@ -101,7 +107,7 @@ async def start(dut, ready=ALL_READY, bready=ALL_READY):
 # ============================================================================
 # Stream source
 # ============================================================================
-@cocotb.test()
+@cocotb.test(**time_limit(300))
 async def stream_call_contexts(dut):
     """A beat is taken at the first rising edge after the time step of the call,
     however the caller reached that time step."""
@@ -142,7 +148,7 @@ async def stream_call_contexts(dut):
             f"expected {next_edge_after(call_ps)}")
 
 
-@cocotb.test()
+@cocotb.test(**time_limit(600))
 async def stream_gaps(dut):
     """A gap of n cycles leaves TVALID low at exactly n rising edges, whether the
     caller waits or the source draws the gap."""
@@ -166,7 +172,7 @@ async def stream_gaps(dut):
     assert [later - earlier for earlier, later in zip(edges, edges[1:])] == [2] * 7, edges
 
 
-@cocotb.test()
+@cocotb.test(**time_limit(1_500))
 async def stream_back_to_back(dut):
     """Packets sent one after another fill every cycle, and under TREADY stalls
     every beat is taken once and in order."""
@@ -195,7 +201,7 @@ async def stream_back_to_back(dut):
 # ============================================================================
 # AXI4 write slave
 # ============================================================================
-@cocotb.test()
+@cocotb.test(**time_limit(1_500))
 async def response_delay(dut):
     """BVALID rises d cycles after the handshake that completes a burst, for a
     delay d of at least one, whether or not the slave slept through the delay."""
@@ -206,8 +212,12 @@ async def response_delay(dut):
     for index, delay in enumerate(delays):
         slave.b_delay = (delay, delay)
         dut.stub_bursts.value = index + 1
+        waited = 0
         while len(monitor.responses) <= index:
+            if waited == delay + RESPONSE_WAIT:
+                raise AssertionError(f"burst {index}: no response within {waited} cycles")
             await RisingEdge(dut.clk)
+            waited += 1
         await wait_cycles(3)
     for index, delay in enumerate(delays):
         done = max(monitor.aw_edges[index], monitor.wlast_edges[index])
@@ -217,7 +227,7 @@ async def response_delay(dut):
     assert len(slave.bursts) == len(delays)
 
 
-@cocotb.test()
+@cocotb.test(**time_limit(5_000))
 async def response_handshakes(dut):
     """Under random readies, BREADY stalls, long response delays and errors,
     every burst gets one response, in order, with its own BRESP."""
