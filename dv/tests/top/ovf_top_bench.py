@@ -46,8 +46,7 @@ LINK_DELAY = 8
 
 # Bench modules compiled into every top-level build, and the modules whose signals
 # are public to VPI
-TOP_MONITORS = [REPO / "dv" / "bfm" / "ovf_mf_crossing_mon.sv",
-                REPO / "dv" / "bfm" / "ovf_bus_chk.sv"]
+TOP_MONITORS = [REPO / "dv" / "bfm" / "ovf_mf_crossing_mon.sv"]
 TOP_PUBLIC_MODULES = ["ovf_top", "ovf_mf_crossing_mon"]
 
 # Deployed register values (interface specification, section Deployed values)

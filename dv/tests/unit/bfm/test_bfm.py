@@ -270,7 +270,7 @@ def test_bfm():
         filelists=[],
         test_module="test_bfm",
         build_name="bfm",
-        extra_sources=[HERE / "ovf_bus_stub.sv", REPO / "dv/bfm/ovf_bus_chk.sv",
+        extra_sources=[HERE / "ovf_bus_stub.sv", REPO / "dv/sva/ovf_bus_chk.sv",
                        REPO / "dv/sva/ovf_chk_arm.sv"],
         testcase=BFM_TESTS,
         test_dir=HERE,

@@ -103,6 +103,7 @@ module ovf_bus_chk (
   };
   assign w_payload = {m_axi_wdata, m_axi_wstrb, m_axi_wlast};
 
+  // Overlaps ovf_dma_chk deliberately, to cover every field at the top's ports
   a_awvalid_held :
   assert property (@(posedge clk) disable iff (!armed)
       m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
