@@ -5,7 +5,7 @@ import random
 
 from cocotb.triggers import FallingEdge, ReadWrite, RisingEdge
 
-from ovf_bfm_util import cycle, value, wait_until_cycle
+from ovf_bfm_util import value
 
 
 class AxisSource:
@@ -73,11 +73,3 @@ class AxisSource:
                 await self._idle(self.rng.randint(1, self.gap_max))
             await self._offer(tdata, tlast)
         await self._release()
-
-    async def send_rounds(self, rounds, period):
-        """Send rounds (lists of packets), one round every period cycles."""
-        start = cycle()
-        for index, packets in enumerate(rounds):
-            await wait_until_cycle(start + index * period)
-            for beats in packets:
-                await self.send_packet(beats)
