@@ -3,7 +3,8 @@
 # ----------------------------------------------------------------------------
 import numpy as np
 
-from ovf_top_bench import N_BEAM, completing_round, event_near, noise_rounds, pulse_matches
+from ovf_top_bench import (N_BEAM, ROUND_CYCLES, completing_round, event_near, noise_rounds,
+                           pulse_matches)
 from ovfmodel import search
 from ovfmodel.consts import BOX_MAX, N_RES
 from ovfmodel.detect import amplitude_for, pulse_signal
@@ -31,10 +32,8 @@ PULSE_GAP = 64
 # samples, and so skips the 2,832 rounds of blanking of the x16 streams.
 GRID_RESOLUTIONS = 0xF
 
-# Cycles per round: full rate at the test size, the input rate under which the
-# latency bound is specified. At 1,800 cycles the engine fell behind after
-# about 200 rounds and held the input back (CNT_STALL above 4 million).
-GRID_ROUND_CYCLES = 2289
+# The grids run at full rate, the input rate under which the latency bound is specified.
+GRID_ROUND_CYCLES = ROUND_CYCLES
 
 
 def first_live_round(plan, resolutions, settle=16):
