@@ -37,8 +37,8 @@ def log_misses(dut, misses):
 
 # Simulated cycles of each scenario, used to start the longest runs first
 RUN_CYCLES = {
-    "test_sensitivity_grid": 10_800_000,
-    "test_sensitivity_grid_shuffled": 10_800_000,
+    "test_sensitivity_grid": 7_100_000,
+    "test_sensitivity_grid_shuffled": 7_400_000,
     "test_pulses_full_rate": 2_800_000,
     "test_gaps_and_restart": 2_750_000,
     "test_beam_sleep_and_wake": 2_300_000,
