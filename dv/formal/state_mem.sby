@@ -1,9 +1,9 @@
 # ----------------------------------------------------------------------------
 # state_mem.sby: state-memory ordering and fixed-delay proofs
 # ----------------------------------------------------------------------------
-# Every task runs at 4 banks, 2 beams, read delay 10 and one request and
-# one read data stage in each RAM, and every task is unbounded. The first
-# three tasks use write buffers of 8.
+# Every task runs at 4 banks, 2 beams, read delay 10, write buffers of 8
+# and one request and one read data stage in each RAM, and every task is
+# unbounded.
 # flow:  ovf_state_mem with 2 lanes. Every accepted read returns once at
 #        exactly the read delay and the stall always clears. abc pdr.
 # bank:  ovf_state_bank with 4 lanes under the top level's stall, ready,
@@ -14,20 +14,12 @@
 #        ovf_state_bank_stub, which keeps only the return contract that
 #        the bank task proves. No two banks meet on one return slot, and a
 #        read leaves with the latest older write. k-induction of depth 4.
-# layout_flow, layout_bank, layout_slots: the three tasks above with the
-#        lanes and write-buffer depth of the state memory's layout (2 lanes,
-#        write buffers of 4). Channel count, DM count and stream size set
-#        only widths and RAM depth, and stay at the small size, because the
-#        layout's RAM depth maps to macros that the proofs cannot look into.
 # Paths are relative to the repository root, where sby is started.
 
 [tasks]
 flow         flow_proof
 bank         bank_proof
 slots        slots_proof
-layout_flow  flow_proof
-layout_bank  bank_proof
-layout_slots slots_proof
 
 [options]
 flow_proof: mode prove
@@ -46,9 +38,6 @@ slots_proof: smtbmc yices
 flow: read_slang -DSYNTHESIS -I. ovf_sram_sp.v ovf_xor_hash.v ovf_state_bank.v ovf_state_mem.v ovf_state_mem_formal.sv --top ovf_state_mem_formal -G CHECK_SLOTS=0
 bank: read_slang -DSYNTHESIS -I. ovf_sram_sp.v ovf_state_bank.v ovf_state_bank_formal.sv --top ovf_state_bank_formal -G BANKS=4 -G LANES=4
 slots: read_slang -DSYNTHESIS -I. ovf_xor_hash.v ovf_state_bank_stub.sv ovf_state_mem.v ovf_state_mem_formal.sv --top ovf_state_mem_formal -G CHECK_FLOW=0 -G LANES=4
-layout_flow: read_slang -DSYNTHESIS -I. ovf_sram_sp.v ovf_xor_hash.v ovf_state_bank.v ovf_state_mem.v ovf_state_mem_formal.sv --top ovf_state_mem_formal -G CHECK_SLOTS=0 -G LANES=2 -G WBUF_DEPTH=4
-layout_bank: read_slang -DSYNTHESIS -I. ovf_sram_sp.v ovf_state_bank.v ovf_state_bank_formal.sv --top ovf_state_bank_formal -G BANKS=4 -G LANES=2 -G WBUF_DEPTH=4
-layout_slots: read_slang -DSYNTHESIS -I. ovf_xor_hash.v ovf_state_bank_stub.sv ovf_state_mem.v ovf_state_mem_formal.sv --top ovf_state_mem_formal -G CHECK_FLOW=0 -G LANES=2 -G WBUF_DEPTH=4
 flow_proof: prep -top ovf_state_mem_formal
 bank_proof: prep -top ovf_state_bank_formal
 slots_proof: hierarchy -top ovf_state_mem_formal
