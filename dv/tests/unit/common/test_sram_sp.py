@@ -218,8 +218,8 @@ def test_sram_sp(width, depth, macros, in_stages, out_stages):
 
 
 # The footprint choice never selects fakeram7_64x256, because ten
-# fakeram7_64x28 macros hold any slice it would (64 words of up to 280 bits)
-# in 1,860 um^2 against its 1,892. Its instance is therefore run directly.
+# fakeram7_64x28 macros (64 words of 280 bits) hold any slice that it would
+# hold, in 1,860 um^2 against its 1,892. Its instance is therefore run directly.
 def test_sram_macro_64x256():
     from ovf_build import REPO, run_cocotb
     run_cocotb(
