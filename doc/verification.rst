@@ -14,7 +14,7 @@ The bus models in ``dv/bfm`` wake Python on the clock only while a transfer is p
 =====================  ==========================================================================
 Model                  Behaviour
 =====================  ==========================================================================
-AxisSource             spectra from prepared beat lists, random source gaps, full-rate pacing,
+AxisSource             spectra from prepared beat lists, random source gaps,
                        every beat driven while the clock is low and offered at the first rising
                        edge after the call
 ApbMaster              APB4 reads and writes, each driven from a falling edge with a setup phase,
@@ -34,9 +34,9 @@ WriteMonitor           every write of the job buffer (``dec_jb``)
 
 AxisSource and AxiWriteSlave never write a port in the time step of a rising edge. A value written from a timer that ends at a rising edge is taken by that edge, while the same value written after a wait on that edge is taken by the next one, so such a model would put a beat, a gap or a response one cycle early depending on how the caller reached the time step. AxisSource therefore drives from the falling edge, or at once when the call comes while the clock is low, and drops TVALID at the falling edge after the last handshake of a packet. A gap of n cycles leaves TVALID low at exactly n rising edges. AxiWriteSlave drives every cycle from the falling edge before the rising edge that samples it, and ends its response sleep half a cycle before the edge it waits for, so that BVALID is sampled high exactly the drawn delay d (at least one cycle) after the handshake that completes a burst.
 
-``dv/tests/unit/bfm/test_bfm.py`` checks these rules on a stub (``ovf_bus_stub``) that has the top-level stream and AXI port names, a registered TREADY and BREADY pattern and a write master. Its five tests cover calls from every point of the cycle, caller and source gaps, back-to-back packets under TREADY stalls, the response delay from 1 to 20 cycles, and 24 bursts under random readies, BREADY stalls, long delays and SLVERR responses.
+``dv/tests/unit/bfm/test_bfm.py`` checks these rules on a stub (``ovf_bus_stub``) that has the top-level stream and AXI port names, a registered TREADY and BREADY pattern and a write master. Its five tests cover calls from five points of the cycle, caller and source gaps, back-to-back packets under TREADY stalls, the response delay from 1 to 20 cycles, and 24 bursts under random readies, BREADY stalls, long delays and SLVERR responses.
 
-The bound checker ``ovf_bus_chk`` asserts the handshake rules at the ports of ``ovf_top`` in every top-level build, and at the stub's ports in test_bfm.py. The table below lists its assertions.
+The bound checker ``ovf_bus_chk`` asserts the handshake rules at the ports of ``ovf_top`` in every top-level build that holds the bound checkers and in ``make gls-rtl``, and at the stub's ports in test_bfm.py. The table below lists its assertions.
 
 ==========================  ===================================================================
 Assertion                   Rule
@@ -487,7 +487,7 @@ Cover point              Checker          Event
 Formal proofs
 =============
 
-SymbiYosys proves the units below at small sizes. ``make formal`` runs each job in ``dv/formal`` as one sby call, three jobs at a time with up to two tasks of a job at once, and passes only when the status file of every task reads PASS, so a failed, undecided, timed-out or missing proof fails the target. Each property is also written as a concurrent assertion in the unit's bound checker, which runs in every Verilator test of that unit. The table below gives each task with its size, engine and depth, and its run time in the ``make formal`` step of the ``.ci/run`` that gave the coverage figures, on an eight-core machine shared with other jobs, where the whole target took 81 s. The three state-memory rows come from a later ``make formal`` run with one job at a time (``FORMAL_JOBS=1``) on the same machine at a load average of about 40, where the whole target took 559 s and the state-memory job 371 s. The three layout rows come from a ``make formal`` run of this release with ``FORMAL_JOBS=1`` at a load average of about 14, where the whole target took 228 s and the state-memory job, with all six of its tasks, 195 s. Run alone with two tasks at a time, the three layout tasks took 38 s together. The three mf_bank rows come from ``make formal`` run on a copy of the tree that held only that job, which took 3 s in all.
+SymbiYosys proves the units below at small sizes. ``make formal`` runs each job in ``dv/formal`` as one sby call, three jobs at a time with up to two tasks of a job at once, and passes only when the status file of every task reads PASS, so a failed, undecided, timed-out or missing proof fails the target. Each property is also written as a concurrent assertion in the unit's bound checker, which runs in every Verilator test of that unit. The table below gives each task with its size, engine and depth, and its run time in the ``make formal`` step of the ``.ci/run`` that gave the coverage figures, on an eight-core machine shared with other jobs, where the whole target took 81 s. The three state-memory rows come from a later ``make formal`` run with one job at a time (``FORMAL_JOBS=1``) on the same machine at a load average of about 40, where the whole target took 559 s and the state-memory job 371 s. The three state_mem_layout rows come from a ``make formal`` run with ``FORMAL_JOBS=2`` at a load average of about 7, where the whole target took 151 s, the state_mem job 127 s and the state_mem_layout job 62 s. The three mf_bank rows come from ``make formal`` run on a copy of the tree that held only that job, which took 3 s in all.
 
 ======================  ====================================  =============  ======================  ========
 Task                    Unit and size                         Engine         Depth                   Time
@@ -515,11 +515,11 @@ mf_bank test            ``ovf_mf``, 4 beams, 64 channels,     abc pdr        unb
                         128 trials, data path cut
 mf_bank reach           ``ovf_mf``, 2 beams, 32 channels, 32  smtbmc yices   cover, 40 cycles        2 s
                         trials, data path cut
-state_mem layout_flow   ``ovf_state_mem``, 2 lanes, 4 banks,  abc pdr        unbounded               194 s
+state_mem_layout flow   ``ovf_state_mem``, 2 lanes, 4 banks,  abc pdr        unbounded               61 s
                         write buffers of 4, read delay 10
-state_mem layout_bank   ``ovf_state_bank``, 2 lanes, write    smtbmc yices   unbounded, k-induction  147 s
+state_mem_layout bank   ``ovf_state_bank``, 2 lanes, write    smtbmc yices   unbounded, k-induction  19 s
                         buffers of 4, read delay 10                          of depth 3
-state_mem layout_slots  ``ovf_state_mem``, 2 lanes, 4 banks   smtbmc yices   unbounded, k-induction  151 s
+state_mem_layout slots  ``ovf_state_mem``, 2 lanes, 4 banks   smtbmc yices   unbounded, k-induction  25 s
                         reduced to their return contract,                    of depth 4
                         read delay 10
 ======================  ====================================  =============  ======================  ========
@@ -578,7 +578,7 @@ The slots task takes ``ovf_state_mem`` with every bank replaced by ``ovf_state_b
 
 These sizes cover the design for the following reasons. The read delay, the write-buffer depth, the RAM stages, the four-bit tick and, in the bank and slots tasks, the four lanes are those of the chip, so every queue depth, risk level and return window in those proofs is the one that is built. The tracked word, lane and start are free, so each property holds for every read. Four banks give each bank both busy and idle neighbours, and the bank task leaves the other banks free, so its result holds for any bank count. Two beams exercise the beam compare of the forwarding and the sleep of one beam beside an awake one, and two rows give a hit and a miss for every row compare. The flow task runs at two lanes, where a bank raises its risk flags above 5 queued reads or 6 buffered writes, against 3 and 4 with four lanes, because an abc pdr run at four lanes was stopped after eight minutes without a result. That the stall clears at four lanes is therefore checked only in simulation, by ``a_stall_bounded``.
 
-The three layout tasks repeat the flow, bank and slots tasks with the two lanes and the write buffers of four entries with which the state memory is laid out (``PNR_PARAMS_ovf_state_mem`` in the Makefile). There a bank raises its risk flags above 5 queued reads or 2 buffered writes, and a stall lasts at most 14 cycles. The channel count, the DM count and the stream size set only the address and data widths and the RAM depth, so they stay at the small size. At the layout's 1,920 rows of 10 bits per bank and beam the RAM wrapper maps to fakeram7_2048x39 macros, whose contents the bank task cannot follow. The stubs of the slots task keep only the return contract, so layout_slots differs from slots in its lane count alone.
+The three layout tasks repeat the flow, bank and slots tasks with the two lanes and the write buffers of four entries with which the state memory is laid out (``PNR_PARAMS_ovf_state_mem`` in the Makefile). There a bank raises its risk flags above 5 queued reads or 2 buffered writes, and a stall lasts at most 14 cycles. The channel count, the DM count and the stream size set only the address and data widths and the RAM depth, so they stay at the small size. At the layout's 1,920 rows of 10 bits per bank and beam the RAM wrapper maps to fakeram7_2048x39 macros, whose contents the bank task cannot follow. The stubs of the slots task keep only the return contract, so the slots task of state_mem_layout differs from that of state_mem in its lane count alone.
 
 The properties were shown to fail on faults planted in copies of the RTL. Each copy was run as a bounded check (abc bmc3, 24 cycles) at the size of its task with the helper invariants taken out of the proof wrapper, so that the property itself is reached. The last fault was run at two lanes, because at four lanes the check had not reached step 13 after nine minutes. The write-risk fault was run with smtbmc yices, because abc bmc3 stopped with an error while writing its trace, and its simulation column comes from ``test_state_mem_layout_size``. Most copies also ran ``test_state_mem`` with the bound checker. The table below gives the first step at which the property failed and the first checker assertion that failed in simulation, which stops the test.
 
@@ -594,7 +594,7 @@ a return tag carries lane 0 for every read                bank         return of
 the return-valid stages reset to ones                     bank         no return during reset               2     not run
 a bank issues a read only while two are queued            bank         every read returned by cycle 9       9     ``a_forward_window``
 a read served from the write buffer is not returned       bank         every read returned by cycle 9       13    ``a_return_deadline``
-the write risk level of a bank one entry higher           layout_bank  youngest older write at the return   9     ``a_write_buffer``
+the write risk level of a bank one entry higher           layout bank  youngest older write at the return   9     ``a_write_buffer``
 ========================================================  ===========  ===================================  ====  =======================
 
 The bank proof of the matched filter cuts two parts of ``ovf_mf`` to values that are free in every cycle. A free value can take every value of the logic it replaces, so a cut only adds behaviours and a pass holds for the unit as written. The history and statistics macros, the box sums, the statistics update and the S/N stages (``ovf_mf_ram``, ``ovf_mf_box``, ``ovf_mf_stats`` and ``ovf_mf_snr``) are black boxes, because no handshake, valid bit or bank select reads their data. The seeded flags and ages of the streams are cut as well. They are clocked by the gated beam clocks, which the proof's one-clock model would clock on every cycle, and they only decide whether a trial reads a table. The proof script fails if a latch is left after the cuts, so a flop on a gated clock cannot enter the model unnoticed. The reach task shows a bank change after a seed read and a factor read at step 27. The proof was run on three faults planted in copies of ``ovf_mf``, with the small task and with a bounded check (smtbmc yices, 12 cycles). Both failed on every copy. The table below gives the property that failed and the step of the bounded check.

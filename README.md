@@ -222,4 +222,4 @@ Each line gives an issue and its reason. Top-level scenarios that fail on a dete
 29. The clusterer's estimate was redesigned, reviewed and built in this release, and is not in it. Each cluster kept, for every resolution, its best member and a footprint of trials over the runs of the members within 1/32 of that best, reported the coarsest resolution within a quarter of the peak whose members lay beside the peak's in time, and took the trial from the middle of that footprint. The trigger hold counted from the round at which the cluster first reached THRESH.TRIG (TRIG_HOLD 26, a bound of 64 spectra from the crossing), and the S/N was carried unsaturated at 36 bits and saturated only in trig_snr and the record. The RTL equalled the model in every crossing, trigger and record of the short scenarios, with no crossing left without its trigger in time, and an independent review of the rule from the requirements and the specification found fifteen faults, of which three were then fixed in the rule and six in its text, and the model tests written for them found a sixteenth (later triggered records of a wide low-DM pulse). On the model no variant of the rule, with or without the carried rounding of known issue 3, kept every short scenario that passes today passing: without the carry test_gaps_and_restart reported a pulse 5.7 trials off at x2, and with it test_dm0_burst_on_pulse and test_beam_sleep_and_wake missed as in issue 3. The rule also grew ovf_cluster from 66,072 to 288,919 cells at the chip size (+303 ps). R-5 and R-6 therefore stay open (issue 5).
 30. The same review found three faults in the rules of this release (FR-8, FR-10 and FR-13 in doc/design_review.rst). FR-8 and FR-10 are open and shown at the ports by strict expected failures in `dv/tests/top/test_top_review.py`, whose jobs, triggers and records equal the model's. In test_early_close_in_pulse eight narrow pulses in low-DM lanes fill beam 0's cluster table while a pulse of delay 110 still crosses THRESH.TRIG, so its cluster closes early and triggers at once, and the rest of the pulse opens a second cluster, which gives two triggers 17.2 rounds apart and two records. In test_input_stops_after_pulse the input stops 2 to 11 rounds after one pulse per beam, so no end marker advances the newest processed round, and none of the four pulses gets its record or the trigger that the model raises 15 to 18 rounds after the completing round when the input goes on. The third-invariant check counts those crossings as not yet due, so only this scenario sees the case. FR-13 is fixed in the specification: the 64-spectrum bound holds only while the input stays within full rate, so that CNT_STALL stays at zero (interface specification, section Latency), and every top-level latency check now requires CNT_STALL = 0 for its run. It is zero in every scenario, the sensitivity grids included since they run at full rate (known issue 1). Several short scenarios send faster than full rate with only one or two resolutions enabled, which the engine keeps up with. No scenario checks the behaviour above full rate (stall counted, no spectrum dropped).
 31. A clock gate in front of a macro drives the macro's clock pin alone, and the ICGx1 that the wrapper instantiates reached 514 ps of slew at nine macro clock pins of ovf_dd_plan's layout against the library's 320 ps limit. The layout flow now resizes every such gate to ICGx4 before clock tree synthesis (doc/implementation.rst, Flow settings), and `make pnr` fails a unit on any maximum slew or capacitance violation. The synthesized netlist and the gate-level test keep ICGx1. The layouts of ovf_peak, ovf_rfi and ovf_cluster in this release passed these checks. The clean layouts of earlier releases and of the other modules were made before them, so their slew and capacitance were not checked, and those with macro clock gates (ovf_dd_plan, ovf_mf_ram, ovf_mf_tables, ovf_decimator, ovf_state_mem, ovf_dma) have ICGx1 gates in front of their macros.
-32. The state memory is laid out with two beams, two lanes, four banks and write buffers of four entries. `make formal` proves it at those lanes and that depth (the layout_flow, layout_bank and layout_slots tasks, unbounded), and test_state_mem_layout_size runs the seven memory tests at the full layout parameter set, with a write buffer filling to its four entries. The proofs keep two rows per bank and small widths, because at the layout's RAM depth the wrapper maps to fakeram7_2048x39 macros that the bank proof cannot look into. `make test` runs the layout size in the flop mapping of the RAM wrapper. The macro mapping passed once outside CI with the macro clock checkers bound and with the same figures.
+32. The state memory is laid out with two beams, two lanes, four banks and write buffers of four entries. `make formal` proves it at those lanes and that depth (the flow, bank and slots tasks of the state_mem_layout job, unbounded), and test_state_mem_layout_size runs the seven memory tests at the full layout parameter set, with a write buffer filling to its four entries. The proofs keep two rows per bank and small widths, because at the layout's RAM depth the wrapper maps to fakeram7_2048x39 macros that the bank proof cannot look into. `make test` runs the layout size in the flop mapping of the RAM wrapper. The macro mapping passed once outside CI with the macro clock checkers bound and with the same figures.
