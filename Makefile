@@ -210,13 +210,14 @@ PNR_BLOCKS = $(filter-out $(PNR_SPLIT_UNITS),$(PNR_UNITS)) \
              $(foreach unit,$(filter $(PNR_SPLIT_UNITS),$(PNR_UNITS)),$(SUB_BLOCKS_$(unit)))
 
 # The detailed router needed about 0.38 MB a cell at one thread on ovf_regs
-# and 8% more at two, and its memory also grows with the core area, so the
-# largest units run on one thread to stay within the machine's memory. The
-# modules of split units run on two threads, and on one where two needed more
-# memory than the machine had beside its other jobs. ovf_decimator was laid
-# out clean on two.
-PNR_CORES_ovf_rfi          := 1
-PNR_CORES_ovf_cluster      := 1
+# and 8% more at two, and its memory also grows with the core area. Most of
+# it is held by finished workers awaiting write-back, which the thread count
+# does not change, so ovf_rfi and ovf_cluster run on four threads with the
+# machine to themselves (ovf_cluster peaked at 19.4 GB). The modules of split
+# units run on two threads, and on one where two needed more memory than the
+# machine had beside its other jobs. ovf_decimator was laid out clean on two.
+PNR_CORES_ovf_rfi          := 4
+PNR_CORES_ovf_cluster      := 4
 PNR_CORES_ovf_state_mem    := 1
 PNR_CORES_ovf_decimator    := 2
 PNR_CORES_ovf_dd_jobbuf    := 1
