@@ -93,7 +93,7 @@ Threads  Peak after first pass   Peak after second pass  Per cell        First p
 8        4,872 MB                5,472 MB                0.59 MB         18 min
 =======  ======================  ======================  ==============  ================
 
-The per-cell figure divides the highest peak by the cells after synthesis. Each thread past the first adds about 0.3 GB on this unit. The figure held on a larger module, ovf_mf_stats (13,696 cells), whose whole layout peaked at 4,860 MB on one thread (0.35 MB per cell), on ovf_dd_jobbuf (12,238 cells, 4,475 MB on one thread, 0.37 MB per cell) and on ovf_dd_trial_out (21,042 cells, 6,528 MB on one thread, 0.31 MB per cell). On small modules a fixed part dominates, so ovf_dd_seq (3,092 cells) peaked at 1,959 MB on two threads (0.63 MB per cell). Macros add to it, so ovf_dd_plan (1,968 cells and 16 macros on a core of 14,592 um^2) peaked at 4,536 MB on two threads. The four-thread run was stopped during its second pass to free memory for other jobs, so its second figure is the peak up to that point. ovf_rfi (45,236 cells) and ovf_cluster (48,805 cells at its layout size) therefore need about 17 and 19 GB at one thread. Both run the router on one thread (``PNR_CORES_<unit>`` in the Makefile), and each needs the machine nearly to itself. They are laid out whole rather than as sub-blocks, because their own top modules hold much of their logic (section Sub-blocks).
+The per-cell figure divides the highest peak by the cells after synthesis. Each thread past the first adds about 0.3 GB on this unit. The figure held on a larger module, ovf_mf_stats (13,696 cells), whose whole layout peaked at 4,860 MB on one thread (0.35 MB per cell), on ovf_dd_jobbuf (12,238 cells, 4,475 MB on one thread, 0.37 MB per cell) and on ovf_dd_trial_out (21,042 cells, 6,528 MB on one thread, 0.31 MB per cell). On small modules a fixed part dominates, so ovf_dd_seq (3,092 cells) peaked at 1,959 MB on two threads (0.63 MB per cell). Macros add to it, so ovf_dd_plan (1,968 cells and 16 macros on a core of 14,592 um^2) peaked at 4,536 MB on two threads. The four-thread run was stopped during its second pass to free memory for other jobs, so its second figure is the peak up to that point. ovf_rfi (45,236 cells) and ovf_cluster (48,805 cells at its layout size) were therefore estimated at about 17 and 19 GB. ovf_cluster's detailed routing peaked at 19.4 GB on four threads (0.40 MB per cell), 17.4 GB at the end of its first pass, so the extra threads cost little beside the workers held for write-back. Both units run the router on four threads (``PNR_CORES_<unit>`` in the Makefile), and each needs the machine nearly to itself. They are laid out whole rather than as sub-blocks, because their own top modules hold much of their logic (section Sub-blocks).
 
 The router's memory also follows the core area, because it works in tiles. Its first pass cuts the core into workers of 7 by 7 gcells (about 4 um square on ASAP7) and runs them in four checkerboard groups, in batches of up to 1,024 workers. A batch is written back only once every worker in it has finished, and each finished worker stays in memory until then. A batch therefore holds about a quarter of the design's routing, or 1,024 workers where a group holds more, and a core that macros fill still pays for every empty tile. ``detailed_route -verbose 2`` prints the box of every worker, which ties the growth to the tiles. On ovf_state_mem the router grew by about 2.3 to 4.0 MB for each finished worker over the macro row and the band of cells above it, and by about 12 MB on average for the workers between 10% and 20% of the two-beam layout's first pass, which cover its channel of cells.
 

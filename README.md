@@ -213,7 +213,7 @@ Each line gives an issue and its reason. Top-level scenarios that fail on a dete
 20. The X check of test_reset_release cannot fire in Verilator, which is two-state; the gate-level test in Icarus checks the control outputs from X.
 21. `.ci/run` took 1,202 s on this release's tree, within the half-hour aim, on eight cores shared with two layouts. Earlier releases took up to 2,159 s on a machine shared with more jobs. It has been timed on eight cores only.
 22. The checker of the RAM wrapper (`ovf_sram_sp_chk`) is armed from its second clock edge rather than the first reset, because `ovf_sram_sp` has no reset. Every bench asserts reset before the first edge.
-23. Each beam's cluster slots sit behind eight per-slot clock gates inside the beam's gate. The gate-level test now runs them on the netlist with its one pulse (67 points, one trigger and one record, equal to the model's), but clock tree synthesis has not run on them, because ovf_cluster is not laid out.
+23. Each beam's cluster slots sit behind eight per-slot clock gates inside the beam's gate. The gate-level test runs them on the netlist with its one pulse (67 points, one trigger and one record, equal to the model's), and clock tree synthesis has run on them in ovf_cluster's clean layout of this release, where the tree reaches its sinks 208 to 492 ps from the clock port. That layout keeps the default port latency of 60 ps, so its inputs needed hold buffers (5,631 after clock tree synthesis), and its port timing stands for a neighbour whose tree is shorter than its own. The port paths were not timed against a neighbour on a tree like this one.
 24. ovf_peak grew from about 615 to 2,402 cells at the test size for its window and the previous step's S/N, and its window now holds 25 trials (RUN_REACH 12), shifting every trial, whose power is not measured. The previous-S/N RAMs are not reset; the specification relies on every stream running a blanked step before its first live one.
 25. Targeted fault T27 of `dv/mutants/targeted.tsv` (ovf_mf_tables takes the factor bank of its output select one stage early) survives every matched-filter test and test_plan_change_in_flight. It changes nothing at the ports as long as the bank select never changes while a factor or seed read is in flight, which ovf_mf's drain before a new epoch provides, and ovf_mf_chk now asserts that rule (a planted fault that switches the bank mid-flight fires it). `make formal` (job mf_bank) proves that rule without a bound over ovf_mf at its layout size and at the test size, with the data path cut to free values. That the rule leaves the ports unchanged is argued from the RTL, not proved, and eqy on ovf_mf_tables alone cannot prove it, because the bank select is a free input there, so T27 is neither proved equivalent nor waived. The other 24 rows are killed. The RAM wrapper never picks fakeram7_64x256, because ten fakeram7_64x28 macros hold the same 64 words of up to 280 bits in a smaller footprint (1,860 against 1,892 um^2), so no memory of the design uses it. test_sram_macro_64x256 drives its instance in ovf_sram_macro directly, with both macro clock checkers bound. The targeted rows are not run in CI. Their COCOTB_TEST_FILTER matches every test whose name contains it, so a filter can select more than its named test. `xfail_strict = true` in pytest.ini makes every expected-failure mark strict.
 26. The follower clusters add records: two more in the narrow-first grid and three in the shuffled one on the model, and a bright burst with a long tail can give a second record (R-4).
