@@ -157,9 +157,11 @@ def activity(power_home, cycles):
     # their flops and macros carry the names that the layouts give them.
     # Arrays up to the wrapper's flop limit are traced, because their bits
     # are flops in the layout, and the macro models, whose contents are no
-    # net of the layout, are not.
+    # net of the layout, are not. The bench's bound monitors are built as in
+    # the top-level tests, which look them up, and are not traced either.
     control = top.parent / "activity.vlt"
-    control.write_text('`verilator_config\ntracing_off -file "*/fakeram7_models.v"\n')
+    control.write_text('`verilator_config\ntracing_off -file "*/fakeram7_models.v"\n'
+                       'tracing_off -file "*/ovf_mf_crossing_mon.sv"\n')
 
     # The cocotb main enables tracing only under VM_TRACE, which a SAIF-only
     # build leaves at 0, so it is set by hand. The wrapper scope ($rootio) is
@@ -171,11 +173,12 @@ def activity(power_home, cycles):
     for folder in ("dv/tests/top", "dv/tests/common", "dv/bfm", "dv/model", "dv"):
         sys.path.insert(0, str(REPO / folder))
     from ovf_build import TEST_SIZE, build_sim, run_sim
+    from ovf_top_bench import TOP_MONITORS, TOP_PUBLIC_MODULES
 
     build_sim(TOP, ["rtl/ovf_top.f"], "top", parameters=TEST_SIZE,
               extra_sources=[REPO / "dv" / "gls" / "fakeram7_models.v",
-                             REPO / "dv" / "gls" / "ovf_activity_dump.sv"],
-              public_modules=[TOP])
+                             REPO / "dv" / "gls" / "ovf_activity_dump.sv", *TOP_MONITORS],
+              public_modules=TOP_PUBLIC_MODULES)
 
     # The dump ends the simulation, so the test is cut off and its verdict
     # is not used.
