@@ -313,12 +313,12 @@ def summary(power_home, names):
     print(f"Activity of {fields['test']} from {start} to {end} us, WC corner")
     print(f"{'':<{label}} {'power, mW':^42} {'macros':>7} {'drivers by origin of activity':^38}"
           f" {'in dump':^14}")
-    print("(from netlist: before placement, pin loads only and an ideal clock)")
     print(f"{'unit':<{label}} {'internal':>9} {'switching':>10} {'leakage':>9} {'total':>9}"
           f" {'share':>7} {'dump':>6} {'propagated':>11} {'clock':>6} {'tie':>5} {'other':>6}"
           f" {'flops':>6} {'macros':>7} {'from':>8}")
     sums = [0.0] * 5
     failed = 0
+    sources = set()
     for name in names:
         try:
             values, counts = unit_power(power_home, name)
@@ -327,6 +327,7 @@ def summary(power_home, names):
             failed += 1
             continue
         sums = [a + b for a, b in zip(sums, values)]
+        sources.add(counts["source"])
         drivers = sum(counts[origin] for origin in ORIGINS)
         shares = [counts[origin] / drivers for origin in ORIGINS]
         flops = counts["flops_from_dump"] / counts["flops"] if counts["flops"] else 1.0
@@ -341,6 +342,8 @@ def summary(power_home, names):
     print(f"{'sum':<{label}} " + " ".join(f"{value * 1e3:>{width}.3f}" for value, width
                                         in zip(sums, (9, 10, 9, 9)))
           + (f" {sums[4] / sums[3]:>7.1%}" if sums[3] else ""))
+    if "netlist" in sources:
+        print("Rows from a netlist are before placement, with pin loads only and an ideal clock.")
     return 1 if failed else 0
 
 
