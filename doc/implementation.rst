@@ -289,19 +289,20 @@ If the state memory's edges were also scaled by its macro count, as for the othe
 
 The whole block at the chip size is estimated in the same way, because it has been neither laid out nor simulated. The cells' power of each unit at the test size (the row's total less its macros) is scaled by its ratio of chip to test cells from the two syntheses. A row from a netlist is also doubled, because the layouts of ovf_peak, ovf_dma and ovf_trigger in the previous release gave 1.4 to 2.0 times the power that their netlists give here for their cells, with wires and a clock tree. A row from a clean layout already holds both and is not doubled. Every macro adds its Liberty leakage of 128.9 uW and the clock power of the table above, and the other pins of the macros are left out. This gives about 214 mW in cells, 494 mW of macro leakage and 56 mW of macro clocks, 764 mW in all, against about 6.9 W with free macro clocks. The cells' share follows the cell counts rather than any simulated activity at the chip size, so it is a coarse figure, and it is the macro leakage (65%) that dominates once the clocks are gated.
 
-The layout of ovf_peak in this release, whose ten macro clock gates are resized to ICGx4, was measured against the netlist of its own synthesis with the same dump (``make power-ovf_peak`` with ``POWER_PNR_HOME`` and then ``POWER_SYN_HOME`` set to the layout's work folder). The table below gives the groups of ``report_power`` at WC.
+In this release ovf_peak (test size) and ovf_cluster (layout size, two beams) were measured on their clean layouts, on which ovf_peak's ten macro clock gates are resized to ICGx4, and on the netlists of the same syntheses with the same dump (``make power-<unit>`` with ``POWER_PNR_HOME``, and then ``POWER_SYN_HOME``, set to the layout's work folder). The table below gives the groups of ``report_power`` at WC in mW.
 
-==============  ============  ===========
-Group           Netlist (mW)  Layout (mW)
-==============  ============  ===========
-Sequential      0.684         0.667
-Combinational   0.129         0.157
-Clock           0.008         0.627
-Macro           2.696         2.696
-Total           3.516         4.147
-==============  ============  ===========
+==============  ===============  ==============  ==================  =================
+Group           ovf_peak         ovf_peak        ovf_cluster         ovf_cluster
+                netlist          layout          netlist             layout
+==============  ===============  ==============  ==================  =================
+Sequential      0.684            0.667           1.899               1.844
+Combinational   0.129            0.157           0.089               0.113
+Clock           0.008            0.627           0.014               2.245
+Macro           2.696            2.696           0                   0
+Total           3.516            4.147           2.002               4.202
+==============  ===============  ==============  ==================  =================
 
-The cells take 1.451 mW on the layout against 0.820 mW on the netlist (1.77 times), and the clock tree, which the netlist does not have, gives most of the difference. The ten ICGx4 gates draw 8 uW together. The macros' power is the same in both, because a macro's clock edges follow its annotated enable and not the tree.
+The layouts give the cells 1.77 times (ovf_peak) and 2.10 times (ovf_cluster) the power of their netlists, and the clock tree, which a netlist does not have, makes up nearly all of the difference. The clusterer's ratio lies above the factor of two that the chip estimate applies to netlist rows. Its tree drives 8,243 flops. The ten ICGx4 gates of ovf_peak draw 8 uW together. The macros' power is the same on both, because a macro's clock edges follow its annotated enable and not the tree.
 
 Gate-level test
 ===============
