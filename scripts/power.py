@@ -157,9 +157,11 @@ def activity(power_home, cycles):
     # their flops and macros carry the names that the layouts give them.
     # Arrays up to the wrapper's flop limit are traced, because their bits
     # are flops in the layout, and the macro models, whose contents are no
-    # net of the layout, are not.
+    # net of the layout, are not. The bench's bound monitors are built as in
+    # the top-level tests, which look them up, and are not traced either.
     control = top.parent / "activity.vlt"
-    control.write_text('`verilator_config\ntracing_off -file "*/fakeram7_models.v"\n')
+    control.write_text('`verilator_config\ntracing_off -file "*/fakeram7_models.v"\n'
+                       'tracing_off -file "*/ovf_mf_crossing_mon.sv"\n')
 
     # The cocotb main enables tracing only under VM_TRACE, which a SAIF-only
     # build leaves at 0, so it is set by hand. The wrapper scope ($rootio) is
@@ -171,11 +173,12 @@ def activity(power_home, cycles):
     for folder in ("dv/tests/top", "dv/tests/common", "dv/bfm", "dv/model", "dv"):
         sys.path.insert(0, str(REPO / folder))
     from ovf_build import TEST_SIZE, build_sim, run_sim
+    from ovf_top_bench import TOP_MONITORS, TOP_PUBLIC_MODULES
 
     build_sim(TOP, ["rtl/ovf_top.f"], "top", parameters=TEST_SIZE,
               extra_sources=[REPO / "dv" / "gls" / "fakeram7_models.v",
-                             REPO / "dv" / "gls" / "ovf_activity_dump.sv"],
-              public_modules=[TOP])
+                             REPO / "dv" / "gls" / "ovf_activity_dump.sv", *TOP_MONITORS],
+              public_modules=TOP_PUBLIC_MODULES)
 
     # The dump ends the simulation, so the test is cut off and its verdict
     # is not used.
@@ -310,12 +313,12 @@ def summary(power_home, names):
     print(f"Activity of {fields['test']} from {start} to {end} us, WC corner")
     print(f"{'':<{label}} {'power, mW':^42} {'macros':>7} {'drivers by origin of activity':^38}"
           f" {'in dump':^14}")
-    print("(from netlist: before placement, pin loads only and an ideal clock)")
     print(f"{'unit':<{label}} {'internal':>9} {'switching':>10} {'leakage':>9} {'total':>9}"
           f" {'share':>7} {'dump':>6} {'propagated':>11} {'clock':>6} {'tie':>5} {'other':>6}"
           f" {'flops':>6} {'macros':>7} {'from':>8}")
     sums = [0.0] * 5
     failed = 0
+    sources = set()
     for name in names:
         try:
             values, counts = unit_power(power_home, name)
@@ -324,6 +327,7 @@ def summary(power_home, names):
             failed += 1
             continue
         sums = [a + b for a, b in zip(sums, values)]
+        sources.add(counts["source"])
         drivers = sum(counts[origin] for origin in ORIGINS)
         shares = [counts[origin] / drivers for origin in ORIGINS]
         flops = counts["flops_from_dump"] / counts["flops"] if counts["flops"] else 1.0
@@ -338,6 +342,8 @@ def summary(power_home, names):
     print(f"{'sum':<{label}} " + " ".join(f"{value * 1e3:>{width}.3f}" for value, width
                                         in zip(sums, (9, 10, 9, 9)))
           + (f" {sums[4] / sums[3]:>7.1%}" if sums[3] else ""))
+    if "netlist" in sources:
+        print("Rows from a netlist are before placement, with pin loads only and an ideal clock.")
     return 1 if failed else 0
 
 
