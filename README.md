@@ -108,7 +108,7 @@ Every figure below names the make target or test that measured it. Targets are t
 | unit timing at 1,667 ps, slow corner, chip size | no negative slack | every unit meets, tightest ovf_mf with 26 ps flat (328 ps with its hierarchy kept) and ovf_state_mem with 46 ps (table below); ovf_decimator, ovf_mf and ovf_cluster measured again on this release's final RTL | `make synth TOP=<unit> FILELIST=<its file list>` |
 | whole-chip synthesis | no negative slack | met with the hierarchy kept, on this release's final RTL: 967,297 cells with 3,835 macros, 11,861,864 um^2, worst slack +34.95 ps, TNS 0, minimum period 1,632.05 ps, worst path from u_dd_engine/g_lane[1].u_lane/wb_valid to u_dd_engine/ev_err_pend[8] over 34 cells, 1 h 23 min (peak 6.3 GB); flat, for information only (known issue 10): 956,078 cells, worst slack -197.58 ps inside ovf_ingest's time accumulator, TNS -174,431 ps, minimum period 1,864.58 ps | `make synth SYNTH_HIERARCHICAL=1`, `make synth` |
 | layout at the test size, or at a reduced size past 40,000 cells | every unit routed, clean | 8 of 13 units clean at WC and BC with 0 DRC (ovf_decimator in this release, ovf_peak, ovf_dma and ovf_trigger in the previous two, ovf_regs, ovf_norm_requant, ovf_norm_stats and ovf_ingest earlier, RTL unchanged since), and 10 modules of the two split units (ovf_dd_jobbuf, ovf_dd_plan, ovf_dd_issue, ovf_dd_bank_fifo, ovf_dd_trial_out and ovf_mf_snr in this release, ovf_mf_stats, ovf_mf_box, ovf_dd_seq and ovf_dd_lane in the previous one), so that every module of ovf_dd_engine is clean; ovf_mf_ram, ovf_mf_tables and ovf_state_mem clean through global routing with their routers out of memory, ovf_rfi and ovf_cluster not laid out; the layouts of ovf_peak and ovf_dma are of the RTL before the macro clock gates (table below, known issue 11) | `make pnr-<unit>` |
-| power, WC, activity of test_pulses_full_rate from 0 to 2,700.5 us | reported | 174.089 mW for the 13 units at the test size, every unit from its netlist before placement (table below); ovf_peak 18.310 to 3.562 mW and ovf_dma 18.323 to 2.188 mW with the macro clocks gated; at the chip size an estimated 764 mW, of which 56 mW of macro clocks against 6.19 W without the gates (doc/implementation.rst, Power) | `make power` (`make power-activity`, `make power-<unit>`, `make power-summary`) |
+| power, WC, activity of test_pulses_full_rate from 0 to 2,700.5 us | reported | 174.674 mW for the 13 units at the test size, ovf_peak from its clean layout and the other units from their netlists before placement (table below); ovf_peak 18.310 to 3.562 mW and ovf_dma 18.323 to 2.188 mW with the macro clocks gated (netlists), and ovf_peak 4.147 mW on its layout; at the chip size an estimated 764 mW, of which 56 mW of macro clocks against 6.19 W without the gates (doc/implementation.rst, Power) | `make power` (`make power-activity`, `make power-<unit>`, `make power-summary`) |
 | gate-level test from X | control outputs known after reset, one top-level test on the netlist | passed on the test-size netlist of this release's final RTL (1,004,099 cells with 272 macros, synthesis 1 h 8 min). Started from X in Icarus, every control output (trig_valid, irq, pready, pslverr, s_axis_tready, m_axi_awvalid, m_axi_wvalid, m_axi_bready) was known from the first cycle of reset. The whole test then passed in Verilator on the two-state form of the same netlist: register reads and errors, 2,250 plan writes, commit, 116 rounds of spectra at 1,200 cycles a round with one pulse (delay 20, width 2, S/N 20), 250,177 ns of simulated time (about 150,000 cycles) in 783 s. 336 warm trial blocks at the engine's output, the trigger (beam 0, x1, trial 82, width 2) and its record equal the model's, in the same cycles as on the RTL, and 11 counters equal the model's (CNT_JOBS 116, CNT_POINTS 67, CNT_PLAN_ERR 0). Runs before this release left every clock gate of the netlist unconnected in simulation (known issue 13) | `make gls` (synthesis), `make gls-sim GLS_ARGS=--verilator`; on the RTL `make gls-rtl` (150,074 cycles in 13 s) |
 | macro memory at the chip size | reported | 278.4 Mbit in 3,809 fakeram macros, of which 3,321 fakeram7_2048x39 | `make synth` |
 
@@ -162,7 +162,7 @@ Layout gave the following (`make pnr-<unit>`, 1,667 ps, slack in ps, cell counts
 
 The router's peak memory was measured against its thread count on ovf_regs (9,263 cells), with the flow's detailed routing alone at NUM_CORES = 1, 2, 4 and 8 from one global-routing result: 3.55, 3.85, 4.34 (stopped in its second pass) and 5.47 GB, or 0.38 to 0.59 MB per cell (doc/implementation.rst, Router memory). ovf_mf_stats (13,696 cells) peaked at 4.86 GB on one thread in this release, 0.35 MB per cell. ovf_rfi (45,236 cells) and ovf_cluster (48,805 cells at its layout size) are therefore estimated at about 17 and 19 GB on one thread, which fits the machine only when nothing else runs. Both are laid out whole on one thread (`PNR_CORES_<unit>` in the Makefile) rather than as sub-blocks, because their own top modules hold 45% of ovf_rfi's cells with 9 of its 10 macros and 28% of ovf_cluster's (doc/implementation.rst, the comparison of each unit with its modules).
 
-Power at the slow corner is given below for every unit (`make power`), from this release's dump of test_pulses_full_rate from 0 to 2,700.5 us on its final RTL (`make power-activity`, 1,587 s on the shared machine). No unit has a clean layout at hand, so every row comes from the unit's netlist synthesized at the test size (`make power-synth-<unit>`), before placement, with pin loads only and an ideal clock. Its switching power is therefore low and it has no clock tree power. The drivers column gives the share of cell outputs and input ports that take their activity from the dump, the rest being propagated by report_power, and the flops column the share of flops annotated. Every SRAM macro is clocked through a clock gate enabled by its own access, so a macro's clock power follows its traffic.
+Power at the slow corner is given below for every unit (`make power`), from the dump of test_pulses_full_rate from 0 to 2,700.5 us on this release's RTL (`make power-activity`, 473 s of simulation and 14.8 min with the build, largest process 0.76 GB). ovf_peak is measured on its clean layout at the test size, with routed parasitics and its clock tree (`make power-ovf_peak` with `POWER_PNR_HOME` at that layout). Every other row comes from the unit's netlist synthesized at the test size (`make power-synth-<unit>`), before placement, with pin loads only and an ideal clock, so its switching power is low and it has no clock tree power. Those rows were measured on an earlier run of the same dump, whose macro clock edges equal this one's. The drivers column gives the share of cell outputs and input ports that take their activity from the dump, the rest being propagated by report_power, and the flops column the share of flops annotated. Every SRAM macro is clocked through a clock gate enabled by its own access, so a macro's clock power follows its traffic.
 
 | Unit | Source | Internal (mW) | Switching (mW) | Leakage (mW) | Total (mW) | Macros' share | Drivers from the dump | Flops from the dump |
 |---|---|---|---|---|---|---|---|---|
@@ -174,14 +174,16 @@ Power at the slow corner is given below for every unit (`make power`), from this
 | ovf_dd_engine | netlist | 36.740 | 4.864 | 4.593 | 46.197 | 30.6% | 19% | 100% |
 | ovf_state_mem | netlist | 13.239 | 1.232 | 8.422 | 22.893 | 62.5% | 13% | 100% |
 | ovf_mf | netlist | 55.043 | 2.337 | 19.550 | 76.929 | 30.8% | 25% | 98% |
-| ovf_peak | netlist | 2.167 | 0.093 | 1.303 | 3.562 | 75.7% | 26% | 100% |
+| ovf_peak | layout | 2.502 | 0.340 | 1.305 | 4.147 | 65.0% | 23% | 100% |
 | ovf_cluster | netlist | 2.130 | 0.021 | 0.176 | 2.328 | 0% | 22% | 100% |
 | ovf_trigger | netlist | 0.060 | 0.000 | 0.001 | 0.061 | 0% | 57% | 100% |
 | ovf_dma | netlist | 0.878 | 0.000 | 1.310 | 2.188 | 58.9% | 27% | 100% |
 | ovf_regs | netlist | 0.938 | 0.000 | 0.018 | 0.957 | 0% | 25% | 100% |
-| the block at the test size | | 127.675 | 9.108 | 37.306 | 174.089 | 33.6% | | |
+| the block at the test size | | 128.010 | 9.355 | 37.308 | 174.674 | 33.5% | | |
 
-The macro clock gates were measured on ovf_peak and ovf_dma against the same dump, with netlists of the RTL before and after the gates. ovf_peak went from 18.310 to 3.562 mW and ovf_dma from 18.323 to 2.188 mW, because their ten macros each had drawn 1.61 mW of clock power whatever their traffic. In the dump the block's 272 macros at the test size see 14.4 clock edges per cycle, 5.3% of the edges of a free clock. At the chip size the 3,835 macros would draw about 6.19 W of clock power without the gates, and about 56 mW with them, from the access rates of the dump (doc/implementation.rst, Macro clocks). The block's chip-size total is estimated there at about 764 mW: about 214 mW in cells, scaled from each unit's test-size netlist by its cell counts and doubled for wires and the clock tree, 494 mW of macro leakage and 56 mW of macro clocks. Earlier releases measured the units with a clean layout on their layouts, which gave their cells 1.4 to 2.0 times the power of the netlists here.
+On its clean layout ovf_peak takes 4.147 mW, of which 2.696 mW in its macros and 0.627 mW in its clock tree, against 3.516 mW on the netlist of the same synthesis, so its cells take 1.77 times the netlist's power. ovf_cluster's clean layout at its layout size (two beams) takes 4.202 mW against 2.002 mW on its netlist (2.10 times), 2.245 mW of it in the clock tree, and is not in the table, which is at the test size (`make power-ovf_cluster`, on that layout and on its netlist).
+
+The macro clock gates were measured on ovf_peak and ovf_dma against the same dump, with netlists of the RTL before and after the gates. ovf_peak went from 18.310 to 3.562 mW and ovf_dma from 18.323 to 2.188 mW, because their ten macros each had drawn 1.61 mW of clock power whatever their traffic. In the dump the block's 272 macros at the test size see 14.4 clock edges per cycle, 5.3% of the edges of a free clock. At the chip size the 3,835 macros would draw about 6.19 W of clock power without the gates, and about 56 mW with them, from the access rates of the dump (doc/implementation.rst, Macro clocks). The block's chip-size total is estimated there at about 764 mW: about 214 mW in cells, scaled from each unit's test-size figure by its cell counts and doubled for wires and the clock tree where the figure comes from a netlist, 494 mW of macro leakage and 56 mW of macro clocks. Earlier releases measured the units with a clean layout on their layouts, which gave their cells 1.4 to 2.0 times the power of the netlists here.
 
 The state memory uses 36% of its macro bits, because 14-bit words sit in fakeram7_2048x39 macros, and the flow's macro set forces this. Of the nine ASAP7 fakeram7 macros only the 2048x39 is deep. The 64-word and 256-word macros that waste fewer bits would need 103,680 or 25,920 instances instead of 3,264, each with its halo. Packing two words into one row would make every write a read-modify-write, because the macros have no write mask. A 2048x14 macro at the platform's 0.042 um^2 per bit would take 1,204 um^2 instead of 3,354 um^2, saving 7.0 of the 11.0 mm^2 of state-memory macros (64%). The fakeram Liberty files give every macro the same 128.9 uW of leakage whatever its size, so the model puts the state memory at 420.7 mW in either case. A real array, whose leakage follows its bit count, would save the same 64%.
 
@@ -202,7 +204,7 @@ Each line gives an issue and its reason. Top-level scenarios that fail on a dete
 
     The flat run (`make synth`, 1 h 8 min) gives -197.58 ps, TNS -174,431 ps and a minimum period of 1,864.58 ps, with its worst path inside ovf_ingest's time accumulator (em_time to nx_time, 35 cells), which has 524 ps of slack in ovf_ingest's own synthesis. ABC maps the flat top as one network with one delay budget and recovers area on every path that is not its critical one, up to that budget, and OpenSTA then times those paths later than ABC estimated. On the previous release's netlists the ovf_mf path from the reciprocal square root to the sigma multiplier arrived at 1,258 ps over 28 cells in ovf_mf's own synthesis and at 1,938 ps over 41 weaker cells in the flat chip, and a copy of ovf_ingest with one single-stage 32 by 32 multiplier beside it dropped ovf_ingest's worst slack from +172 to -184 ps on paths the multiplier does not touch. The flat figure therefore follows the mapping more than the RTL. The RTL groups of the previous release's flat run (the stream input, the APB address decode, the RFI spectrum limit, the normalizer's reciprocal square root, ovf_mf's factor select and output FIFO) were put behind registers in this release, and its worst slack moved from -663.04 ps to -197.58 ps while its TNS grew from -73,603 ps to -174,431 ps. The failing endpoints of this run were not grouped by unit.
 11. `make pnr` does not pass. Of the 13 units, ovf_decimator (this release), ovf_peak, ovf_dma, ovf_trigger, ovf_regs, ovf_norm_requant, ovf_norm_stats and ovf_ingest (earlier releases, RTL unchanged since except as the layout table says) are laid out clean at WC and BC. Of the split units' modules, all seven of ovf_dd_engine and three of ovf_mf's five are clean. ovf_dd_issue is clean at its second attempt, with LVT cells beside RVT for its port-to-port path from lf_total to lf_pop, which the SDC charges with both port delays while in the engine it runs from register to register through the level FIFO. ovf_mf_snr is clean at its second attempt, with LVT cells beside RVT, after its first attempt missed WC setup by 19.7 ps on the input port sn_factors into width 7's first multiplier stage, whose 500 ps port budget leaves the multiplier too little of the cycle when the module is laid out alone. ovf_mf_ram and ovf_mf_tables stopped in clock tree synthesis at their first attempts and were clean through global routing at their second, with the 380 ps port latency, and their routers ran out of 7 and 7.5 GB limits in the first pass (a third run of ovf_mf_tables on two threads reached 90% of its first pass at 8.75 GB and was stopped to free memory). The detailed router keeps every finished worker of a batch until the batch is written back, so its memory follows the core area as well as the cells, and units whose cores macros fill need more than their cells suggest (doc/implementation.rst, Router memory). ovf_state_mem's fourth attempt, at two beams and 8 macros on a compact core, was clean at both corners through global routing and its router ran out of a 5 GB limit at about 21% of its first pass on one thread (a run on two threads was stopped at its start to free memory for the other layouts), so its best figure stays clean through global routing. Its port latency of 600 ps was chosen for the tree of 16 macros, and the two-beam tree reaches its sinks 355 to 446 ps (WC) and 196 to 274 ps (BC) from the port, so that value no longer stands for a neighbour on a tree like this one. ovf_decimator is clean on this release's RTL at its fourth attempt, with its router on two threads (7.4 GB), after a run on one thread had run out of a 6 GB limit. ovf_rfi (45,236 cells) and ovf_cluster (48,805) were not run, because each needs about 13 to 19 GB on one router thread and several hours with the machine to itself, which this release gave to the whole-chip syntheses, the gate-level run and the module layouts. Splitting them along their hierarchy would leave 45% of ovf_rfi's cells (9 of its 10 macros) and 28% of ovf_cluster's outside layout. Each module is timed against the SDC's port delays, so the paths between modules inside a unit are not timed at layout, and the glue of the split units' own top modules stays outside layout. ovf_mf_stats and ovf_dd_seq keep only 17.7 and 18.7 ps of WC setup slack. The layout figure stays a miss, with the best figure of each unit in the table above.
-12. Power is reported for every unit from its netlist at the test size before placement, because no unit had a clean layout at hand when it was measured. The layouts that came out clean late in this release (ovf_decimator, five of ovf_dd_engine's modules and ovf_mf_snr) were not measured. Netlist figures have no wires and no clock tree, so they count the cells' switching and clock power low (the layouts of earlier releases gave 1.4 to 2.0 times the netlists' power for the cells of ovf_peak, ovf_dma and ovf_trigger). The chip-size figures are estimates from the test-size dump and the macro and cell counts of `make synth`, not a simulation of the chip. In the dump's window only four records reach the DMA, and none passes its record RAM, so its power is that of a nearly idle host ring. ovf_mf takes 98% of its flops from the dump, and every other unit all of them.
+12. Power is reported for ovf_peak from its clean layout and for the other units from their netlists at the test size before placement, because no other clean layout at the test size was at hand. ovf_cluster's clean layout is at two beams and is given beside the table. The layouts of ovf_decimator and of the split units' modules were not measured. Netlist figures have no wires and no clock tree, so they count the cells' switching and clock power low. The layouts give the cells 1.77 (ovf_peak) and 2.10 (ovf_cluster) times the power of the netlists of the same synthesis, mostly in the clock tree, against the factor of two that the chip-size estimate applies. The chip-size figures are estimates from the test-size dump and the macro and cell counts of `make synth`, not a simulation of the chip. In the dump's window only four records reach the DMA, and none passes its record RAM, so its power is that of a nearly idle host ring. ovf_mf takes 98% of its flops from the dump, and every other unit all of them.
 13. The gate-level netlist rewrite of earlier releases read the pins of a cell from the first period of its statement, and every clock gate of the netlist carries an escaped hierarchical name with a period in it, so all 317 clock gates were left unconnected and every gated clock, macro clocks included, was dead in those simulations. Their four rounds reached no macro read, so they passed. The rewrite now reads the pins after the instance name and stops on any pin that a cell does not have, and the longer test of this release found the fault (before the fix the netlist gave 138,352 plan errors and no trial). The Icarus run checks reset only, because Icarus ran about one cycle per second on the netlist and had not finished the plan writes after 71 minutes. Verilator builds the five largest modules as libraries and sees a combinational loop across the wrappers of ovf_dd_engine and ovf_state_mem (eng_sm_rd_valid to sm_rd_stall), which it settles by iterating, because a wrapper hides that sm_rd_stall is a register. The gate-level test runs one resolution on the 31-sample plan at 1,200 cycles a round, so the other four resolutions, the RFI flags and DMA backpressure have not run as gates.
 14. Before placement the state memory meets 1,667 ps with 46 ps to spare in its own synthesis, on the input path from eng_sm_wr_addr to sm_rd_stall, which now starts at the engine's registered head row. ovf_rfi's buffer and flag RAMs now take their requests from registered copies, one per group of four macros, and return their data through a register stage, so the address net that drove 17 macros with a 1.18 ns slew is gone; no layout has checked the new stage. In ovf_dd_engine the widest nets after chip-size unit synthesis were the row FIFO's read pointer (2,421 loads behind 269 buffers, 10 deep), the issue queue's read pointer (1,327 to 1,678 loads) and the sm_rd_stall input (1,565 loads), before the registered head row; they were not measured again.
 15. The decimator's input-to-output path from nrq_epoch through nrq_ready to rtq_ready (68 ps of slack in the previous release) and its combinational dec_time are removed: its inputs enter skid buffers whose readies are flops, and dec_time is read through a flop, so the clusterer takes a point's time one cycle after its tag. The decimator was not synthesized again in this release.
@@ -214,7 +216,7 @@ Each line gives an issue and its reason. Top-level scenarios that fail on a dete
 21. `.ci/run` took 1,202 s on this release's tree, within the half-hour aim, on eight cores shared with two layouts. Earlier releases took up to 2,159 s on a machine shared with more jobs. It has been timed on eight cores only.
 22. The checker of the RAM wrapper (`ovf_sram_sp_chk`) is armed from its second clock edge rather than the first reset, because `ovf_sram_sp` has no reset. Every bench asserts reset before the first edge.
 23. Each beam's cluster slots sit behind eight per-slot clock gates inside the beam's gate. The gate-level test runs them on the netlist with its one pulse (67 points, one trigger and one record, equal to the model's), and clock tree synthesis has run on them in ovf_cluster's clean layout of this release, where the tree reaches its sinks 208 to 492 ps from the clock port. That layout keeps the default port latency of 60 ps, so its inputs needed hold buffers (5,631 after clock tree synthesis), and its port timing stands for a neighbour whose tree is shorter than its own. The port paths were not timed against a neighbour on a tree like this one.
-24. ovf_peak grew from about 615 to 2,402 cells at the test size for its window and the previous step's S/N, and its window now holds 25 trials (RUN_REACH 12), shifting every trial, whose power is not measured. The previous-S/N RAMs are not reset; the specification relies on every stream running a blanked step before its first live one.
+24. ovf_peak grew from about 615 to 2,402 cells at the test size for its window and the previous step's S/N, and its window now holds 25 trials (RUN_REACH 12), shifting every trial. The previous-S/N RAMs are not reset; the specification relies on every stream running a blanked step before its first live one.
 25. Targeted fault T27 of `dv/mutants/targeted.tsv` (ovf_mf_tables takes the factor bank of its output select one stage early) survives every matched-filter test and test_plan_change_in_flight. It changes nothing at the ports as long as the bank select never changes while a factor or seed read is in flight, which ovf_mf's drain before a new epoch provides, and ovf_mf_chk now asserts that rule (a planted fault that switches the bank mid-flight fires it). `make formal` (job mf_bank) proves that rule without a bound over ovf_mf at its layout size and at the test size, with the data path cut to free values. That the rule leaves the ports unchanged is argued from the RTL, not proved, and eqy on ovf_mf_tables alone cannot prove it, because the bank select is a free input there, so T27 is neither proved equivalent nor waived. The other 24 rows are killed. The RAM wrapper never picks fakeram7_64x256, because ten fakeram7_64x28 macros hold the same 64 words of up to 280 bits in a smaller footprint (1,860 against 1,892 um^2), so no memory of the design uses it. test_sram_macro_64x256 drives its instance in ovf_sram_macro directly, with both macro clock checkers bound. The targeted rows are not run in CI. Their COCOTB_TEST_FILTER matches every test whose name contains it, so a filter can select more than its named test. `xfail_strict = true` in pytest.ini makes every expected-failure mark strict.
 26. The follower clusters add records: two more in the narrow-first grid and three in the shuffled one on the model, and a bright burst with a long tail can give a second record (R-4).
 27. A wide pulse found at x4 can give several records, breaking one record per event: the second width-96 pulse of test_decimation_boundary gave four on the RTL before the previous release's clustering changes, because LINK_DELAY = 8 base samples spans only two x4 trials while its points lie 3 to 5 x4 trials apart along its ridge. It was not measured again on this release's RTL, whose accuracy check now takes the record that spans the pulse's delay.
