@@ -34,6 +34,8 @@ ovf_mf_tables  484 to 583 ps        291 to 369 ps
 ovf_dd_plan    387 to 454 ps        232 to 285 ps
 =============  ===================  ===================
 
+ovf_rfi also clocks its ten macros through the gates, but clock tree synthesis does not delay its flop tree to them, and its routed layout reaches the sinks 149 to 337 ps from the port at the slow corner and 149 to 215 ps at the fast corner. At 60 ps its output ``nst_ready`` missed setup by 104 ps after clock tree synthesis, and hold repair took 3,624 buffers. At 380 ps the layout routed with no DRC violation and met setup at both corners, but its outputs missed hold at the fast corner by up to 39.7 ps. Re-timed with the same routed parasitics, the layout meets setup and hold at both corners from 260 to 300 ps, so the unit now uses 300 ps, which has not yet been run through the flow.
+
 Three timing exceptions are stated, each with its reason in the SDC:
 
 - ``rst_n`` of ``ovf_top`` is a false path, because it only reaches the reset synchronizer. A unit laid out alone gets ``rst_n`` from that synchronizer's last flop, so there it keeps its port delays, and recovery and removal are timed.

@@ -117,13 +117,20 @@ endif
 # at the fast one, and at the default 60 ps hold repair ran out of buffers on
 # the inputs. 380 ps lies below every slow-corner span and above every
 # fast-corner span.
-# ovf_rfi joined them once its ten macros were gated: at 60 ps its output
-# nst_ready missed setup by 104 ps after clock tree synthesis, launched from
-# flops about 470 ps down the tree, and hold repair took 3,624 buffers.
-OVF_GATED_MACRO_UNITS = ovf_mf_ram ovf_mf_tables ovf_dd_plan ovf_rfi
+OVF_GATED_MACRO_UNITS = ovf_mf_ram ovf_mf_tables ovf_dd_plan
 
 ifneq ($(filter $(OVF_TOP),$(OVF_GATED_MACRO_UNITS)),)
 export OVF_IO_LATENCY = 380
+endif
+
+# ovf_rfi's tree is not delayed to its gated macros, and its routed layout
+# reaches the sinks 149 to 337 ps from the port at the slow corner and 149 to
+# 215 ps at the fast one. At 60 ps its output nst_ready missed setup by 104 ps
+# after clock tree synthesis, and at 380 ps its outputs missed hold at the
+# fast corner by up to 40 ps. Re-timed at 300 ps the same layout met setup and
+# hold at both corners.
+ifeq ($(OVF_TOP),ovf_rfi)
+export OVF_IO_LATENCY = 300
 endif
 
 # The fakeram Liberty gives every macro input a hold time of 50 ps at both

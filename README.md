@@ -107,7 +107,7 @@ Every figure below names the make target or test that measured it. Targets are t
 | targeted faults in logic added after the mutant draw (information, outside the drawn 30) |  | 25 rows run together on this release's final tree: 24 killed, among them T13 to T26, written in this release for the register stages, decode, RAM stages and macro clock gates of the previous one, with T19, T22 and T25 killed by unit checks added for them; T27 survives, equivalent at the ports by argument with the argument's rule asserted in ovf_mf_chk (known issue 25) | `scripts/run_mutants.py --table dv/mutants/targeted.tsv --all` |
 | unit timing at 1,667 ps, slow corner, chip size | no negative slack | every unit meets, tightest ovf_mf with 26 ps flat (328 ps with its hierarchy kept) and ovf_state_mem with 46 ps (table below); ovf_decimator, ovf_mf and ovf_cluster measured again on this release's final RTL | `make synth TOP=<unit> FILELIST=<its file list>` |
 | whole-chip synthesis | no negative slack | met with the hierarchy kept, on this release's final RTL: 967,297 cells with 3,835 macros, 11,861,864 um^2, worst slack +34.95 ps, TNS 0, minimum period 1,632.05 ps, worst path from u_dd_engine/g_lane[1].u_lane/wb_valid to u_dd_engine/ev_err_pend[8] over 34 cells, 1 h 23 min (peak 6.3 GB); flat, for information only (known issue 10): 956,078 cells, worst slack -197.58 ps inside ovf_ingest's time accumulator, TNS -174,431 ps, minimum period 1,864.58 ps | `make synth SYNTH_HIERARCHICAL=1`, `make synth` |
-| layout at the test size, or at a reduced size past 40,000 cells | every unit routed, clean | 8 of 13 units clean at WC and BC with 0 DRC (ovf_decimator in this release, ovf_peak, ovf_dma and ovf_trigger in the previous two, ovf_regs, ovf_norm_requant, ovf_norm_stats and ovf_ingest earlier, RTL unchanged since), and 10 modules of the two split units (ovf_dd_jobbuf, ovf_dd_plan, ovf_dd_issue, ovf_dd_bank_fifo, ovf_dd_trial_out and ovf_mf_snr in this release, ovf_mf_stats, ovf_mf_box, ovf_dd_seq and ovf_dd_lane in the previous one), so that every module of ovf_dd_engine is clean; ovf_mf_ram, ovf_mf_tables and ovf_state_mem clean through global routing with their routers out of memory, ovf_rfi and ovf_cluster not laid out; the layouts of ovf_peak and ovf_dma are of the RTL before the macro clock gates (table below, known issue 11) | `make pnr-<unit>` |
+| layout at the test size, or at a reduced size past 40,000 cells | every unit routed, clean | 9 of 13 units clean at WC and BC with 0 DRC (ovf_cluster, ovf_peak and ovf_decimator in this release, ovf_dma and ovf_trigger in the previous two, ovf_regs, ovf_norm_requant, ovf_norm_stats and ovf_ingest earlier, RTL unchanged since), and 10 modules of the two split units (ovf_dd_jobbuf, ovf_dd_plan, ovf_dd_issue, ovf_dd_bank_fifo, ovf_dd_trial_out and ovf_mf_snr in this release, ovf_mf_stats, ovf_mf_box, ovf_dd_seq and ovf_dd_lane in the previous one), so that every module of ovf_dd_engine is clean; ovf_rfi routed with 0 DRC and met setup, missing BC hold on eight outputs by up to 39.7 ps against its port latency; ovf_mf_ram, ovf_mf_tables and ovf_state_mem clean through global routing with their routers out of memory; the layout of ovf_dma is of the RTL before the macro clock gates (table below, known issue 11) | `make pnr-<unit>` |
 | power, WC, activity of test_pulses_full_rate from 0 to 2,700.5 us | reported | 174.674 mW for the 13 units at the test size, ovf_peak from its clean layout and the other units from their netlists before placement (table below); ovf_peak 18.310 to 3.562 mW and ovf_dma 18.323 to 2.188 mW with the macro clocks gated (netlists), and ovf_peak 4.147 mW on its layout; at the chip size an estimated 764 mW, of which 56 mW of macro clocks against 6.19 W without the gates (doc/implementation.rst, Power) | `make power` (`make power-activity`, `make power-<unit>`, `make power-summary`) |
 | gate-level test from X | control outputs known after reset, one top-level test on the netlist | passed on the test-size netlist of this release's final RTL (1,004,099 cells with 272 macros, synthesis 1 h 8 min). Started from X in Icarus, every control output (trig_valid, irq, pready, pslverr, s_axis_tready, m_axi_awvalid, m_axi_wvalid, m_axi_bready) was known from the first cycle of reset. The whole test then passed in Verilator on the two-state form of the same netlist: register reads and errors, 2,250 plan writes, commit, 116 rounds of spectra at 1,200 cycles a round with one pulse (delay 20, width 2, S/N 20), 250,177 ns of simulated time (about 150,000 cycles) in 783 s. 336 warm trial blocks at the engine's output, the trigger (beam 0, x1, trial 82, width 2) and its record equal the model's, in the same cycles as on the RTL, and 11 counters equal the model's (CNT_JOBS 116, CNT_POINTS 67, CNT_PLAN_ERR 0). Runs before this release left every clock gate of the netlist unconnected in simulation (known issue 13) | `make gls` (synthesis), `make gls-sim GLS_ARGS=--verilator`; on the RTL `make gls-rtl` (150,074 cycles in 13 s) |
 | macro memory at the chip size | reported | 278.4 Mbit in 3,809 fakeram macros, of which 3,321 fakeram7_2048x39 | `make synth` |
@@ -143,7 +143,7 @@ Layout gave the following (`make pnr-<unit>`, 1,667 ps, slack in ps, cell counts
 | ovf_decimator | layout | 21,845 | 3,849 with 2 macros | 118.6 / 58.5 | 657.6 / 17.9 | 0 | clean (this release, fourth attempt, on this release's RTL with its skid buffers and split; 1,394 hold buffers after clock tree synthesis; detailed routing 31.5 min and 7.4 GB at two threads, after a first run on one thread ran out of a 6 GB limit at 75% of its first pass) |
 | ovf_dma | test | 11,200 | 2,261 | 319.2 / 47.1 | 737.9 / 20.9 | 0 | clean (previous release, second attempt, with the hold buffers it needs; detailed routing 2.5 h at three threads, 4.1 GB) |
 | ovf_state_mem | layout | 13,555 after global routing |  | 276.5 / 30.8 after global routing | 435.7 / 20.1 after global routing |  | fourth attempt, at a smaller layout size of two beams and 8 macros on a compact core: clean at both corners through global routing, then detailed routing ran out of a 5 GB limit at about 21% of its first pass on one thread (4.95 GB at 20%); the router's memory follows the core area (doc/implementation.rst, Router memory); the previous size of 16 macros was clean through global routing with 67.3 ps of WC setup on this release's RTL and ran out at 15% under the same limit; a run on two threads was stopped at its start to free memory for the other layouts |
-| ovf_rfi | test | 45,236 after synthesis |  |  |  |  | not run: about 13 to 17 GB at one router thread and several hours with the machine alone, which this release gave to the whole-chip syntheses, the gate-level run and the module layouts |
+| ovf_rfi | test | 46,607 | 10,080 with 10 macros | 89.6 / 46.7 | 380.5 / -39.7 | 0 | miss after two attempts (this release, whole unit): the second routed with no DRC, slew or capacitance violation and met setup at both corners, but eight outputs (rfi_epoch, rfi_chan, nst_ready and others) missed hold at BC by up to 39.7 ps (TNS -718.4 ps) against the 380 ps port latency of the gated-macro units; the same routed layout re-timed at a port latency of 300 ps meets setup and hold at both corners (BC hold 18.3 ps), and 300 ps is now the unit's setting, not yet run through the flow; through global routing 31.6 min at four threads, detailed routing 34.5 min at four threads with a peak of 16.3 GB; the first attempt, at the default 60 ps, missed setup by 104 ps on nst_ready after clock tree synthesis with 3,624 hold buffers and was stopped |
 | ovf_cluster | layout | 55,842 | 8,241 | 27.5 / 57.8 | 682.0 / 24.9 | 0 | clean (this release, first attempt, whole unit; 5,631 hold buffers after clock tree synthesis; no slew or capacitance violation; through global routing 40.4 min at three threads, detailed routing 1 h 6 min at four threads with a peak of 19.4 GB, 1 h 23 min from global routing to the end) |
 | ovf_dd_engine | sub-blocks | 93,535 whole |  |  |  |  | laid out as the modules of its hierarchy (`make pnr-sub-ovf_dd_engine`); every module clean; the unit's own top module (about 9% of its cells, from the modules' syntheses) stays outside layout |
 | ovf_dd_seq (module) | layout | 3,587 | 468 | 18.7 / 28.9 | 338.1 / 26.4 | 0 | clean (this release, 22.5 min, 1.96 GB at two threads) |
@@ -160,7 +160,7 @@ Layout gave the following (`make pnr-<unit>`, 1,667 ps, slack in ps, cell counts
 | ovf_mf_ram (module) | layout | 23,833 after global routing | 11,934 with 24 macros | 536.7 / 39.2 after global routing | 624.0 / 18.1 after global routing |  | second attempt, with the 380 ps port latency of the gated-macro modules: clean through global routing, then the router ran out of a 7 GB limit just past 10% of its first pass on one thread; the first attempt stopped in clock tree synthesis out of hold buffers at the default 60 ps |
 | ovf_mf_tables (module) | layout at N_DM 512 | 11,159 after global routing | 16,575 with 44 macros | 448.9 / 31.9 after global routing | 601.4 / 20.2 after global routing |  | second attempt, with the 380 ps port latency: clean through global routing, then the router ran out of a 7.5 GB limit after 20% of its first pass on one thread; a third run on two threads reached 90% of the first pass at 8.75 GB and was stopped to free memory for the other layouts; the first attempt stopped in clock tree synthesis |
 
-The router's peak memory was measured against its thread count on ovf_regs (9,263 cells), with the flow's detailed routing alone at NUM_CORES = 1, 2, 4 and 8 from one global-routing result: 3.55, 3.85, 4.34 (stopped in its second pass) and 5.47 GB, or 0.38 to 0.59 MB per cell (doc/implementation.rst, Router memory). ovf_mf_stats (13,696 cells) peaked at 4.86 GB on one thread in this release, 0.35 MB per cell. ovf_rfi (45,236 cells) and ovf_cluster (48,805 cells at its layout size) are therefore estimated at about 17 and 19 GB on one thread, which fits the machine only when nothing else runs. Both are laid out whole on one thread (`PNR_CORES_<unit>` in the Makefile) rather than as sub-blocks, because their own top modules hold 45% of ovf_rfi's cells with 9 of its 10 macros and 28% of ovf_cluster's (doc/implementation.rst, the comparison of each unit with its modules).
+The router's peak memory was measured against its thread count on ovf_regs (9,263 cells), with the flow's detailed routing alone at NUM_CORES = 1, 2, 4 and 8 from one global-routing result: 3.55, 3.85, 4.34 (stopped in its second pass) and 5.47 GB, or 0.38 to 0.59 MB per cell (doc/implementation.rst, Router memory). ovf_mf_stats (13,696 cells) peaked at 4.86 GB on one thread in this release, 0.35 MB per cell. ovf_rfi (45,236 cells) and ovf_cluster (48,805 cells at its layout size) were therefore estimated at about 17 and 19 GB, and their detailed routing peaked at 16.3 and 19.4 GB on four threads in this release, with the machine to themselves. Both are laid out whole on four threads (`PNR_CORES_<unit>` in the Makefile) rather than as sub-blocks, because their own top modules hold 45% of ovf_rfi's cells with 9 of its 10 macros and 28% of ovf_cluster's (doc/implementation.rst, the comparison of each unit with its modules).
 
 Power at the slow corner is given below for every unit (`make power`), from the dump of test_pulses_full_rate from 0 to 2,700.5 us on this release's RTL (`make power-activity`, 473 s of simulation and 14.8 min with the build, largest process 0.76 GB). ovf_peak is measured on its clean layout at the test size, with routed parasitics and its clock tree (`make power-ovf_peak` with `POWER_PNR_HOME` at that layout). Every other row comes from the unit's netlist synthesized at the test size (`make power-synth-<unit>`), before placement, with pin loads only and an ideal clock, so its switching power is low and it has no clock tree power. Those rows were measured on an earlier run of the same dump, whose macro clock edges equal this one's. The drivers column gives the share of cell outputs and input ports that take their activity from the dump, the rest being propagated by report_power, and the flops column the share of flops annotated. Every SRAM macro is clocked through a clock gate enabled by its own access, so a macro's clock power follows its traffic.
 
@@ -203,7 +203,7 @@ Each line gives an issue and its reason. Top-level scenarios that fail on a dete
 10. The whole chip meets 1,667 ps before placement with its hierarchy kept, which is the block's sign-off figure before layout, and misses it flat, which is reported for information. Both runs were made on this release's final RTL. With the hierarchy kept (`make synth SYNTH_HIERARCHICAL=1`, 1 h 23 min, of which 1 h 8 min in Yosys and ABC) the worst slack is +34.95 ps with no failing endpoint, on a path inside ovf_dd_engine from a lane's write-back valid to the error event register (34 cells). The previous release's failing group, from the clusterer's beam view into the estimate and ridge-end registers of ovf_cluster_merge (-16.26 ps, 144 endpoints), meets with the eight registered copies of the view.
 
     The flat run (`make synth`, 1 h 8 min) gives -197.58 ps, TNS -174,431 ps and a minimum period of 1,864.58 ps, with its worst path inside ovf_ingest's time accumulator (em_time to nx_time, 35 cells), which has 524 ps of slack in ovf_ingest's own synthesis. ABC maps the flat top as one network with one delay budget and recovers area on every path that is not its critical one, up to that budget, and OpenSTA then times those paths later than ABC estimated. On the previous release's netlists the ovf_mf path from the reciprocal square root to the sigma multiplier arrived at 1,258 ps over 28 cells in ovf_mf's own synthesis and at 1,938 ps over 41 weaker cells in the flat chip, and a copy of ovf_ingest with one single-stage 32 by 32 multiplier beside it dropped ovf_ingest's worst slack from +172 to -184 ps on paths the multiplier does not touch. The flat figure therefore follows the mapping more than the RTL. The RTL groups of the previous release's flat run (the stream input, the APB address decode, the RFI spectrum limit, the normalizer's reciprocal square root, ovf_mf's factor select and output FIFO) were put behind registers in this release, and its worst slack moved from -663.04 ps to -197.58 ps while its TNS grew from -73,603 ps to -174,431 ps. The failing endpoints of this run were not grouped by unit.
-11. `make pnr` does not pass. Of the 13 units, ovf_decimator (this release), ovf_peak, ovf_dma, ovf_trigger, ovf_regs, ovf_norm_requant, ovf_norm_stats and ovf_ingest (earlier releases, RTL unchanged since except as the layout table says) are laid out clean at WC and BC. Of the split units' modules, all seven of ovf_dd_engine and three of ovf_mf's five are clean. ovf_dd_issue is clean at its second attempt, with LVT cells beside RVT for its port-to-port path from lf_total to lf_pop, which the SDC charges with both port delays while in the engine it runs from register to register through the level FIFO. ovf_mf_snr is clean at its second attempt, with LVT cells beside RVT, after its first attempt missed WC setup by 19.7 ps on the input port sn_factors into width 7's first multiplier stage, whose 500 ps port budget leaves the multiplier too little of the cycle when the module is laid out alone. ovf_mf_ram and ovf_mf_tables stopped in clock tree synthesis at their first attempts and were clean through global routing at their second, with the 380 ps port latency, and their routers ran out of 7 and 7.5 GB limits in the first pass (a third run of ovf_mf_tables on two threads reached 90% of its first pass at 8.75 GB and was stopped to free memory). The detailed router keeps every finished worker of a batch until the batch is written back, so its memory follows the core area as well as the cells, and units whose cores macros fill need more than their cells suggest (doc/implementation.rst, Router memory). ovf_state_mem's fourth attempt, at two beams and 8 macros on a compact core, was clean at both corners through global routing and its router ran out of a 5 GB limit at about 21% of its first pass on one thread (a run on two threads was stopped at its start to free memory for the other layouts), so its best figure stays clean through global routing. Its port latency of 600 ps was chosen for the tree of 16 macros, and the two-beam tree reaches its sinks 355 to 446 ps (WC) and 196 to 274 ps (BC) from the port, so that value no longer stands for a neighbour on a tree like this one. ovf_decimator is clean on this release's RTL at its fourth attempt, with its router on two threads (7.4 GB), after a run on one thread had run out of a 6 GB limit. ovf_rfi (45,236 cells) and ovf_cluster (48,805) were not run, because each needs about 13 to 19 GB on one router thread and several hours with the machine to itself, which this release gave to the whole-chip syntheses, the gate-level run and the module layouts. Splitting them along their hierarchy would leave 45% of ovf_rfi's cells (9 of its 10 macros) and 28% of ovf_cluster's outside layout. Each module is timed against the SDC's port delays, so the paths between modules inside a unit are not timed at layout, and the glue of the split units' own top modules stays outside layout. ovf_mf_stats and ovf_dd_seq keep only 17.7 and 18.7 ps of WC setup slack. The layout figure stays a miss, with the best figure of each unit in the table above.
+11. `make pnr` does not pass. Of the 13 units, ovf_cluster, ovf_peak and ovf_decimator (this release), ovf_dma, ovf_trigger, ovf_regs, ovf_norm_requant, ovf_norm_stats and ovf_ingest (earlier releases, RTL unchanged since except as the layout table says) are laid out clean at WC and BC. Of the split units' modules, all seven of ovf_dd_engine and three of ovf_mf's five are clean. ovf_dd_issue is clean at its second attempt, with LVT cells beside RVT for its port-to-port path from lf_total to lf_pop, which the SDC charges with both port delays while in the engine it runs from register to register through the level FIFO. ovf_mf_snr is clean at its second attempt, with LVT cells beside RVT, after its first attempt missed WC setup by 19.7 ps on the input port sn_factors into width 7's first multiplier stage, whose 500 ps port budget leaves the multiplier too little of the cycle when the module is laid out alone. ovf_mf_ram and ovf_mf_tables stopped in clock tree synthesis at their first attempts and were clean through global routing at their second, with the 380 ps port latency, and their routers ran out of 7 and 7.5 GB limits in the first pass (a third run of ovf_mf_tables on two threads reached 90% of its first pass at 8.75 GB and was stopped to free memory). The detailed router keeps every finished worker of a batch until the batch is written back, so its memory follows the core area as well as the cells, and units whose cores macros fill need more than their cells suggest (doc/implementation.rst, Router memory). ovf_state_mem's fourth attempt, at two beams and 8 macros on a compact core, was clean at both corners through global routing and its router ran out of a 5 GB limit at about 21% of its first pass on one thread (a run on two threads was stopped at its start to free memory for the other layouts), so its best figure stays clean through global routing. Its port latency of 600 ps was chosen for the tree of 16 macros, and the two-beam tree reaches its sinks 355 to 446 ps (WC) and 196 to 274 ps (BC) from the port, so that value no longer stands for a neighbour on a tree like this one. ovf_decimator is clean on this release's RTL at its fourth attempt, with its router on two threads (7.4 GB), after a run on one thread had run out of a 6 GB limit. ovf_cluster and ovf_rfi were laid out whole, each with the machine to itself and its router on four threads (19.4 and 16.3 GB). ovf_cluster is clean at its first attempt. ovf_rfi is a miss after two attempts: at the default port latency of 60 ps its output nst_ready missed setup by 104 ps after clock tree synthesis, and at the 380 ps of the gated-macro units it routed with no DRC violation and met setup at both corners, but eight outputs missed hold at BC by up to 39.7 ps, because its flop tree, unlike theirs, is not delayed to its gated macros (149 to 215 ps at BC). The same routed layout re-timed at 300 ps meets setup and hold at both corners, and 300 ps is now the unit's setting, which a third run has to confirm (doc/implementation.rst, Constraints). Each module is timed against the SDC's port delays, so the paths between modules inside a unit are not timed at layout, and the glue of the split units' own top modules stays outside layout. ovf_mf_stats and ovf_dd_seq keep only 17.7 and 18.7 ps of WC setup slack. The layout figure stays a miss, with the best figure of each unit in the table above.
 12. Power is reported for ovf_peak from its clean layout and for the other units from their netlists at the test size before placement, because no other clean layout at the test size was at hand. ovf_cluster's clean layout is at two beams and is given beside the table. The layouts of ovf_decimator and of the split units' modules were not measured. Netlist figures have no wires and no clock tree, so they count the cells' switching and clock power low. The layouts give the cells 1.77 (ovf_peak) and 2.10 (ovf_cluster) times the power of the netlists of the same synthesis, mostly in the clock tree, against the factor of two that the chip-size estimate applies. The chip-size figures are estimates from the test-size dump and the macro and cell counts of `make synth`, not a simulation of the chip. In the dump's window only four records reach the DMA, and none passes its record RAM, so its power is that of a nearly idle host ring. ovf_mf takes 98% of its flops from the dump, and every other unit all of them.
 13. The gate-level netlist rewrite of earlier releases read the pins of a cell from the first period of its statement, and every clock gate of the netlist carries an escaped hierarchical name with a period in it, so all 317 clock gates were left unconnected and every gated clock, macro clocks included, was dead in those simulations. Their four rounds reached no macro read, so they passed. The rewrite now reads the pins after the instance name and stops on any pin that a cell does not have, and the longer test of this release found the fault (before the fix the netlist gave 138,352 plan errors and no trial). The Icarus run checks reset only, because Icarus ran about one cycle per second on the netlist and had not finished the plan writes after 71 minutes. Verilator builds the five largest modules as libraries and sees a combinational loop across the wrappers of ovf_dd_engine and ovf_state_mem (eng_sm_rd_valid to sm_rd_stall), which it settles by iterating, because a wrapper hides that sm_rd_stall is a register. The gate-level test runs one resolution on the 31-sample plan at 1,200 cycles a round, so the other four resolutions, the RFI flags and DMA backpressure have not run as gates.
 14. Before placement the state memory meets 1,667 ps with 46 ps to spare in its own synthesis, on the input path from eng_sm_wr_addr to sm_rd_stall, which now starts at the engine's registered head row. ovf_rfi's buffer and flag RAMs now take their requests from registered copies, one per group of four macros, and return their data through a register stage, so the address net that drove 17 macros with a 1.18 ns slew is gone; no layout has checked the new stage. In ovf_dd_engine the widest nets after chip-size unit synthesis were the row FIFO's read pointer (2,421 loads behind 269 buffers, 10 deep), the issue queue's read pointer (1,327 to 1,678 loads) and the sm_rd_stall input (1,565 loads), before the registered head row; they were not measured again.
@@ -220,8 +220,8 @@ Each line gives an issue and its reason. Top-level scenarios that fail on a dete
 25. Targeted fault T27 of `dv/mutants/targeted.tsv` (ovf_mf_tables takes the factor bank of its output select one stage early) survives every matched-filter test and test_plan_change_in_flight. It changes nothing at the ports as long as the bank select never changes while a factor or seed read is in flight, which ovf_mf's drain before a new epoch provides, and ovf_mf_chk now asserts that rule (a planted fault that switches the bank mid-flight fires it). `make formal` (job mf_bank) proves that rule without a bound over ovf_mf at its layout size and at the test size, with the data path cut to free values. That the rule leaves the ports unchanged is argued from the RTL, not proved, and eqy on ovf_mf_tables alone cannot prove it, because the bank select is a free input there, so T27 is neither proved equivalent nor waived. The other 24 rows are killed. The RAM wrapper never picks fakeram7_64x256, because ten fakeram7_64x28 macros hold the same 64 words of up to 280 bits in a smaller footprint (1,860 against 1,892 um^2), so no memory of the design uses it. test_sram_macro_64x256 drives its instance in ovf_sram_macro directly, with both macro clock checkers bound. The targeted rows are not run in CI. Their COCOTB_TEST_FILTER matches every test whose name contains it, so a filter can select more than its named test. `xfail_strict = true` in pytest.ini makes every expected-failure mark strict.
 26. The follower clusters add records: two more in the narrow-first grid and three in the shuffled one on the model, and a bright burst with a long tail can give a second record (R-4).
 27. A wide pulse found at x4 can give several records, breaking one record per event: the second width-96 pulse of test_decimation_boundary gave four on the RTL before the previous release's clustering changes, because LINK_DELAY = 8 base samples spans only two x4 trials while its points lie 3 to 5 x4 trials apart along its ridge. It was not measured again on this release's RTL, whose accuracy check now takes the record that spans the pulse's delay.
-28. The macro clock gates sit in the macro mapping of the RAM wrapper, which simulation uses only with `OVF_SRAM_MACROS`. `make test` runs that mapping in the macro cases of test_sram_sp alone, where the macro clock checker is bound. The unit tests of ovf_peak, ovf_norm, ovf_rfi, ovf_state_mem, ovf_dd_engine, ovf_mf, ovf_dma and ovf_ram_fifo passed in that mapping with the checker bound (with `-DOVF_SRAM_MACROS=1`, the macro models and the checker file added through `OVF_EXTRA_BUILD_ARGS` as absolute paths, the checker left out where the bench already lists it), and so did the top-level test_beam_sleep_and_wake, while test_pulses_full_rate failed as in issue 2, with a log equal line for line to that of the flop mapping (same triggers, records and cycles). Those runs are not part of CI. The gate-level test now runs the gated macro clocks on the netlist. Clock tree synthesis has run on them in the layouts of ovf_dd_plan, ovf_mf_ram and ovf_mf_tables, where it balances the flops against the gated macro branches and puts them 387 to 583 ps from the port at WC, so those modules are timed with a port latency of 380 ps (doc/implementation.rst, Constraints). No layout of a unit with gated macros has been taken through the whole chip's clock tree.
+28. The macro clock gates sit in the macro mapping of the RAM wrapper, which simulation uses only with `OVF_SRAM_MACROS`. `make test` runs that mapping in the macro cases of test_sram_sp alone, where the macro clock checker is bound. The unit tests of ovf_peak, ovf_norm, ovf_rfi, ovf_state_mem, ovf_dd_engine, ovf_mf, ovf_dma and ovf_ram_fifo passed in that mapping with the checker bound (with `-DOVF_SRAM_MACROS=1`, the macro models and the checker file added through `OVF_EXTRA_BUILD_ARGS` as absolute paths, the checker left out where the bench already lists it), and so did the top-level test_beam_sleep_and_wake, while test_pulses_full_rate failed as in issue 2, with a log equal line for line to that of the flop mapping (same triggers, records and cycles). Those runs are not part of CI. The gate-level test now runs the gated macro clocks on the netlist. Clock tree synthesis has run on them in the layouts of ovf_dd_plan, ovf_mf_ram and ovf_mf_tables, where it balances the flops against the gated macro branches and puts them 387 to 583 ps from the port at WC, so those modules are timed with a port latency of 380 ps, and in the layouts of ovf_peak and ovf_rfi, where it does not delay the flops to the gated macros (ovf_rfi's sinks sit 149 to 337 ps from the port at WC), so ovf_rfi now uses 300 ps (doc/implementation.rst, Constraints). No layout of a unit with gated macros has been taken through the whole chip's clock tree.
 29. The clusterer's estimate was redesigned, reviewed and built in this release, and is not in it. Each cluster kept, for every resolution, its best member and a footprint of trials over the runs of the members within 1/32 of that best, reported the coarsest resolution within a quarter of the peak whose members lay beside the peak's in time, and took the trial from the middle of that footprint. The trigger hold counted from the round at which the cluster first reached THRESH.TRIG (TRIG_HOLD 26, a bound of 64 spectra from the crossing), and the S/N was carried unsaturated at 36 bits and saturated only in trig_snr and the record. The RTL equalled the model in every crossing, trigger and record of the short scenarios, with no crossing left without its trigger in time, and an independent review of the rule from the requirements and the specification found fifteen faults, of which three were then fixed in the rule and six in its text, and the model tests written for them found a sixteenth (later triggered records of a wide low-DM pulse). On the model no variant of the rule, with or without the carried rounding of known issue 3, kept every short scenario that passes today passing: without the carry test_gaps_and_restart reported a pulse 5.7 trials off at x2, and with it test_dm0_burst_on_pulse and test_beam_sleep_and_wake missed as in issue 3. The rule also grew ovf_cluster from 66,072 to 288,919 cells at the chip size (+303 ps). R-5 and R-6 therefore stay open (issue 5).
 30. The same review found three faults in the rules of this release (FR-8, FR-10 and FR-13 in doc/design_review.rst). FR-8 and FR-10 are open and shown at the ports by strict expected failures in `dv/tests/top/test_top_review.py`, whose jobs, triggers and records equal the model's. In test_early_close_in_pulse eight narrow pulses in low-DM lanes fill beam 0's cluster table while a pulse of delay 110 still crosses THRESH.TRIG, so its cluster closes early and triggers at once, and the rest of the pulse opens a second cluster, which gives two triggers 17.2 rounds apart and two records. In test_input_stops_after_pulse the input stops 2 to 11 rounds after one pulse per beam, so no end marker advances the newest processed round, and none of the four pulses gets its record or the trigger that the model raises 15 to 18 rounds after the completing round when the input goes on. The third-invariant check counts those crossings as not yet due, so only this scenario sees the case. FR-13 is fixed in the specification: the 64-spectrum bound holds only while the input stays within full rate, so that CNT_STALL stays at zero (interface specification, section Latency), and every top-level latency check now requires CNT_STALL = 0 for its run. It is zero in every scenario, the sensitivity grids included since they run at full rate (known issue 1). Several short scenarios send faster than full rate with only one or two resolutions enabled, which the engine keeps up with. No scenario checks the behaviour above full rate (stall counted, no spectrum dropped).
-31. A clock gate in front of a macro drives the macro's clock pin alone, and the ICGx1 that the wrapper instantiates reached 514 ps of slew at nine macro clock pins of ovf_dd_plan's layout against the library's 320 ps limit. The layout flow now resizes every such gate to ICGx4 before clock tree synthesis (doc/implementation.rst, Flow settings), and `make pnr` fails a unit on any maximum slew or capacitance violation. The synthesized netlist and the gate-level test keep ICGx1. The layouts of ovf_peak, ovf_rfi and ovf_cluster in this release passed these checks. The clean layouts of earlier releases and of the other modules were made before them, so their slew and capacitance were not checked, and those with macro clock gates (ovf_dd_plan, ovf_mf_ram, ovf_mf_tables, ovf_decimator, ovf_state_mem, ovf_dma) have ICGx1 gates in front of their macros.
+31. A clock gate in front of a macro drives the macro's clock pin alone, and the ICGx1 that the wrapper instantiates reached 514 ps of slew at nine macro clock pins of ovf_dd_plan's layout against the library's 320 ps limit. The layout flow now resizes every such gate to ICGx4 before clock tree synthesis (doc/implementation.rst, Flow settings), and `make pnr` fails a unit on any maximum slew or capacitance violation. The synthesized netlist and the gate-level test keep ICGx1. The layouts of ovf_peak, ovf_cluster and ovf_rfi in this release have no slew or capacitance violation (`make pnr-<unit>`). The layouts made before these checks were not checked for slew or capacitance, and of them ovf_dd_plan and ovf_decimator (clean) and ovf_mf_ram, ovf_mf_tables and ovf_state_mem (through global routing) have ICGx1 gates in front of their macros.
 32. The state memory is laid out with two beams, two lanes, four banks and write buffers of four entries. `make formal` proves it at those lanes and that depth (the flow, bank and slots tasks of the state_mem_layout job, unbounded), and test_state_mem_layout_size runs the seven memory tests at the full layout parameter set, with a write buffer filling to its four entries. The proofs keep two rows per bank and small widths, because at the layout's RAM depth the wrapper maps to fakeram7_2048x39 macros that the bank proof cannot look into. `make test` runs the layout size in the flop mapping of the RAM wrapper. The macro mapping passed once outside CI with the macro clock checkers bound and with the same figures.
