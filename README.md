@@ -191,7 +191,7 @@ The state memory uses 36% of its macro bits, because 14-bit words sit in fakeram
 
 Each line gives an issue and its reason. Top-level scenarios that fail on a detection target are marked strict expected failures in `dv/tests/top/test_top.py`, and the review findings of known issue 30 in `dv/tests/top/test_top_review.py`, so that they stay in the suite without failing CI, and a scenario that starts to pass fails CI until its mark and its line here are removed. The mark of each short scenario excuses only its listed target misses, which are checked after every other check, so any other failed check, a crash, an assertion or the cycle watchdog still fails it. The marks of the two sensitivity grids excuse in the same way only their listed targets (known issues 1 and 8). A mark excuses a listed target whatever the number of pulses or crossings that miss it. The scenario figures below come from a run of every short top-level scenario on this release's RTL (`python3 -m pytest dv/tests/top -m "not long"`), whose records, triggers and trials equal the model's.
 
-1. The sensitivity grids miss on this release's RTL (`make test-long`, 691 s for the whole target) through the estimate alone. They now send one round every 2,289 cycles, which is full rate at the test size, and CNT_STALL stays at zero. Earlier releases sent one every 1,800 cycles, above full rate, so the engine held the input back after about 200 rounds (CNT_STALL above 4.3 million) and their latency figures were counted from rounds sent late. The detection figures are the same at both rates. Narrow first, the mean is 0.920 and the lowest 0.777, with no pulse below 0.75, but 2 of 38 pulses are reported outside one trial or one sample and so have no matching trigger. Shuffled, the mean is 0.914 and the lowest 0.792, with no pulse below 0.75 and 2 off. Every pulse's trigger came within 20.9 spectra of the spectrum that completes it, and both grids also break the third invariant (known issue 8). No pulse is merged into an earlier pulse's cluster any more (follower clusters). Each grid's mark excuses only the pulses reported off in DM or time, with their missing triggers, and the crossings of known issue 8 whose trigger equals the model's but comes more than 64 spectra after them. A low mean or lowest ratio, a pulse reported in place without its trigger, any difference from the model in jobs, crossings, triggers, records or counters, a stalled input, a trigger more than 64 spectra after its cluster's peak, the watchdog or a dead simulator fails `make test-long`.
+1. The sensitivity grids miss on this release's RTL (`make test-long`, 502 s for the whole target, 5 passed and the two grids strict expected failures) through the estimate alone. They now send one round every 2,289 cycles, which is full rate at the test size, and CNT_STALL stays at zero. Earlier releases sent one every 1,800 cycles, above full rate, so the engine held the input back after about 200 rounds (CNT_STALL above 4.3 million) and their latency figures were counted from rounds sent late. The detection figures are the same at both rates. Narrow first, the mean is 0.920 and the lowest 0.777, with no pulse below 0.75, but 2 of 38 pulses are reported outside one trial or one sample and so have no matching trigger. Shuffled, the mean is 0.914 and the lowest 0.792, with no pulse below 0.75 and 2 off. Every pulse's trigger came within 20.9 spectra of the spectrum that completes it, and both grids also break the third invariant (known issue 8). No pulse is merged into an earlier pulse's cluster any more (follower clusters). Each grid's mark excuses only the pulses reported off in DM or time, with their missing triggers, and the crossings of known issue 8 whose trigger equals the model's but comes more than 64 spectra after them. A low mean or lowest ratio, a pulse reported in place without its trigger, any difference from the model in jobs, crossings, triggers, records or counters, a stalled input, a trigger more than 64 spectra after its cluster's peak, the watchdog or a dead simulator fails `make test-long`.
 2. test_pulses_full_rate: two of 16 pulses are reported 1.15 and 1.20 trials off in DM at x4 (the second also one sample early), and their triggers match no pulse. The first is a low-DM width-12 pulse whose x1 and x2 points were within one trial but whose x4 member is the estimate; the second is an estimate one step early on a diagonal ridge. No spectrum is dropped.
 3. test_decimation_boundary: the second width-48 and width-96 pulses reach only 0.66 and 0.52 of the float64 optimum (the others 0.77 to 1.03), and the second width-96 pulse, at S/N 7.9 below THRESH.TRIG, has no trigger. Wide low-DM pulses lose this to three roundings that zero-DM subtraction does not cancel (doc/verification.rst, Loss attribution). A second rounding-error carry, built and measured in the previous release, raised these pulses to 0.84 to 1.01 on the RTL and the narrow-first grid to a mean of 0.971 with no pulse off on the model, but was not taken, because test_beam_sleep_and_wake, which passes, then reports a width-12 pulse 1.28 trials and 2 samples off on a ridge flat within 1%. With it the width-48 pulse's leading edge also needs TRIG_HOLD 20. This release built the carry again in the requantizer, the decimator, the model and the plan compiler, with the RTL equal to the model in every crossing, trigger and record. test_decimation_boundary then passed (0.84 to 1.01 of the optimum, every pulse triggered), but test_dm0_burst_on_pulse (one pulse 1.64 trials off) and test_beam_sleep_and_wake (one pulse 1.28 trials and 2 samples off), which pass without it, failed under every estimate rule tried (known issue 29), so the carry is again not in this release.
 4. test_repeat_pulse: both width-16 pulses are reported 2 and 3 trials off in DM and 3 samples early at x1, the only resolution the scenario enables. Their S/N ridge runs diagonally over trials and rounds and is flat within noise, so noise picks the estimate's step, and the ridge ends span only one sample around it (review finding ER-2, partly fixed). The pulses of a pair end 96 spectra apart.
