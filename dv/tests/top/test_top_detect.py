@@ -42,8 +42,7 @@ async def check_counters(bench):
                      "CNT_RECORDS": len(model.records), "CNT_DROPPED": 0, "CNT_AXI_ERR": 0,
                      "CNT_PLAN_ERR": 0})
     observed = {name: await bench.read_counter(name) for name in expected}
-    stalls = await bench.read_counter("CNT_STALL")
-    bench.dut._log.info("counters %s, CNT_STALL %d", observed, stalls)
+    bench.dut._log.info("counters %s, CNT_STALL %d", observed, bench.stalls)
     differ = {name: (observed[name], expected[name]) for name in expected
               if observed[name] != expected[name]}
     assert not differ, f"counters differ from the model as (block, model): {differ}"
