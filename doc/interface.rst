@@ -37,9 +37,13 @@ RUN_SHIFT          4      run floor of a point, S/N x 2^-RUN_SHIFT below the poi
 RUN_REACH          12     trials on each side of a point that its run can take
 REORDER_WINDOW     4      rounds behind the open round that count as late
 GAP_FILL_MAX       12     largest forward step that is filled, in rounds
+IDLE_ROUNDS        8      round times of idle input before the open round closes
+IDLE_FILL_MAX      320    most rounds that one stretch of idle input closes
 RFI_BLOCK_MAX      16     largest spectral-kurtosis block, in spectra
 DMA_OUTSTANDING    4      AXI write bursts in flight
 =================  =====  ==================================================
+
+A round at full rate (section `Latency`_) takes ROUND_CYCLES = 36,621 x N_BEAM x N_CHAN / 4,096 cycles, rounded up, which is 36,621 at the chip size and 2,289 at the test size.
 
 Ports
 =====
@@ -149,6 +153,8 @@ The 64-bit time of a round is SEQ x SPP + TIME_EPOCH modulo 2^64, with SPP and T
 ``s_axis_tready`` is paced to one channel-sample per cycle of emitted output. It is never held low waiting for a missing beam. It is held low while the block cannot take more work (the engine's job queue full), and each such cycle with ``s_axis_tvalid`` high counts in CNT_STALL. Cycles held for pacing or header classification are not stalls.
 
 ``s_axis_tready`` is driven by a register and does not depend on ``s_axis_tvalid`` in the same cycle. A two-beat register stage at the port takes every beat before the parser sees it, so the port can accept up to two beats beyond the point where the parser stops, and ``s_axis_tready`` falls one cycle after the stage fills. The stage adds one cycle to the path from the port to the sample bus.
+
+The open round also closes when the input falls idle, so that the rounds already taken run through the pipeline when a source stops, as at the end of a scan. Idle cycles are those between packets with ``s_axis_tvalid`` low. After IDLE_ROUNDS x ROUND_CYCLES idle cycles in a row the open round R closes as if a packet of round R + 1 had arrived, and R = R + 1. While the input stays idle, a further round closes after every ROUND_CYCLES idle cycles, so the k-th idle close of a stretch is due after (IDLE_ROUNDS + k - 1) x ROUND_CYCLES idle cycles, up to IDLE_FILL_MAX closes in one stretch. A due close waits for room in the round store like any other. The closed rounds are emitted as usual, with the empty slots of enabled beams as gap spectra, so silent beams are marked lost after GAP_FILL_MAX of them. No idle close happens before the first packet after reset. The first packet to end after an idle close resynchronizes when S < R, whatever the step (CNT_RESYNC, IRQ_INGEST), because the idle closes have already taken the time of its round. Any other packet follows the table.
 
 A forward step fills up to GAP_FILL_MAX = 12 rounds at once. The engine works off the filled rounds at its spare capacity, so the rounds after a fill reach the clusterer up to about 0.87 x GAP_FILL_MAX rounds later than usual, which the latency budget of section `Latency`_ absorbs. A larger step resynchronizes.
 
@@ -436,6 +442,8 @@ The clusterer line allows for the round in which every resolution completes a st
 
 The hold is counted from the peak point's round by the newest round that the clusterer has processed, so it runs in parallel with the stages behind it only in part. Software that needs a shorter bound lowers TRIG_HOLD or the SK block.
 
+When the input stops, the idle closes of section `Round assembly`_ stand in for the missing rounds from IDLE_ROUNDS round times on, so a pulse in the last rounds before the stop raises its trigger within 54 + IDLE_ROUNDS = 62 round times at full rate of the round that completes it, and its record is written when its cluster closes. IDLE_FILL_MAX covers the largest LINK_T and TRIG_HOLD, so every open cluster closes within one idle stretch.
+
 A source faster than full rate fills the job queue, and so can a long backpressure from the point FIFO at any rate. The block then holds ``s_axis_tready`` low and counts every held cycle with ``s_axis_tvalid`` high in CNT_STALL, as section `Input stream`_ states. No spectrum is dropped, but rounds wait at the input for as long as the source stays ahead, so the latency grows with the backlog and has no bound. The 64-round bound therefore holds only over an interval in which CNT_STALL does not advance.
 
 Plan format
@@ -597,6 +605,7 @@ Every error case has a defined outcome, given in the sections above and summariz
 Case                                                        Outcome
 ==========================================================  ================================================================
 packet ahead of the open round                              close the round, fill missing beams, CNT_GAP_FILLED
+input idle for IDLE_ROUNDS round times                      close the open round and one more per round time, fill, CNT_GAP_FILLED
 late or duplicate packet                                    drop, CNT_LATE
 large backward or forward step                              resynchronize and blank every stream, CNT_RESYNC, IRQ_INGEST
 beam absent for GAP_FILL_MAX rounds                         mark lost, fill, blank until it returns, CNT_LOST, IRQ_INGEST

@@ -20,6 +20,8 @@ localparam integer STATE_WBUF_DEPTH  = 8;
 localparam integer CLUSTER_SLOTS     = 8;
 localparam integer REORDER_WINDOW    = 4;
 localparam integer GAP_FILL_MAX      = 12;
+localparam integer IDLE_ROUNDS       = 8;
+localparam integer IDLE_FILL_MAX     = 320;
 localparam integer RFI_BLOCK_MAX     = 16;
 localparam integer ROUND_QUEUE_DEPTH = 64;
 localparam integer JOB_SLOTS         = 8;
@@ -27,6 +29,9 @@ localparam integer JOB_TAGS          = 32;
 localparam integer DMA_OUTSTANDING   = 4;
 localparam integer RECORD_FIFO_DEPTH = 32;
 localparam integer RSQRT_LATENCY     = 6;
+
+// Cycles of one round at full rate, 16,384 spectra per second at 600 MHz
+localparam integer ROUND_CYCLES      = (36621 * N_BEAM * N_CHAN + 4095) / 4096;
 
 // ============================================================================
 // Index widths
