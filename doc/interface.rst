@@ -55,7 +55,11 @@ Port               Dir  Width       Description
 =================  ===  ==========  ==========================================
 clk                in   1           clock, 600 MHz
 rst_n              in   1           asynchronous reset, active low
-test_en            in   1           forces every clock gate open (scan)
+test_en            in   1           forces the clock gates open for scan,
+                                    except the SRAM macros' gates, which
+                                    follow their own accesses. It is held
+                                    low in mission mode, where the function
+                                    with it high is not defined.
 s_axis_tdata       in   64          spectrum stream data
 s_axis_tvalid      in   1           spectrum stream valid
 s_axis_tready      out  1           spectrum stream ready
@@ -144,9 +148,9 @@ beam disabled                                   the slot counts as filled, the d
 
 A packet has the wrong length when TLAST comes before data beat N_CHAN/8 or is missing on it. Beats after a missing TLAST are dropped up to and including the next TLAST. The open round also closes as soon as every beam's slot is filled, so a complete round never waits for the next one, and round R + 1 then opens with no slot filled. A beam that sends nothing fills no slot, so while one does, rounds close when the next round's first packet arrives. Sequence arithmetic is modulo 2^48.
 
-The round actions of a packet take effect when it ends with the right length. A packet of the wrong length or with BEAM >= N_BEAM takes no round action and fills no slot, so a corrupt header can neither fill nor resynchronize. Its data is written into the round store's second buffer while its length is unknown, which is why the store holds two rounds. A bad packet of a disabled beam counts only in CNT_BAD_PACKET.
+The round actions of a packet take effect when it ends with the right length. A packet of the wrong length or with BEAM >= N_BEAM takes no round action and fills no slot, so a corrupt header can neither fill nor resynchronize. Its data is written into the round store's second buffer while its length is unknown, which is why the store holds two rounds. A bad packet of a disabled beam counts only in CNT_BAD_PACKET, and a late or duplicate packet of a disabled beam only in CNT_LATE.
 
-A closed round is emitted for the beams enabled in the configuration of that round, in beam order. Every enabled beam with an empty slot is emitted as a gap spectrum (CNT_GAP_FILLED): its samples take the running mean, which is zero after normalization, and it is flagged as a gap through to every record it touches. A beam whose slot stays empty for GAP_FILL_MAX closed rounds in a row is marked lost (CNT_LOST, IRQ_INGEST, STATUS.LOST). A lost beam keeps being emitted as gap spectra and its streams stay blanked until a packet for it arrives. Absence counts only while the beam is enabled, and disabling a beam clears its lost state. Packets of disabled beams advance the rounds like any other. A slot filled by a packet of a beam that was disabled holds no data, so if the beam is enabled by the time its round is emitted, that spectrum is emitted as a gap. Each round is counted in CNT_ROUNDS and each accepted packet in CNT_SPECTRA.
+A closed round is emitted for the beams enabled in the configuration of that round, in beam order. Every enabled beam with an empty slot is emitted as a gap spectrum (CNT_GAP_FILLED): its samples take the running mean, which is zero after normalization, and it is flagged as a gap through to every record it touches. A beam whose slot stays empty for GAP_FILL_MAX closed rounds in a row is marked lost (CNT_LOST, IRQ_INGEST, STATUS.LOST). A lost beam keeps being emitted as gap spectra and its streams stay blanked until a packet for it arrives, whose spectrum starts blanking of its streams as after an enable. Absence counts only while the beam is enabled, and disabling a beam clears its lost state. Packets of disabled beams advance the rounds like any other. A slot filled by a packet of a beam that was disabled holds no data, so if the beam is enabled by the time its round is emitted, that spectrum is emitted as a gap. Each round is counted in CNT_ROUNDS and each packet that fills a slot in CNT_SPECTRA.
 
 The 64-bit time of a round is SEQ x SPP + TIME_EPOCH modulo 2^64, with SPP and TIME_EPOCH from the configuration of the round. Filled rounds take the time of their own sequence number.
 
@@ -163,7 +167,7 @@ Trigger port
 
 ``trig_valid`` is high for one cycle per triggered event, with the payload on the other ``trig_*`` outputs in the same cycle. It has no ready, so the latency is bounded by the pipeline alone. ``trig_snr`` is the S/N of the cluster's peak point, and ``trig_res``, ``trig_trial``, ``trig_width`` and ``trig_time`` give the position of its estimate point (section `Clustering`_). ``trig_time`` is the 64-bit time of the round whose spectrum completed the estimate point's box at the lowest frequency, that is the time of the last base spectrum of the job that produced the point. ``trig_width`` is the box width in samples of the point's resolution, so the pulse spans ``trig_width`` x 2^``trig_res`` base spectra ending at ``trig_time``.
 
-An event triggers when its cluster's peak point has S/N at or above the trigger threshold and has stood unbeaten for TRIG_HOLD base rounds, or when the cluster closes, whichever comes first. The hold is evaluated at each job end marker, when the newest processed round is at least the peak's round, as newest - peak >= TRIG_HOLD. When clusters merge, the merged cluster has triggered if either had, keeps the higher peak (the earlier on a tie), the earlier opening and the union of the extents, member counts and flags, so a merge never triggers twice. Each cluster triggers at most once. The trigger then reports the cluster's peak S/N and estimate point as they stand at that moment, and the record written later carries the final ones with the TRIGGERED flag. The hold keeps an early side lobe at a wrong DM from triggering ahead of the true peak. The worst-case latency from the round that completes the pulse at its widest box to ``trig_valid`` is the pipeline delay of section `Latency`_ plus TRIG_HOLD.
+An event triggers when its cluster's peak point has S/N at or above the trigger threshold and has stood unbeaten for TRIG_HOLD base rounds, or when the cluster closes, whichever comes first. The hold is evaluated at each job end marker, when the newest processed round is at least the peak's round, as newest - peak >= TRIG_HOLD. When clusters merge, the merged cluster has triggered if either had, keeps the higher peak (ties as section `Clustering`_ gives), the earlier opening and the union of the extents, member counts and flags, so a merge never triggers twice. Each cluster triggers at most once. The trigger then reports the cluster's peak S/N and estimate point as they stand at that moment, and the record written later carries the final ones with the TRIGGERED flag. The hold keeps an early side lobe at a wrong DM from triggering ahead of the true peak. The worst-case latency from the round that completes the pulse at its widest box to ``trig_valid`` is the pipeline delay of section `Latency`_ plus TRIG_HOLD.
 
 Candidate records and the host ring
 ===================================
@@ -190,7 +194,7 @@ Word  Bits    Field         Meaning
 2     47:32   T_BEFORE      estimate round minus first member round, saturating
 2     63:48   T_AFTER       last member round minus estimate round, saturating
 3     31:0    MEMBERS       points merged into the cluster, saturating
-3     39:32   EPOCH         configuration epoch of the estimate point
+3     39:32   EPOCH         configuration epoch of the estimate point, zero-extended
 3     47:40   -             zero
 3     63:48   RECORD_SEQ    sequence number of closed records, counting dropped ones
 ====  ======  ============  =================================================================
@@ -200,9 +204,9 @@ GAP is set when any member point's sweep or box touched a gap spectrum. EARLY is
 Ring protocol
 -------------
 
-The ring holds 2^LOG2 records at DMA_BASE, which must be aligned to 32 x 2^LOG2 bytes. Record slot i is at DMA_BASE + 32 x (i mod 2^LOG2). The block forms this address as DMA_BASE OR 32 x (i mod 2^LOG2), which is the same for an aligned base. DMA_WR_IDX and DMA_RD_IDX are free-running 16-bit indices, and LOG2 is at most 15. The block keeps an issue pointer, which advances when a burst's address is offered (the cycle in which AWVALID rises, because an offered address cannot be withdrawn), and treats the ring as full when the issue pointer minus DMA_RD_IDX (modulo 2^16) equals 2^LOG2. DMA_WR_IDX advances in order as OKAY responses return, so every slot below DMA_WR_IDX holds a complete record. Software reads the records below DMA_WR_IDX and then writes DMA_RD_IDX.
+The ring holds 2^LOG2 records at DMA_BASE, which must be aligned to 32 x 2^LOG2 bytes. Record slot i is at DMA_BASE + 32 x (i mod 2^LOG2). The block forms this address as DMA_BASE OR 32 x (i mod 2^LOG2), which is the same for an aligned base. DMA_WR_IDX and DMA_RD_IDX are free-running 16-bit indices, and LOG2 is at most 15. The block keeps an issue pointer, which advances when a burst's address is offered (the cycle in which AWVALID rises, because an offered address cannot be withdrawn), and treats the ring as full when the issue pointer minus DMA_RD_IDX (modulo 2^16) equals 2^LOG2. DMA_WR_IDX advances in order as OKAY responses return, so every slot below DMA_WR_IDX holds a complete record. Software reads the records below DMA_WR_IDX and then writes DMA_RD_IDX, only with values from DMA_WR_IDX - 2^LOG2 to DMA_WR_IDX, modulo 2^16.
 
-The record FIFO holds RECORD_FIFO_DEPTH = 32 records, one per cluster slot of every beam, so every cluster can close at one marker without a drop while the AXI port keeps up. A record that finds the record FIFO full, or that reaches the head of the FIFO while the ring is full, the DMA is disabled, ERR is set or a drain is in progress, is dropped (CNT_DROPPED, IRQ_DROP). The ring is full when the issue pointer minus DMA_RD_IDX, modulo 2^16, is 2^LOG2 or more. Each OKAY response that publishes a slot counts in CNT_RECORDS and raises IRQ_RECORD. DMA_CTRL and DMA_BASE act on bursts issued after the write, so software clears DMA_CTRL.EN and waits until DMA_WR_IDX stops moving before it changes the ring.
+The record FIFO holds RECORD_FIFO_DEPTH = 32 records, one per cluster slot of every beam, so every cluster can close at one marker without a drop while the AXI port keeps up. A record that finds the record FIFO full, or that reaches the head of the FIFO while the ring is full, the DMA is disabled, ERR is set or a drain is in progress, is dropped (CNT_DROPPED, IRQ_DROP). The ring is full when the issue pointer minus DMA_RD_IDX, modulo 2^16, is 2^LOG2 or more. Each OKAY response that publishes a slot counts in CNT_RECORDS and raises IRQ_RECORD. DMA_CTRL and DMA_BASE act on bursts issued after the write, so software clears DMA_CTRL.EN and waits until DMA_WR_IDX stops moving before it changes the ring, and sets DMA_RD_IDX to DMA_WR_IDX before it makes the ring smaller.
 
 The first response that is not OKAY sets DMA_STATUS.ERR, counts in CNT_AXI_ERR and raises IRQ_AXI_ERR. DMA_WR_IDX then stays at the failed slot. The failed record, the records of bursts outstanding after it and every record that reaches the head of the FIFO while ERR is set count as dropped, and the responses of those bursts, OKAY or not, publish nothing and count nowhere else. Writing one to DMA_STATUS.ERR clears it. Issuing then stays stopped (DMA_STATUS.DRAIN) until every burst outstanding at the clear has returned its response, which is discarded whatever its BRESP, and only then restarts from DMA_WR_IDX. An old response can therefore never publish a slot written after the clear.
 
@@ -212,7 +216,7 @@ Configuration
 Shadow, pending and active copies
 ---------------------------------
 
-Every register marked S in the map is written to a shadow copy, and reads return the shadow. A write of COMMIT with GO set copies every shadow register into a pending copy in the same cycle, increments the configuration epoch and sets STATUS.COMMIT_PENDING. The shadows are free for new writes at once. The ingest emits a configuration marker carrying the new epoch as soon as it is between rounds, and every round it emits after the marker carries the new epoch, including a round that was still open when the commit was written. Each unit switches to the pending values when the marker reaches it, so every spectrum and every job is processed under exactly one configuration. A job takes the epoch of its last base spectrum. The commit completes when the marker has passed the clusterer, because every job of every resolution queued before it has then been fully processed. STATUS.COMMIT_PENDING then clears and IRQ_COMMIT_DONE is raised. The marker needs no input traffic and no enabled beam, so a commit always completes within the pipeline's drain time.
+Every register marked S in the map is written to a shadow copy, and reads return the shadow. A write of COMMIT with GO set copies every shadow register into a pending copy in the same cycle, increments the configuration epoch and sets STATUS.COMMIT_PENDING. The epoch is 4 bits and wraps at 16. The shadows are free for new writes at once. The ingest emits a configuration marker carrying the new epoch as soon as it is between rounds, and every round it emits after the marker carries the new epoch, including a round that was still open when the commit was written. Each unit switches to the pending values when the marker reaches it, so every spectrum and every job is processed under exactly one configuration. A job takes the epoch of its last base spectrum. The commit completes when the marker has passed the clusterer, because every job of every resolution queued before it has then been fully processed. STATUS.COMMIT_PENDING then clears and IRQ_COMMIT_DONE is raised. The marker needs no input traffic and no enabled beam, so a commit always completes within the pipeline's drain time.
 
 A write of COMMIT with GO set while a commit is pending fails with PSLVERR and changes nothing. A write of COMMIT with GO clear has no effect. Rounds closed before a commit is written keep the old epoch, including rounds filled by a forward step.
 
@@ -307,9 +311,9 @@ Every sample leaves the RFI stage with a mask bit. A masked sample becomes z = 0
 3. Spectrum clip (RFI_CTRL.SPEC_EN): the spectrum is flagged, as defined below.
 4. Spectral kurtosis (RFI_CTRL.SK_EN): the sample's channel is flagged for the sample's block, as defined below.
 
-Gap samples are never counted as masked (they are zero already). Each masked non-gap sample counts in CNT_MASKED and each flagged spectrum in CNT_SPEC_CLIP.
+Gap samples are never counted as masked (they are zero already). Each masked non-gap sample counts in CNT_MASKED, and each spectrum that the enabled spectrum clip flags counts in CNT_SPEC_CLIP.
 
-The spectrum statistic of beam b is the zero-DM series. For each non-gap spectrum, S is the sum of z over the channels not statically masked, and u = S >> (CHAN_W - 4) is its channel mean in Q.8 (16 bits). Per beam the block keeps a mean M_S (signed Q.16, u << 8 scale) and a variance V_S (unsigned Q.16, 32 bits), with a count n_S that is seeded exactly as the normalizer's, using the shift s_S = RFI_SPEC.SHIFT, the threshold T_S = RFI_SPEC.THR (Q4.4) and the floor RFI_SPEC.VMIN. With D = (u << 8) - M_S, (y, k) = rsqrt(V_S) and sigma_S = (V_S x y) >> (7 + k) (in the Q.16 scale of D), the spectrum is flagged when n_S >= 2^s_S and abs(D) > L_S = (T_S x sigma_S) >> 4. The update follows steps 1, 3 and 4 of the normalizer with D limited to L_S, M_S in place of m and V_S in place of v, using (D' x D') >> 16 for the variance term, without the upper clamps of the normalizer and with M_S' = u << 8 on the first spectrum.
+The spectrum statistic of beam b is the zero-DM series. It runs whatever RFI_CTRL.SPEC_EN. For each non-gap spectrum, S is the sum of z over the channels not statically masked, and u = S >> (CHAN_W - 4) is its channel mean in Q.8 (16 bits). Per beam the block keeps a mean M_S (signed Q.16, u << 8 scale) and a variance V_S (unsigned Q.16, 32 bits), with a count n_S that is seeded exactly as the normalizer's, using the shift s_S = RFI_SPEC.SHIFT, the threshold T_S = RFI_SPEC.THR (Q4.4) and the floor RFI_SPEC.VMIN. With D = (u << 8) - M_S, (y, k) = rsqrt(V_S) and sigma_S = (V_S x y) >> (7 + k) (in the Q.16 scale of D), the spectrum is flagged when n_S >= 2^s_S and abs(D) > L_S = (T_S x sigma_S) >> 4. The update follows steps 1, 3 and 4 of the normalizer with D limited to L_S, M_S in place of m and V_S in place of v, using (D' x D') >> 16 for the variance term, without the upper clamps of the normalizer and with M_S' = u << 8 on the first spectrum.
 
 Spectral kurtosis works on blocks of M = RFI_CTRL.SK_M + 1 rounds. Blocks start at the first round after reset and after each configuration marker, which also ends the block in progress early. For each beam b and channel c of a block, over its non-gap spectra, S1 is the sum of x, S2 the sum of x^2 and n the number of non-gap spectra of beam b. The channel is flagged for the block when n >= 2, S1 > 0 and either (n x S2) x 4096 > SK_HI x S1^2 or (n x S2) x 4096 < SK_LO x S1^2, with SK_HI and SK_LO from RFI_SK (unsigned Q4.12). Every sample of the block is held back until its flags are known, so the mask applies to the block it was computed on. The RFI stage therefore delays the stream by up to M rounds.
 
@@ -387,7 +391,7 @@ A cluster that has triggered takes one more test. With P the round and D_P the d
 
 When a point joins more than one cluster, they merge into one, which is a follower if any of them was. The test against the peak lets a second burst at the same DM open its own cluster and raise its own trigger, while the wider boxes that still hold the triggered event join that event. The first rule keeps a box that holds both events from merging the later event's cluster into the earlier one, which would suppress its trigger and its record, and the second rule does the same for two events that have both triggered. A cluster has triggered once it has raised its trigger at an earlier end marker, or once it has merged with one that had.
 
-When a new cluster finds the table full, the cluster opened earliest closes early with the EARLY flag (CNT_EARLY_CLOSE, IRQ_EARLY_CLOSE). A cluster's peak is its member with the highest S/N, the earlier one on a tie. Round indices are compared as signed differences modulo 2^24, so a cluster must close within 2^23 rounds (about 8.5 minutes at the chip's rate), which the early close on a full table ensures in practice.
+When a new cluster finds the table full, the cluster opened earliest closes early with the EARLY flag (CNT_EARLY_CLOSE, IRQ_EARLY_CLOSE). A cluster's peak is its member with the highest S/N. On a tie a joining point does not take the peak, and of merging clusters the peak of the earlier round is kept, then that of the lower resolution index, then that of the cluster opened first. Round indices are compared as signed differences modulo 2^24, so a cluster must close within 2^23 rounds (about 8.5 minutes at the chip's rate), which the early close on a full table ensures in practice.
 
 Each cluster also keeps an estimate point, whose resolution, width, round, time and epoch are the position that the trigger and the record report, together with the trial formed from its ridge ends below. A new cluster's estimate is its first point. When a point joins, the estimate is chosen after the merge and the peak update, from these candidates in this order: the merged peak, the estimates of the joined clusters in the order in which the clusters were opened, and the point. The floor is S - (S >> EST_SHIFT), where S is the merged peak's S/N. The choice starts at the peak, and each later candidate at or above the floor replaces the current choice when it has a higher resolution index than that choice, or the same index and a strictly higher S/N. The result is the new estimate, so an estimate that falls below the floor when the peak rises is dropped. The rule is needed because a box wider than the pulse gives nearly equal S/N along a ridge of trials and rounds at a fine resolution, where noise would pick the reported position, while at a coarser resolution the same ridge lies within one trial and one sample.
 
@@ -503,7 +507,7 @@ Trial 0 carries no noise after exact zero-DM subtraction, so the model gives its
 Registers
 =========
 
-Every register is 32 bits at a word-aligned byte address. Accesses with PSTRB other than 4'hF write only the enabled bytes of a register, while window writes need PSTRB = 4'hF and fail with PSLVERR otherwise. An access to an unaligned address or an address outside the map, including window words beyond the sizes of the build, fails with PSLVERR, and a failed write changes nothing. Every transfer completes with one wait state and takes effect in its first access cycle, which is the cycle that the contention rules below refer to. The address is decoded in the setup phase, so ``paddr`` must hold from the setup phase to the end of the transfer, as APB4 requires. A setup phase in the last cycle of reset serves an access in the first cycle after it. An access phase that is not preceded by a setup phase takes a second wait state, in whose first cycle the address is decoded, and then acts as above. Reserved bits read as zero and ignore writes. The access types are RO (read only, writes fail with PSLVERR), RW, S (shadowed RW, section `Configuration`_), W1C (write one to clear), WO (write only, reads as zero) and RC (read, write of any value clears). The table below lists the registers.
+Every register is 32 bits at a word-aligned byte address. Accesses with PSTRB other than 4'hF write only the enabled bytes of a register, while window writes need PSTRB = 4'hF and fail with PSLVERR otherwise. An access to an unaligned address or an address outside the map, including window words beyond the sizes of the build, fails with PSLVERR, and a failed write changes nothing. Every transfer completes with one wait state and takes effect in its first access cycle, which is the cycle that the contention rules below refer to. The address is decoded in the setup phase, so ``paddr`` must hold from the setup phase to the end of the transfer, as APB4 requires. A setup phase in the last cycle of reset serves an access in the first cycle after it. An access phase that is not preceded by a setup phase takes a second wait state, in whose first cycle the address is decoded, and then acts as above. Reserved bits read as zero and ignore writes. The access types are RO (read only, writes fail with PSLVERR), RW, S (shadowed RW, section `Configuration`_), W1C (write one to clear), WO (write only, reads as zero) and RC (read, any write clears the whole counter, whatever PSTRB). The table below lists the registers.
 
 =======  ================  ====  ===========  ===================================================================================
 Offset   Name              Type  Reset        Fields
@@ -548,10 +552,10 @@ The interrupt sources, by bit of IRQ_STATUS and IRQ_ENABLE, are 0 COMMIT_DONE, 1
 
 The counters are 32 bits and saturate at 2^32 - 1. A counter counts the cycles in which its event occurs, except CNT_PLAN_ERR, which counts every suppressed access. Their indices are given below.
 
-=====  ================  ==============================================
+=====  ================  ===========================================================================
 Index  Name              Counts
-=====  ================  ==============================================
-0      CNT_SPECTRA       packets accepted into a slot
+=====  ================  ===========================================================================
+0      CNT_SPECTRA       packets that fill a slot, those of disabled beams included
 1      CNT_ROUNDS        rounds emitted
 2      CNT_GAP_FILLED    gap spectra emitted for enabled beams
 3      CNT_LATE          late and duplicate packets dropped
@@ -561,8 +565,8 @@ Index  Name              Counts
 7      CNT_DISABLED      packets of disabled beams
 8      CNT_STALL         input cycles held back by a full job queue
 9      CNT_MASKED        samples masked by RFI excision
-10     CNT_SPEC_CLIP     spectra flagged by the spectrum clip
-11     CNT_JOBS          non-empty jobs run by the engine
+10     CNT_SPEC_CLIP     spectra flagged by the enabled spectrum clip
+11     CNT_JOBS          jobs that carry at least one beam, whether or not their plan copy is loaded
 12     CNT_POINTS        points taken by the clusterer
 13     CNT_CLUSTERS      clusters closed
 14     CNT_EARLY_CLOSE   clusters closed early
@@ -571,7 +575,7 @@ Index  Name              Counts
 17     CNT_DROPPED       records dropped
 18     CNT_AXI_ERR       responses other than OKAY
 19     CNT_PLAN_ERR      suppressed plan accesses and FIFO errors
-=====  ================  ==============================================
+=====  ================  ===========================================================================
 
 Concurrent requests
 ===================

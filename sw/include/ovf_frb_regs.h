@@ -198,7 +198,7 @@
 #define OVF_IRQ_TRIGGER                (1u << 7)
 
 /* ============================================================================
- * Counter indices (read at OVF_REG_CNT(i), any write clears)
+ * Counter indices (read at OVF_REG_CNT(i), any write clears the whole counter)
  * ========================================================================= */
 #define OVF_CNT_SPECTRA                0
 #define OVF_CNT_ROUNDS                 1
