@@ -273,9 +273,10 @@ R-7    The note under the field table said that a cluster which      low       O
        larger S/N. An x1 event of S/N 20 and an x4 event of S/N 16
        within LINK_DELAY give the x4 event's position with the x1
        event's S/N
-R-8    For a merged peak, "the earlier on a tie" can mean the        low       Open. The text is to name the point that arrived first        None
-       earlier point or the earlier-opened cluster, and the two
-       readings trigger at different rounds
+R-8    For a merged peak, "the earlier on a tie" can mean the        low       Fixed in the text. A joining point does not take a tied       None
+       earlier point or the earlier-opened cluster, and the two                peak, and of merging clusters the peak of the earlier round
+       readings trigger at different rounds                                    is kept, then that of the lower resolution index, then that
+                                                                               of the cluster opened first
 R-9    Ridge rule 2 did not say whether other joined clusters whose  low       Fixed in the text. Only the ridge of the cluster that owns    test_cluster_ridge.test_merge_keeps_only_the_estimate_owner_ridge
        estimates lie beside a joined estimate widen its ridge                  the estimate is kept, widened by the point when the point     (model)
                                                                                lies beside it
