@@ -11,6 +11,7 @@ module ovf_ingest_chk #(
     rst_n,
     s_axis_tvalid,
     s_axis_tready,
+    s_axis_tlast,
     sk_valid,
     sk_ready,
     sk_data,
@@ -30,6 +31,16 @@ module ovf_ingest_chk #(
     ing_rt_ready,
     ing_rt_time,
     ing_evt_stall,
+    em_out_held,
+    rnd_valid,
+    hdr_take,
+    closes_ahead,
+    closes_resync,
+    closes_full,
+    idle_due,
+    idle_go,
+    idle_owed,
+    idle_closed,
     rq_push,
     rq_in_ready,
     wq_push,
@@ -44,11 +55,15 @@ module ovf_ingest_chk #(
   `include "ovf_params.vh"
 
   localparam [CHAN_W-1:0] CHAN_LAST = {CHAN_W{1'b1}};
+  localparam integer OWED_W = $clog2(IDLE_FILL_MAX + 1);
+  localparam [31:0] FIRST_DUE = IDLE_ROUNDS * ROUND_CYCLES;
+  localparam [31:0] LAST_DUE = (IDLE_ROUNDS + IDLE_FILL_MAX - 1) * ROUND_CYCLES;
 
   input clk;
   input rst_n;
   input s_axis_tvalid;
   input s_axis_tready;
+  input s_axis_tlast;
   input sk_valid;
   input sk_ready;
   input [63:0] sk_data;
@@ -68,6 +83,16 @@ module ovf_ingest_chk #(
   input ing_rt_ready;
   input [TIME_W-1:0] ing_rt_time;
   input ing_evt_stall;
+  input em_out_held;
+  input rnd_valid;
+  input hdr_take;
+  input closes_ahead;
+  input closes_resync;
+  input closes_full;
+  input idle_due;
+  input idle_go;
+  input [OWED_W-1:0] idle_owed;
+  input idle_closed;
   input rq_push;
   input rq_in_ready;
   input wq_push;
@@ -216,11 +241,66 @@ module ovf_ingest_chk #(
       s_axis_tvalid && !s_axis_tready
   ));
 
+  a_stall_behind_held_output :
+  assert property (@(posedge clk) disable iff (!armed) ing_evt_stall |-> $past(em_out_held));
+
   c_stall :
   cover property (@(posedge clk) disable iff (!armed) ing_evt_stall);
 
   c_gap_spectrum :
   cover property (@(posedge clk) disable iff (!armed) beat && ing_gap && !ing_mark);
+
+  // ==========================================================================
+  // Idle close
+  // ==========================================================================
+  // Port view of the idle stretch, counted from the port's own signals
+  logic port_in_packet;
+  logic [31:0] port_idle_run;
+  logic port_due_q;
+
+  wire port_idle = !s_axis_tvalid && !port_in_packet;
+  wire [31:0] port_run_next = port_idle_run + 1'b1;
+  wire port_due = port_idle && port_run_next >= FIRST_DUE && port_run_next <= LAST_DUE &&
+      (port_run_next - FIRST_DUE) % ROUND_CYCLES == 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_in_packet <= 1'b0;
+      port_idle_run  <= 32'd0;
+      port_due_q     <= 1'b0;
+    end else begin
+      if (s_axis_tvalid && s_axis_tready) port_in_packet <= !s_axis_tlast;
+      if (!port_idle) port_idle_run <= 32'd0;
+      else if (port_idle_run != 32'hFFFF_FFFF) port_idle_run <= port_run_next;
+      port_due_q <= port_due;
+    end
+  end
+
+  // The input stage delays the parser's view of the port by one cycle.
+  a_idle_due_at_count :
+  assert property (@(posedge clk) disable iff (!armed) idle_due == (port_due_q && rnd_valid));
+
+  a_idle_owed_bound :
+  assert property (@(posedge clk) disable iff (!armed) idle_owed <= IDLE_FILL_MAX);
+
+  a_idle_close_needs_round :
+  assert property (@(posedge clk) disable iff (!armed) idle_go |-> rnd_valid);
+
+  a_one_close :
+  assert property (@(posedge clk) disable iff (!armed)
+      $onehot0({closes_ahead, closes_resync, closes_full, idle_go}));
+
+  a_header_behind_close :
+  assert property (@(posedge clk) disable iff (!armed) hdr_take |-> idle_owed == '0);
+
+  c_idle_close :
+  cover property (@(posedge clk) disable iff (!armed) idle_go);
+
+  c_idle_close_waits :
+  cover property (@(posedge clk) disable iff (!armed) idle_owed != '0 && !idle_go);
+
+  c_idle_resync :
+  cover property (@(posedge clk) disable iff (!armed) idle_closed && closes_resync);
 
   // ==========================================================================
   // Cover points
@@ -240,6 +320,7 @@ bind ovf_ingest ovf_ingest_chk #(
     .rst_n         (rst_n),
     .s_axis_tvalid (s_axis_tvalid),
     .s_axis_tready (s_axis_tready),
+    .s_axis_tlast  (s_axis_tlast),
     .sk_valid      (sk_valid),
     .sk_ready      (sk_ready),
     .sk_data       (sk_data),
@@ -259,6 +340,16 @@ bind ovf_ingest ovf_ingest_chk #(
     .ing_rt_ready  (ing_rt_ready),
     .ing_rt_time   (ing_rt_time),
     .ing_evt_stall (ing_evt_stall),
+    .em_out_held   (em_out_held),
+    .rnd_valid     (u_parse.rnd_valid),
+    .hdr_take      (u_parse.hdr_take),
+    .closes_ahead  (u_parse.closes_ahead),
+    .closes_resync (u_parse.closes_resync),
+    .closes_full   (u_parse.closes_full),
+    .idle_due      (u_parse.idle_due),
+    .idle_go       (u_parse.idle_go),
+    .idle_owed     (u_parse.idle_owed),
+    .idle_closed   (u_parse.idle_closed),
     .rq_push       (rq_push),
     .rq_in_ready   (rq_in_ready),
     .wq_push       (u_emit.rd_inflight),

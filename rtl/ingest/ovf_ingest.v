@@ -109,6 +109,8 @@ module ovf_ingest #(
   wire [63:0] sk_data;
   wire sk_last;
   wire sk_held;
+  wire sk_idle;
+  wire em_out_held;
 
   wire [N_BEAM-1:0] act_beam_en;
   wire buf_release;
@@ -158,7 +160,8 @@ module ovf_ingest #(
       .sk_ready     (sk_ready),
       .sk_data      (sk_data),
       .sk_last      (sk_last),
-      .sk_held      (sk_held)
+      .sk_held      (sk_held),
+      .sk_idle      (sk_idle)
   );
 
   // ==========================================================================
@@ -177,11 +180,13 @@ module ovf_ingest #(
       .sk_ready      (sk_ready),
       .sk_last       (sk_last),
       .sk_held       (sk_held),
+      .sk_idle       (sk_idle),
       .cfg_epoch     (cfg_epoch),
       .act_beam_en   (act_beam_en),
       .rq_count      (rq_count),
       .buf_release   (buf_release),
       .buf_release_id(buf_release_id),
+      .em_out_held   (em_out_held),
       .rs_wr_en      (rs_wr_en),
       .rs_wr_addr    (rs_wr_addr),
       .rs_wr_data    (rs_wr_data),
@@ -286,6 +291,7 @@ module ovf_ingest #(
       .ing_rt_ready  (ing_rt_ready),
       .ing_rt_time   (ing_rt_time),
       .ing_lost      (ing_lost),
+      .em_out_held   (em_out_held),
       .evt_round     (ing_evt_round),
       .evt_gap_filled(ing_evt_gap_filled),
       .evt_lost      (ing_evt_lost)

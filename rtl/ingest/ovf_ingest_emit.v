@@ -43,6 +43,7 @@ module ovf_ingest_emit #(
     ing_rt_ready,
     ing_rt_time,
     ing_lost,
+    em_out_held,
     evt_round,
     evt_gap_filled,
     evt_lost
@@ -114,6 +115,7 @@ module ovf_ingest_emit #(
   input ing_rt_ready;
   output reg [TIME_W-1:0] ing_rt_time;
   output reg [N_BEAM-1:0] ing_lost;
+  output em_out_held;
   output reg evt_round;
   output reg evt_gap_filled;
   output reg evt_lost;
@@ -214,6 +216,13 @@ module ovf_ingest_emit #(
   assign rq_ready = (em_state == E_IDLE) & ~entry_here;
 
   wire time_hit = nx_ok & (em_seq == nx_seq);
+
+  // The round after SEQ 2^48 - 1 is SEQ 0, whose time is not this one's plus
+  // SPP, so it takes the multiplier.
+  wire seq_wraps = &em_seq;
+
+  // A held output is the only way a full job queue reaches the ingest.
+  assign em_out_held = (ing_valid & ~ing_ready) | ((em_state == E_MARK) & ~ing_rt_ready);
 
   // lowest beam still to emit
   reg [BEAM_W-1:0] next_beam;
@@ -440,7 +449,7 @@ module ovf_ingest_emit #(
             ing_rt_time    <= em_time;
             nx_seq         <= em_seq + 1'b1;
             nx_time        <= {step_sum_hi, step_sum_lo[HALF_W-1:0]};
-            nx_ok          <= 1'b1;
+            nx_ok          <= ~seq_wraps;
             em_seq         <= em_seq + 1'b1;
             em_left        <= em_left - 1'b1;
             em_first       <= 1'b0;

@@ -14,11 +14,13 @@ module ovf_ingest_parse #(
     sk_ready,
     sk_last,
     sk_held,
+    sk_idle,
     cfg_epoch,
     act_beam_en,
     rq_count,
     buf_release,
     buf_release_id,
+    em_out_held,
     rs_wr_en,
     rs_wr_addr,
     rs_wr_data,
@@ -49,11 +51,19 @@ module ovf_ingest_parse #(
   localparam integer ROUNDS_W = $clog2(GAP_FILL_MAX + 1);
   localparam integer RQ_DEPTH = 4;
   localparam integer RQ_COUNT_W = $clog2(RQ_DEPTH + 1);
+  localparam integer CYCLE_W = $clog2(ROUND_CYCLES);
+  localparam integer TICKS_LAST = IDLE_ROUNDS + IDLE_FILL_MAX - 1;
+  localparam integer TICKS_W = $clog2(TICKS_LAST + 1);
+  localparam integer OWED_W = $clog2(IDLE_FILL_MAX + 1);
 
   localparam [SEQ_W-1:0] SEQ_REORDER = {{(SEQ_W - 32) {1'b0}}, REORDER_WINDOW};
   localparam [SEQ_W-1:0] SEQ_LATE_MIN = ~SEQ_REORDER + 1'b1;
   localparam [SEQ_W-1:0] SEQ_AHEAD_MAX = {{(SEQ_W - 32) {1'b0}}, GAP_FILL_MAX};
   localparam [RQ_COUNT_W-1:0] RQ_ROOM_MAX = RQ_DEPTH[RQ_COUNT_W-1:0] - 2'd2;
+  localparam [RQ_COUNT_W-1:0] RQ_FULL = RQ_DEPTH[RQ_COUNT_W-1:0];
+  localparam [CYCLE_W-1:0] CYCLE_LAST = ROUND_CYCLES[CYCLE_W-1:0] - 1'b1;
+  localparam [TICKS_W-1:0] TICKS_FIRST_CLOSE = IDLE_ROUNDS[TICKS_W-1:0] - 1'b1;
+  localparam [TICKS_W-1:0] TICKS_MAX = TICKS_LAST[TICKS_W-1:0];
   localparam [BEAT_W-1:0] BEAT_LAST = BEATS[BEAT_W-1:0] - 1'b1;
   localparam [7:0] BEAM_LIMIT = N_BEAM[7:0];
 
@@ -86,11 +96,13 @@ module ovf_ingest_parse #(
   output sk_ready;
   input sk_last;
   input sk_held;
+  input sk_idle;
   input [EPOCH_W-1:0] cfg_epoch;
   input [N_BEAM-1:0] act_beam_en;
   input [RQ_COUNT_W-1:0] rq_count;
   input buf_release;
   input buf_release_id;
+  input em_out_held;
   output rs_wr_en;
   output [RS_ADDR_W-1:0] rs_wr_addr;
   output [63:0] rs_wr_data;
@@ -130,6 +142,11 @@ module ovf_ingest_parse #(
   reg rnd_resync;
   reg [1:0] buf_busy;
 
+  reg [CYCLE_W-1:0] idle_cycles;
+  reg [TICKS_W-1:0] idle_ticks;
+  reg [OWED_W-1:0] idle_owed;
+  reg idle_closed;
+
   // ==========================================================================
   // Beat decode
   // ==========================================================================
@@ -157,7 +174,7 @@ module ovf_ingest_parse #(
   always @(*) begin
     if (!rnd_valid) cls_kind = K_NEW;
     else if (diff_zero) cls_kind = slot_filled ? K_LATE : (rnd_alloc ? K_FILL : K_NEW);
-    else if (diff_late) cls_kind = K_LATE;
+    else if (diff_late) cls_kind = idle_closed ? K_RESYNC : K_LATE;
     else if (diff_ahead) cls_kind = K_AHEAD;
     else cls_kind = K_RESYNC;
   end
@@ -178,8 +195,12 @@ module ovf_ingest_parse #(
   // Parser
   // ==========================================================================
   // The input stage refuses the port until the first edge after reset, so
-  // this ready needs no out-of-reset flag of its own.
-  assign sk_ready = (ps_state_s0 == P_HDR) | (ps_state_s0 == P_DATA) | (ps_state_s0 == P_DROP);
+  // this ready needs no out-of-reset flag of its own. A header waits behind
+  // an owed idle close, which belongs before it.
+  wire idle_owes = idle_owed != {OWED_W{1'b0}};
+
+  assign sk_ready = ((ps_state_s0 == P_HDR) & ~idle_owes) | (ps_state_s0 == P_DATA) |
+      (ps_state_s0 == P_DROP);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -191,9 +212,7 @@ module ovf_ingest_parse #(
       cls_en_s3   <= 1'b0;
       cls_buf_s3  <= 1'b0;
       beat_s0     <= {BEAT_W{1'b0}};
-      evt_stall   <= 1'b0;
     end else begin
-      evt_stall <= 1'b0;
       case (ps_state_s0)
         P_HDR: begin
           if (hdr_take) begin
@@ -220,7 +239,6 @@ module ovf_ingest_parse #(
 
         P_WAIT: begin
           cls_buf_s3 <= (cls_kind_s3 == K_FILL) ? rnd_buf : buf_pick;
-          evt_stall  <= sk_held & ~wait_go;
           if (wait_go) ps_state_s0 <= P_DATA;
         end
 
@@ -251,6 +269,32 @@ module ovf_ingest_parse #(
   assign rs_wr_data = sk_data;
 
   // ==========================================================================
+  // Idle input
+  // ==========================================================================
+  // Idle cycles are counted in round times, and each round time from the
+  // IDLE_ROUNDS-th on owes one close, up to IDLE_FILL_MAX in a stretch. The
+  // close is owed from the cycle after its tick, the earliest in which the
+  // header that ends the stretch can reach the parser, so it waits behind.
+  wire idle_tick = sk_idle & (idle_cycles == CYCLE_LAST);
+  wire idle_in_window = (idle_ticks >= TICKS_FIRST_CLOSE) & (idle_ticks != TICKS_MAX);
+  wire idle_due = idle_tick & idle_in_window & rnd_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_cycles <= {CYCLE_W{1'b0}};
+      idle_ticks  <= {TICKS_W{1'b0}};
+    end else if (!sk_idle) begin
+      idle_cycles <= {CYCLE_W{1'b0}};
+      idle_ticks  <= {TICKS_W{1'b0}};
+    end else if (idle_tick) begin
+      idle_cycles <= {CYCLE_W{1'b0}};
+      if (idle_ticks != TICKS_MAX) idle_ticks <= idle_ticks + 1'b1;
+    end else begin
+      idle_cycles <= idle_cycles + 1'b1;
+    end
+  end
+
+  // ==========================================================================
   // Round state
   // ==========================================================================
   // Packet outcomes take effect on the last beat. A completed round closes in
@@ -262,6 +306,11 @@ module ovf_ingest_parse #(
   wire closes_ahead = pkt_good & (cls_kind_s3 == K_AHEAD);
   wire closes_resync = pkt_good & (cls_kind_s3 == K_RESYNC);
   wire closes_full = ~pkt_good & rnd_alloc & (&rnd_filled);
+
+  // An idle close takes one queue entry and no buffer. It runs between
+  // packets and yields to the close of a completed round.
+  wire rq_free = (rq_count != RQ_FULL) & ~rq_push;
+  wire idle_go = (ps_state_s0 == P_HDR) & idle_owes & ~closes_full & rq_free;
 
   wire [1:0] alloc_mask = opens_round ? (cls_buf_s3 ? 2'b10 : 2'b01) : 2'b00;
   wire [1:0] release_mask = buf_release ? (buf_release_id ? 2'b10 : 2'b01) : 2'b00;
@@ -291,13 +340,30 @@ module ovf_ingest_parse #(
       end else if (fills_slot) begin
         rnd_filled <= rnd_filled | beam_onehot;
         if (cls_en_s3) rnd_data <= rnd_data | beam_onehot;
-      end else if (closes_full) begin
+      end else if (closes_full | idle_go) begin
         rnd_seq    <= rnd_seq + 1'b1;
         rnd_alloc  <= 1'b0;
         rnd_filled <= {N_BEAM{1'b0}};
         rnd_data   <= {N_BEAM{1'b0}};
         rnd_resync <= 1'b0;
       end
+    end
+  end
+
+  // ==========================================================================
+  // Idle close
+  // ==========================================================================
+  // An owed close outlives its stretch. After a close, a late packet is a
+  // resynchronization until a packet of the right length has ended.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_owed   <= {OWED_W{1'b0}};
+      idle_closed <= 1'b0;
+    end else begin
+      if (idle_due & ~idle_go) idle_owed <= idle_owed + 1'b1;
+      else if (idle_go & ~idle_due) idle_owed <= idle_owed - 1'b1;
+      if (idle_go) idle_closed <= 1'b1;
+      else if (pkt_good) idle_closed <= 1'b0;
     end
   end
 
@@ -315,8 +381,8 @@ module ovf_ingest_parse #(
       rq_resync  <= 1'b0;
       rq_epoch   <= {EPOCH_W{1'b0}};
     end else begin
-      rq_push <= closes_ahead | closes_resync | closes_full;
-      if (closes_ahead | closes_resync | closes_full) begin
+      rq_push <= closes_ahead | closes_resync | closes_full | idle_go;
+      if (closes_ahead | closes_resync | closes_full | idle_go) begin
         rq_seq     <= rnd_seq;
         rq_rounds  <= closes_ahead ? cls_diff_s2[ROUNDS_W-1:0] : {{(ROUNDS_W - 1) {1'b0}}, 1'b1};
         rq_has_buf <= rnd_alloc;
@@ -331,6 +397,12 @@ module ovf_ingest_parse #(
   // ==========================================================================
   // Events
   // ==========================================================================
+  // A held input is a stall only while the emitter's output is held too. The
+  // parser otherwise waits for the emitter's own pace, which frees the
+  // buffers and queue entries at one channel-sample per cycle.
+  wire parse_held = ((ps_state_s0 == P_WAIT) & ~wait_go) |
+      ((ps_state_s0 == P_HDR) & idle_owes & ~idle_go);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       evt_spectra    <= 1'b0;
@@ -338,12 +410,14 @@ module ovf_ingest_parse #(
       evt_resync     <= 1'b0;
       evt_bad_packet <= 1'b0;
       evt_disabled   <= 1'b0;
+      evt_stall      <= 1'b0;
     end else begin
       evt_spectra    <= fills_slot;
       evt_disabled   <= fills_slot & ~cls_en_s3;
       evt_late       <= pkt_good & (cls_kind_s3 == K_LATE);
       evt_resync     <= pkt_good & (cls_kind_s3 == K_RESYNC);
       evt_bad_packet <= hdr_bad | pkt_short | pkt_long;
+      evt_stall      <= sk_held & parse_held & em_out_held;
     end
   end
 

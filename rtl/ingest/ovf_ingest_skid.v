@@ -17,7 +17,8 @@ module ovf_ingest_skid #(
     sk_ready,
     sk_data,
     sk_last,
-    sk_held
+    sk_held,
+    sk_idle
 );
 
   `include "ovf_params.vh"
@@ -36,6 +37,7 @@ module ovf_ingest_skid #(
   output [63:0] sk_data;
   output sk_last;
   output sk_held;
+  output sk_idle;
 
   // ==========================================================================
   // State
@@ -47,6 +49,8 @@ module ovf_ingest_skid #(
   reg sk_out_valid;
   reg [63:0] sk_out_data;
   reg sk_out_last;
+  reg sk_in_packet;
+  reg sk_idle_q;
 
   // ==========================================================================
   // Control
@@ -74,10 +78,25 @@ module ovf_ingest_skid #(
   end
 
   // ==========================================================================
+  // Idle input
+  // ==========================================================================
+  // A cycle is idle when s_axis_tvalid is low between packets. The flag is
+  // registered to keep the port input off the parser's idle counter.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sk_in_packet <= 1'b0;
+      sk_idle_q    <= 1'b0;
+    end else begin
+      if (in_take) sk_in_packet <= ~s_axis_tlast;
+      sk_idle_q <= ~s_axis_tvalid & ~sk_in_packet;
+    end
+  end
+
+  // ==========================================================================
   // Data
   // ==========================================================================
   // The spare register loads in every cycle in which the port is ready, when
-  // it is empty anyway, so s_axis_tvalid drives three control flops only.
+  // it is empty anyway, so s_axis_tvalid drives control flops only.
   always @(posedge clk) begin
     if (sk_ready_q) begin
       sk_spare_data <= s_axis_tdata;
@@ -94,5 +113,6 @@ module ovf_ingest_skid #(
   assign sk_data       = sk_out_data;
   assign sk_last       = sk_out_last;
   assign sk_held       = s_axis_tvalid & ~sk_ready_q;
+  assign sk_idle       = sk_idle_q;
 
 endmodule

@@ -8,7 +8,8 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge, Timer
+from cocotb.triggers import Event, First, ReadOnly, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 
 HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1] / "common"))
@@ -18,11 +19,19 @@ from ovfmodel.frontend import Config, Ingest  # noqa: E402
 from ovfmodel.consts import P, TEST_SIZE  # noqa: E402
 
 GAP_FILL_MAX = P["GAP_FILL_MAX"]
+REORDER_WINDOW = P["REORDER_WINDOW"]
+IDLE_ROUNDS = P["IDLE_ROUNDS"]
+IDLE_FILL_MAX = P["IDLE_FILL_MAX"]
 
 N_BEAM = TEST_SIZE.n_beam
 N_CHAN = TEST_SIZE.n_chan
 BEATS = N_CHAN // 8
 SEQ_MOD = 1 << 48
+CLOCK_NS = 10
+# Quiet cycles before the bench stops sampling every edge of an idle stretch
+CALM_CYCLES = 16
+# Cycles of one round at full rate, rounded up
+ROUND_CYCLES = -(-36621 * N_BEAM * N_CHAN // 4096)
 EVENTS = ("spectra", "round", "gap_filled", "late", "resync", "lost", "bad_packet",
           "disabled", "stall")
 MODEL_COUNT = {"spectra": "SPECTRA", "round": "ROUNDS", "gap_filled": "GAP_FILLED",
@@ -66,13 +75,34 @@ class Expect:
         self.beats = []
         self.times = []
         self.enabled_since = set()
+        self.idle_closed = False
 
     def packet(self, seq, beam, good_length=True, data=None):
         if data is None:
             data = [self.rng.randrange(256) for _ in range(N_CHAN)]
+        if self.idle_closed and good_length and beam < N_BEAM:
+            # The round model has no idle close; its resynchronization of a
+            # packet behind the open round is added here.
+            self.idle_closed = False
+            behind = (self.ingest.open_seq - seq) % SEQ_MOD
+            if 1 <= behind <= REORDER_WINDOW:
+                self._round(self.ingest._close(self.config))
+                self.ingest.open_seq = None
+                self.ingest.counts["RESYNC"] += 1
         for rnd in self.ingest.packet(beam, seq, data, self.config, good_length):
             self._round(rnd)
         return data
+
+    def idle(self, cycles):
+        """Closes of one stretch of idle input; returns how many were due."""
+        if self.ingest.open_seq is None:
+            return 0
+        closes = min(IDLE_FILL_MAX, max(0, cycles // ROUND_CYCLES - IDLE_ROUNDS + 1))
+        for _ in range(closes):
+            self._round(self.ingest._close(self.config))
+            self.ingest.open_seq = (self.ingest.open_seq + 1) % SEQ_MOD
+            self.idle_closed = True
+        return closes
 
     def _round(self, rnd):
         for spec in rnd.spectra:
@@ -113,8 +143,19 @@ class Bench:
         self.rt_pop = 1.0
         self.rt_queue = deque()
         self.out = []
+        self.out_cycles = []
         self.times = []
         self.evt = Counter()
+        self.held = 0
+        self.in_packet = False
+        self.idle_run = 0
+        self.last_take = 0
+        self.last_stretch = 0
+        self.release_at = None
+        self.quiet = False
+        self.calm = 0
+        self.wake = Event()
+        self.edge_time = 0
         self.presented = False
         self.reset_active = False
         self.cycle = 0
@@ -131,19 +172,46 @@ class Bench:
     def send(self, beats):
         self.src.extend(beats)
 
+    def calm_enough(self):
+        return (self.quiet and self.calm >= CALM_CYCLES and not self.src and not self.presented
+                and not self.rt_queue and self.sink_ready == 1.0)
+
+    async def next_edge(self):
+        """The next clock edge, or in a quiet stretch the next edge with output activity."""
+        dut = self.dut
+        if self.calm_enough():
+            wake = self.wake.wait()
+            fired = await First(RisingEdge(dut.ing_valid), RisingEdge(dut.ing_evt_gap_filled), wake)
+            if fired is wake:
+                await RisingEdge(dut.clk)
+        else:
+            await RisingEdge(dut.clk)
+        now = get_sim_time("ns")
+        cycles = round((now - self.edge_time) / CLOCK_NS)
+        self.edge_time = now
+        return cycles
+
     async def run(self):
         dut = self.dut
+        self.edge_time = get_sim_time("ns")
         while True:
-            await RisingEdge(dut.clk)
-            self.cycle += 1
+            cycles = await self.next_edge()
+            self.cycle += cycles
             if self.reset_active:
                 continue
+            if not (self.presented or self.in_packet):
+                self.idle_run += cycles - 1
             if self.rt_queue and self.rng.random() < self.rt_pop:
                 self.rt_queue.popleft()
             dut.ing_rt_ready.value = int(len(self.rt_queue) < self.rt_depth)
             dut.ing_ready.value = int(self.rng.random() < self.sink_ready)
-            if not self.presented and self.src and self.rng.random() >= self.src_idle:
+            gate_open = self.release_at is None or self.idle_run >= self.release_at
+            if (not self.presented and self.src and gate_open
+                    and self.rng.random() >= self.src_idle):
                 self.presented = True
+                if self.release_at is not None:
+                    self.last_stretch = self.idle_run
+                    self.release_at = None
             if self.presented:
                 data, last = self.src[0]
                 dut.s_axis_tdata.value = data
@@ -152,10 +220,18 @@ class Bench:
             else:
                 dut.s_axis_tvalid.value = 0
             await ReadOnly()
+            if self.presented or self.in_packet:
+                self.idle_run = 0
+            else:
+                self.idle_run += 1
             if self.presented and int(dut.s_axis_tready.value):
-                self.src.popleft()
+                self.in_packet = not self.src.popleft()[1]
                 self.presented = False
+                self.last_take = self.cycle
+            elif self.presented:
+                self.held += 1
             if int(dut.ing_valid.value) and int(dut.ing_ready.value):
+                self.out_cycles.append(self.cycle)
                 self.out.append((int(dut.ing_mark.value), int(dut.ing_cfg.value),
                                  int(dut.ing_beam.value), int(dut.ing_chan.value),
                                  int(dut.ing_gap.value), int(dut.ing_blank.value),
@@ -164,9 +240,13 @@ class Bench:
                 assert len(self.rt_queue) < self.rt_depth, "round time pushed into a full queue"
                 self.rt_queue.append(int(dut.ing_rt_time.value))
                 self.times.append(int(dut.ing_rt_time.value))
+            self.calm += 1
+            if int(dut.ing_valid.value):
+                self.calm = 0
             for name, sig in self.sigs.items():
                 if int(sig.value):
                     self.evt[name] += 1
+                    self.calm = 0
 
     async def reset(self, cycles=5, first=None):
         """Reset with the configuration inputs at their reset values.
@@ -187,6 +267,9 @@ class Bench:
         dut.cfg_time_epoch.value = 0
         self.src.clear()
         self.presented = False
+        self.in_packet = False
+        self.idle_run = 0
+        self.release_at = None
         self.rt_queue.clear()
         for _ in range(cycles):
             await RisingEdge(dut.clk)
@@ -195,8 +278,10 @@ class Bench:
             assert int(dut.ing_valid.value) == 0, "ing_valid high in reset"
         await RisingEdge(dut.clk)
         self.out.clear()
+        self.out_cycles.clear()
         self.times.clear()
         self.evt.clear()
+        self.held = 0
         dut.rst_n.value = 1
         if first:
             self.src.extend(first)
@@ -210,7 +295,7 @@ class Bench:
             await RisingEdge(dut.clk)
             await ReadOnly()
             assert int(dut.s_axis_tready.value) == 1, "tready low in the second cycle after reset"
-            self.src.popleft()
+            self.in_packet = not self.src.popleft()[1]
         self.reset_active = False
         await RisingEdge(dut.clk)
 
@@ -223,6 +308,17 @@ class Bench:
                 f"time-out: {len(self.out)} of {len(expect.beats)} beats, "
                 f"{len(self.src)} input beats left")
         await Timer(500, unit="ns")
+
+    async def idle(self, ns):
+        """Wait with the input idle, sampling only the edges with output activity."""
+        self.quiet = True
+        await Timer(ns, unit="ns")
+        self.quiet = False
+        self.wake.set()
+        for _ in range(2):
+            await RisingEdge(self.dut.clk)
+        self.wake.clear()
+        await ReadOnly()
 
     def check(self, expect, counters=True):
         assert len(self.out) == len(expect.beats), (
@@ -238,7 +334,7 @@ class Bench:
 
 
 async def start(dut, seed=1):
-    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
     bench = Bench(dut, seed)
     dut.cfg_epoch.value = 0
     dut.cfg_beam_en.value = 0
@@ -528,6 +624,224 @@ async def test_ready_from_register(dut):
     task.cancel()
     bench.check(expect)
     assert probes["held"] > 0, "the port never held a valid beat"
+
+
+@cocotb.test()
+async def test_time_across_sequence_wrap(dut):
+    """Round times after SEQ wraps to 0, in order and across a filled forward step."""
+    bench, expect = await start(dut, seed=22)
+    await commit(bench, expect, BEAM_EN=0xF, SPP=16, TIME_EPOCH_LO=0, TIME_EPOCH_HI=1)
+    bench.src_idle = 0.1
+    bench.sink_ready = 0.8
+    for seq in range(SEQ_MOD - 41, SEQ_MOD + 20):
+        send_round(bench, expect, seq % SEQ_MOD)
+    send_round(bench, expect, SEQ_MOD - 6)              # large step back: resync
+    send_round(bench, expect, SEQ_MOD - 5, [0, 1])
+    send_round(bench, expect, 3, [2])                   # ahead by 8 across the wrap
+    send_round(bench, expect, 3, [0, 1, 3])
+    for seq in range(4, 10):
+        send_round(bench, expect, seq)
+    await bench.drain(expect)
+    bench.check(expect)
+    assert 6 * 16 + (1 << 32) in bench.times, "round of SEQ 6 after the wrap missing"
+
+
+@cocotb.test()
+async def test_stall_pacing_and_backpressure(dut):
+    """Input held for pacing counts no stall, input held behind a blocked sink counts each cycle."""
+    bench, expect = await start(dut, seed=23)
+
+    # pacing alone, four beams and then one
+    for beam_en in (0xF, 0x1):
+        await commit(bench, expect, BEAM_EN=beam_en, SPP=3)
+        held = bench.held
+        for seq in range(40):
+            send_round(bench, expect, 600 + 40 * beam_en + seq)
+        await bench.drain(expect)
+        bench.check(expect)
+        assert bench.held - held > 40, "the port was never held for pacing"
+        assert bench.evt["stall"] == 0, (
+            f"{bench.evt['stall']} stall cycles counted for pacing at BEAM_EN {beam_en:#x}")
+
+    # blocked sink
+    await commit(bench, expect, BEAM_EN=0xF, SPP=3)
+    bench.sink_ready = 0.0
+    for seq in range(1000, 1016):
+        send_round(bench, expect, seq)
+    await Timer(5, unit="us")
+    held, stall = bench.held, bench.evt["stall"]
+    await Timer(20, unit="us")
+    assert bench.src, "input kept flowing behind a blocked sink"
+    assert bench.held - held >= 1900, "the port was not held behind the blocked sink"
+    assert abs((bench.evt["stall"] - stall) - (bench.held - held)) <= 1, (
+        f"{bench.evt['stall'] - stall} stall cycles for {bench.held - held} held cycles "
+        "behind a blocked sink")
+    bench.sink_ready = 1.0
+    await bench.drain(expect)
+    bench.check(expect)
+
+    # a sink that takes half the beats
+    bench.sink_ready = 0.5
+    held, stall = bench.held, bench.evt["stall"]
+    for seq in range(1016, 1040):
+        send_round(bench, expect, seq)
+    await bench.drain(expect)
+    bench.check(expect)
+    assert 0 < bench.evt["stall"] - stall <= bench.held - held
+
+
+async def idle_for(bench, expect, cycles):
+    """Hold the input idle until the stretch is about cycles long; return the closes due."""
+    while bench.src or bench.presented:
+        await Timer(50, unit="ns")
+    await bench.idle(CLOCK_NS * max(0, cycles - bench.idle_run))
+    stretch = bench.idle_run
+    assert abs(stretch - cycles) < ROUND_CYCLES // 4, f"idle stretch of {stretch} cycles"
+    return stretch, expect.idle(stretch)
+
+
+def check_close_times(bench, expect, first_beat, stretch_start, closes):
+    """Every idle close's round starts within its due cycle and a short pipeline delay."""
+    spectra = N_CHAN * bin(expect.config.regs["BEAM_EN"] & 0xF).count("1")
+    for k in range(1, closes + 1):
+        beat = first_beat + (k - 1) * (spectra + 1)
+        due = (IDLE_ROUNDS + k - 1) * ROUND_CYCLES
+        late = bench.out_cycles[beat] - stretch_start
+        assert due <= late <= due + 64, f"idle close {k} began {late} cycles into the stretch"
+
+
+@cocotb.test()
+async def test_idle_close(dut):
+    """The open round closes after idle input, and a packet behind it then resynchronizes."""
+    bench, expect = await start(dut, seed=24)
+    await commit(bench, expect, BEAM_EN=0xF, SPP=5, TIME_EPOCH_LO=77)
+
+    # idle after reset and after a bad packet: nothing closes
+    bad = [bench.rng.randrange(256) for _ in range(N_CHAN)]
+    bench.send(packet_beats(90, 1, bad, length=3))
+    expect.packet(90, 1, good_length=False, data=bad)
+    _, closes = await idle_for(bench, expect, (IDLE_ROUNDS + 2) * ROUND_CYCLES)
+    assert closes == 0
+    await bench.drain(expect)
+    bench.check(expect)
+
+    # a partial round, then idle for three closes
+    for seq in range(100, 106):
+        send_round(bench, expect, seq)
+    send_round(bench, expect, 106, [2, 0])
+    await bench.drain(expect)
+    first_beat = len(expect.beats)
+    stretch_start = bench.last_take
+    _, closes = await idle_for(bench, expect, (IDLE_ROUNDS + 2) * ROUND_CYCLES + ROUND_CYCLES // 2)
+    assert closes == 3
+    await bench.drain(expect)
+    bench.check(expect)
+    check_close_times(bench, expect, first_beat, stretch_start, closes)
+
+    # a short packet does not end the idle close's hold; the next good one resyncs
+    bench.send(packet_beats(107, 3, bad, length=BEATS - 1))
+    expect.packet(107, 3, good_length=False, data=bad)
+    for seq in range(107, 112):
+        send_round(bench, expect, seq)
+    await bench.drain(expect)
+    bench.check(expect)
+    assert bench.evt["resync"] == 1
+
+    # a pause inside a packet is not idle
+    data = expect.packet(112, 0)
+    beats = packet_beats(112, 0, data)
+    bench.send(beats[:4])
+    while bench.src or bench.presented:
+        await Timer(50, unit="ns")
+    await bench.idle(CLOCK_NS * (IDLE_ROUNDS + 2) * ROUND_CYCLES)
+    bench.send(beats[4:])
+    for beam in (1, 2, 3):
+        data = expect.packet(112, beam)
+        bench.send(packet_beats(112, beam, data))
+    await bench.drain(expect)
+    bench.check(expect)
+
+    # one close after a complete round, then a packet ahead of the new open round
+    _, closes = await idle_for(bench, expect, IDLE_ROUNDS * ROUND_CYCLES + ROUND_CYCLES // 2)
+    assert closes == 1
+    send_round(bench, expect, 115, [1, 3])
+    send_round(bench, expect, 116)
+    await bench.drain(expect)
+    bench.check(expect)
+    assert bench.evt["resync"] == 1
+
+
+@cocotb.test()
+async def test_idle_close_boundary(dut):
+    """Stretches one cycle short of a close's due count and exactly at it."""
+    bench, expect = await start(dut, seed=26)
+    await commit(bench, expect, BEAM_EN=0xF, SPP=2)
+    seq = 300
+    for closes in (1, 2):
+        due = (IDLE_ROUNDS + closes - 1) * ROUND_CYCLES
+        for stretch in (due - 1, due):
+            send_round(bench, expect, seq)
+            await bench.drain(expect)
+            await bench.idle(CLOCK_NS * (stretch - bench.idle_run - 100))
+            bench.release_at = stretch
+            assert expect.idle(stretch) == closes - (stretch < due)
+            send_round(bench, expect, seq + 1)
+            await bench.drain(expect)
+            assert bench.last_stretch == stretch
+            bench.check(expect)
+            seq += 2
+    assert bench.evt["resync"] == 3
+
+
+@cocotb.test()
+async def test_idle_close_waits_for_room(dut):
+    """Idle closes behind a blocked sink wait for queue room, and a packet waits behind them."""
+    bench, expect = await start(dut, seed=27)
+    await commit(bench, expect, BEAM_EN=0xF, SPP=6)
+    for seq in range(500, 503):
+        send_round(bench, expect, seq)
+    await bench.drain(expect)
+    bench.sink_ready = 0.0
+    _, closes = await idle_for(bench, expect, (IDLE_ROUNDS + 6) * ROUND_CYCLES + ROUND_CYCLES // 2)
+    assert closes == 7
+    send_round(bench, expect, 510)
+    await Timer(2, unit="us")
+    held, stall = bench.held, bench.evt["stall"]
+    await Timer(10, unit="us")
+    assert bench.held - held >= 900, "the port was not held behind the owed closes"
+    assert abs((bench.evt["stall"] - stall) - (bench.held - held)) <= 1, (
+        f"{bench.evt['stall'] - stall} stall cycles for {bench.held - held} held cycles "
+        "behind owed closes and a blocked sink")
+    bench.sink_ready = 1.0
+    await bench.drain(expect)
+    bench.check(expect)
+    assert bench.evt["resync"] == 0
+
+@cocotb.test()
+async def test_idle_close_limit(dut):
+    """A long idle stretch closes IDLE_FILL_MAX rounds, marking silent beams lost."""
+    bench, expect = await start(dut, seed=25)
+    await commit(bench, expect, BEAM_EN=0xD, SPP=3, TIME_EPOCH_HI=9)
+    for seq in range(SEQ_MOD - 3, SEQ_MOD + 2):
+        send_round(bench, expect, seq % SEQ_MOD)
+    send_round(bench, expect, 2, [1])
+    await bench.drain(expect)
+    first_beat = len(expect.beats)
+    stretch_start = bench.last_take
+    stretch, closes = await idle_for(bench, expect,
+                                     (IDLE_ROUNDS + IDLE_FILL_MAX + 2) * ROUND_CYCLES)
+    assert closes == IDLE_FILL_MAX
+    await bench.drain(expect)
+    await bench.idle(CLOCK_NS * 3 * ROUND_CYCLES)
+    bench.check(expect)
+    check_close_times(bench, expect, first_beat, stretch_start, closes)
+    assert int(dut.ing_lost.value) == 0b1101
+    assert bench.evt["lost"] == 3
+    for seq in range(IDLE_FILL_MAX + 3, IDLE_FILL_MAX + 6):
+        send_round(bench, expect, seq)
+    await bench.drain(expect)
+    bench.check(expect)
+    assert int(dut.ing_lost.value) == 0
 
 
 # ============================================================================
