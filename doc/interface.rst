@@ -154,7 +154,7 @@ The 64-bit time of a round is SEQ x SPP + TIME_EPOCH modulo 2^64, with SPP and T
 
 ``s_axis_tready`` is driven by a register and does not depend on ``s_axis_tvalid`` in the same cycle. A two-beat register stage at the port takes every beat before the parser sees it, so the port can accept up to two beats beyond the point where the parser stops, and ``s_axis_tready`` falls one cycle after the stage fills. The stage adds one cycle to the path from the port to the sample bus.
 
-The open round also closes when the input falls idle, so that the rounds already taken run through the pipeline when a source stops, as at the end of a scan. Idle cycles are those between packets with ``s_axis_tvalid`` low. After IDLE_ROUNDS x ROUND_CYCLES idle cycles in a row the open round R closes as if a packet of round R + 1 had arrived, and R = R + 1. While the input stays idle, a further round closes after every ROUND_CYCLES idle cycles, so the k-th idle close of a stretch is due after (IDLE_ROUNDS + k - 1) x ROUND_CYCLES idle cycles, up to IDLE_FILL_MAX closes in one stretch. A due close waits for room in the round store like any other. The closed rounds are emitted as usual, with the empty slots of enabled beams as gap spectra, so silent beams are marked lost after GAP_FILL_MAX of them. No idle close happens before the first packet after reset. The first packet to end after an idle close resynchronizes when S < R, whatever the step (CNT_RESYNC, IRQ_INGEST), because the idle closes have already taken the time of its round. Any other packet follows the table.
+The open round also closes when the input falls idle, so that the rounds already taken run through the pipeline when a source stops, as at the end of a scan. Idle cycles are those between packets with ``s_axis_tvalid`` low. After IDLE_ROUNDS x ROUND_CYCLES idle cycles in a row the open round R closes as if a packet of round R + 1 had arrived, and R = R + 1. While the input stays idle, a further round closes after every ROUND_CYCLES idle cycles, so the k-th idle close of a stretch is due after (IDLE_ROUNDS + k - 1) x ROUND_CYCLES idle cycles, up to IDLE_FILL_MAX closes in one stretch. A due close waits for room in the round store like any other. The closed rounds are emitted as usual, with the empty slots of enabled beams as gap spectra, so silent beams are marked lost after GAP_FILL_MAX of them. No idle close happens before the first packet after reset. The first packet after an idle close that takes a round action resynchronizes when S < R, whatever the step (CNT_RESYNC, IRQ_INGEST), because the idle closes have already taken the time of its round. Any other packet follows the table.
 
 A forward step fills up to GAP_FILL_MAX = 12 rounds at once. The engine works off the filled rounds at its spare capacity, so the rounds after a fill reach the clusterer up to about 0.87 x GAP_FILL_MAX rounds later than usual, which the latency budget of section `Latency`_ absorbs. A larger step resynchronizes.
 

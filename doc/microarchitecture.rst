@@ -252,6 +252,28 @@ clu_time_tag       TAG_W       tag whose time is wanted
 dec_time           TIME_W      time of that tag (from the decimator)
 =================  ==========  =============================================================
 
+Ingest
+======
+
+The ingest takes the stream port through a two-beat register stage (``ovf_ingest_skid``) into the parser, which writes the data beats of each packet into a round store of two round buffers and pushes each closed round into a round queue of four entries. The emitter takes the queue's entries in order, reads the round store one word ahead of the sample bus and emits each round at one channel-sample per cycle, with gap spectra for the empty slots of enabled beams. The parser's states are given below.
+
+=======  ======================================================================
+State    Work
+=======  ======================================================================
+P_HDR    header taken, or an owed idle close made
+P_CLS1   sequence difference to the open round
+P_CLS2   packet class, buffer and queue room checked
+P_WAIT   waiting for a free buffer or queue room
+P_DATA   data beats written to the round store
+P_DROP   beats dropped up to TLAST
+=======  ======================================================================
+
+A packet that opens a round needs a free buffer, and every packet that is not late needs room for two queue entries, one for the round it closes and one for the completion of the round it fills. The emitter frees buffers and entries as it finishes rounds, so a parser in P_WAIT is paced by the emitter. A held cycle at the port counts in CNT_STALL only while the parser waits and the emitter's output is held at the same time, by a beat that is not taken or by a round marker that waits for the round time queue.
+
+The emitter forms a round's time by adding SPP to the previous round's time. After a resynchronization or a configuration change, and for the round after SEQ 2^48 - 1, it forms SEQ x SPP + TIME_EPOCH instead, one multiplier bit per cycle, because the new time does not follow from the previous one.
+
+The input stage registers a flag that is set in each cycle in which the port is idle between packets. The parser counts the idle cycles of a stretch in round times, and each round time from the IDLE_ROUNDS-th to the (IDLE_ROUNDS + IDLE_FILL_MAX - 1)-th adds one owed close. An owed close is made in P_HDR ahead of the next header as soon as the round queue has room, and it closes the open round as a completed round closes, without a buffer. The counter of cycles within a round time has log2(ROUND_CYCLES) bits, so no wide counter lies on the path to the parser's state.
+
 Decimator
 =========
 
