@@ -89,6 +89,10 @@ class Sizes:
     def fifo_depth(self):
         return 2 * self.n_beam * self.n_dm
 
+    @property
+    def round_cycles(self):
+        return -(-36621 * self.n_beam * self.n_chan // 4096)
+
 
 TEST_SIZE = Sizes()
 CHIP_SIZE = Sizes(n_beam=4, n_chan=1024, n_dm=1024, stream_words=331776)

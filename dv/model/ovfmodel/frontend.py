@@ -21,6 +21,8 @@ TIME_MOD = 1 << 64
 RND_MOD = 1 << 24
 GAP_FILL_MAX = P["GAP_FILL_MAX"]
 REORDER_WINDOW = P["REORDER_WINDOW"]
+IDLE_ROUNDS = P["IDLE_ROUNDS"]
+IDLE_FILL_MAX = P["IDLE_FILL_MAX"]
 
 SHADOWED = ("BEAM_EN", "RES_EN", "NORM_CTRL", "NORM_VAR_MIN", "REQ_CTRL", "RFI_CTRL",
             "RFI_SPEC", "RFI_SK", "MF_CTRL", "MF_VAR_MIN", "THRESH", "CLUSTER_CTRL",
@@ -145,30 +147,55 @@ class Ingest:
         self.lost = [False] * sizes.n_beam
         self.rejoin = [False] * sizes.n_beam
         self.blank_all = False
+        self.idle_closes = 0          # idle closes of the present stretch of idle input
+        self.after_idle = False       # an idle close since the last packet that ended
         self.counts = {name: 0 for name in ("SPECTRA", "ROUNDS", "GAP_FILLED", "LATE", "RESYNC",
                                             "LOST", "BAD_PACKET", "DISABLED")}
 
+    def idle_due(self, cycles):
+        """Idle closes due after the given idle cycles in a row."""
+        rounds = cycles // self.sizes.round_cycles - IDLE_ROUNDS + 1
+        return max(0, min(IDLE_FILL_MAX, rounds))
+
+    def idle(self, cycles, config):
+        """The input has been idle for cycles in a row; return the rounds that closes."""
+        rounds = []
+        if self.open_seq is None:
+            return rounds
+        while self.idle_closes < self.idle_due(cycles):
+            rounds.append(self._close(config))
+            self.open_seq = (self.open_seq + 1) % SEQ_MOD
+            self.idle_closes += 1
+            self.after_idle = True
+        return rounds
+
     def packet(self, beam, seq, data, config, good_length=True):
         """Take one packet; return the rounds it closes, in order."""
+        self.idle_closes = 0
         if beam >= self.sizes.n_beam or not good_length:
             self.counts["BAD_PACKET"] += 1
             return []
         seq %= SEQ_MOD
         rounds = []
+        after_idle, self.after_idle = self.after_idle, False
         if self.open_seq is None:
             self.open_seq = seq
             self.blank_all = True
         else:
             ahead = (seq - self.open_seq) % SEQ_MOD
             behind = (self.open_seq - seq) % SEQ_MOD
+
+            # The idle closes have already taken the time of a round behind the open one.
+            if after_idle and 1 <= behind < SEQ_MOD // 2:
+                ahead = behind = None
             if ahead == 0:
                 if beam in self.slots:
                     self.counts["LATE"] += 1
                     return []
-            elif 1 <= behind <= REORDER_WINDOW:
+            elif behind is not None and 1 <= behind <= REORDER_WINDOW:
                 self.counts["LATE"] += 1
                 return []
-            elif 1 <= ahead <= GAP_FILL_MAX:
+            elif ahead is not None and 1 <= ahead <= GAP_FILL_MAX:
                 rounds.append(self._close(config))
                 for _ in range(1, ahead):
                     self.open_seq = (self.open_seq + 1) % SEQ_MOD

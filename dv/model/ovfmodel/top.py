@@ -3,7 +3,7 @@
 # ----------------------------------------------------------------------------
 """Transaction-level model of ovf_top.
 
-TopModel takes packets and commits in input order and produces, in order,
+TopModel takes packets, idle stretches and commits in input order and produces, in order,
 the rounds, the jobs (as seen at dec_job_*), the trial blocks (eng_tr_*),
 the matched-filter outputs, the points, the triggers and the records.
 Commits are taken between rounds, so a test that commits must do so while
@@ -58,6 +58,13 @@ class TopModel:
     def packet(self, beam, seq, data, good_length=True):
         for rnd in self.ingest.packet(beam, seq, data, self.config, good_length):
             self._round(rnd)
+
+    def idle(self, cycles):
+        """Input idle for cycles in a row since the last packet; return the rounds it closed."""
+        rounds = self.ingest.idle(cycles, self.config)
+        for rnd in rounds:
+            self._round(rnd)
+        return len(rounds)
 
     def commit(self, config):
         """Commit between rounds: flush the RFI block, queue the marker, switch."""

@@ -5,7 +5,7 @@ import math
 
 import numpy as np
 
-from ovfmodel.consts import TEST_SIZE
+from ovfmodel.consts import TEST_SIZE, Sizes
 from ovfmodel.frontend import (RSQRT_TABLE, Config, Decimator, Ingest, Normalizer, Spectrum,
                                requantize, rsqrt)
 
@@ -111,3 +111,100 @@ def test_ingest_fills_and_resyncs():
     for beam in range(1, 4):
         out += ingest.packet(beam, 0, data, config)
     assert out[-1].seq == 0 and all(s.blank for s in out[-1].spectra)
+
+
+# ============================================================================
+# Idle input
+# ============================================================================
+ROUND = TEST_SIZE.round_cycles
+
+
+def idle_ingest(first=500):
+    config = Config()
+    config.regs["BEAM_EN"] = 0xF
+    ingest = Ingest()
+    data = np.zeros(TEST_SIZE.n_chan)
+    for beam in range(4):
+        ingest.packet(beam, first, data, config)
+    ingest.packet(0, first + 1, data, config)
+    return ingest, config, data
+
+
+def test_round_cycles():
+    assert TEST_SIZE.round_cycles == 2289
+    assert Sizes(n_chan=1024).round_cycles == 36621
+
+
+def test_idle_close_due_times():
+    ingest, config, _ = idle_ingest()
+    assert ingest.idle(8 * ROUND - 1, config) == []
+    first = ingest.idle(8 * ROUND, config)
+    assert [r.seq for r in first] == [501]
+    assert not first[0].spectra[0].gap and all(s.gap for s in first[0].spectra[1:])
+    assert ingest.idle(9 * ROUND - 1, config) == []
+    assert [r.seq for r in ingest.idle(11 * ROUND, config)] == [502, 503, 504]
+    assert ingest.counts["GAP_FILLED"] == 3 + 3 * 4
+    assert ingest.open_seq == 505
+
+
+def test_idle_fill_limit_and_lost_beams():
+    ingest, config, _ = idle_ingest()
+    rounds = ingest.idle(10_000 * ROUND, config)
+    assert len(rounds) == 320 and ingest.open_seq == 501 + 320
+    assert ingest.counts["LOST"] == 4 and all(ingest.lost)
+    assert ingest.idle(20_000 * ROUND, config) == []
+
+
+def test_no_idle_close_before_first_packet():
+    ingest = Ingest()
+    assert ingest.idle(100 * ROUND, Config()) == []
+    assert ingest.open_seq is None
+
+
+def test_packet_after_idle_close_behind_resyncs():
+    ingest, config, data = idle_ingest()
+    ingest.idle(8 * ROUND, config)
+    out = ingest.packet(1, 501, data, config)
+    assert ingest.counts["RESYNC"] == 1 and ingest.counts["LATE"] == 0
+    assert [r.seq for r in out] == [502] and ingest.open_seq == 501
+    for beam in (0, 2, 3):
+        out += ingest.packet(beam, 501, data, config)
+    assert out[-1].seq == 501 and all(s.blank for s in out[-1].spectra)
+
+    # only the first packet after the idle close resynchronizes
+    assert ingest.packet(0, 500, data, config) == [] and ingest.counts["LATE"] == 1
+
+
+def test_packet_after_idle_close_follows_table():
+    ingest, config, data = idle_ingest()
+    ingest.idle(9 * ROUND, config)
+    assert ingest.packet(2, 503, data, config) == []
+    assert ingest.open_seq == 503 and ingest.counts["RESYNC"] == 0
+
+    ingest, config, data = idle_ingest()
+    ingest.idle(9 * ROUND, config)
+    out = ingest.packet(2, 506, data, config)
+    assert [r.seq for r in out] == [503, 504, 505] and ingest.counts["RESYNC"] == 0
+
+
+def test_idle_stretch_ends_with_packet():
+    ingest, config, data = idle_ingest()
+    ingest.idle(8 * ROUND + 10, config)
+    ingest.packet(0, 502, data, config)
+    assert ingest.idle(8 * ROUND - 1, config) == []
+    assert [r.seq for r in ingest.idle(8 * ROUND, config)] == [502]
+
+
+def test_idle_close_wraps_sequence():
+    config = Config()
+    config.regs["BEAM_EN"] = 0x1
+    config.regs["SPP"] = 16
+    config.regs["TIME_EPOCH_HI"] = 1
+    ingest = Ingest()
+    data = np.zeros(TEST_SIZE.n_chan)
+    last = (1 << 48) - 1
+    for beam in range(4):
+        ingest.packet(beam, last, data, config)
+    rounds = ingest.idle(9 * ROUND, config)
+    assert [r.seq for r in rounds] == [0, 1]
+    assert [r.time for r in rounds] == [1 << 32, (1 << 32) + 16]
