@@ -58,33 +58,40 @@ Every scenario is one cocotb test and one pytest entry. The first entry builds `
 
 The table below gives each scenario with its traffic, its simulated length and its wall time. Every scenario with pulses checks each pulse it can find for a trigger within 64 rounds and for the reported point (the record, or the trigger where the cluster has not closed) within one trial in DM and one sample in time at the reported resolution. Where the plan's trials are closer than one sample of delay (the 31-sample plan of the shorter scenarios has 0.24 samples per trial), one sample of delay at the reported resolution stands for the trial, because no plan resolves DM more finely than that. The wall times were measured with four or five scenarios in parallel on a machine whose load stayed between 50 and 70, where each process got about 12% of a core, so they are about eight times what an idle machine gives. They were measured on earlier RTL, the grid rows before the run-centre estimate and every other row before the deployed register values and the carried rounding, and were not measured again. The longest scenario of ``make test`` (``test_pulses_full_rate``, 2.8 million cycles) needs about 190 s of CPU time with the reference model included, and ``test_sensitivity_grid`` (10.8 million cycles) about 700 s, which is why it stays in ``make test-long``.
 
-==============================  ===================================================================  ======  ==========
-Test                            Traffic                                                              Rounds  Wall time
-==============================  ===================================================================  ======  ==========
-test_register_reset_and_access  APB only                                                             0       12 s
-test_commit_rules               commits with no beam, threshold commit, 8 rounds                     8       22 s
-test_beams_without_plan         beams enabled after reset without a plan swap, then a plan swap      637     114 s
-test_reset_release              power-on reset and a reset shorter than one clock, one packet each   0       3 s
-test_reset_in_traffic           reset with packets, APB and AXI bursts in flight, then 200 rounds    360     293 s
-test_dma_ring_and_errors        groups of four records, responses held up to 8,000 cycles, SLVERR    360     42 s
-test_every_trial_crosses        candidate threshold 0 for 12 rounds at x1, x2 and x4                 300     529 s
-test_dm0_burst_on_pulse         flat and sloped bursts of 3 and 12 sigma inside pulse sweeps         700     675 s
-test_decimation_boundary        pulses whose edges fall inside x2 and x4 samples                     740     998 s
-test_gaps_and_restart           lost packet, silent beam, sequence restart at 0                      1,100   1,731 s
-test_plan_change_in_flight      plan swap with sweeps in flight                                      700     1,003 s
-test_beam_sleep_and_wake        beam 2 asleep for 200 rounds, full-range plan                        900     1,600 s
-test_repeat_pulse               two pulses at one DM per beam, 96 rounds apart                       640     603 s
-test_pulses_full_rate           four beams, five resolutions, random AW, W and B backpressure        1,100   1,549 s
-test_host_ring_stress           random AW, W and B stalls, responses held up to 12,000 cycles,       400     75 to 140 s
-                                software ring service and interrupt handler over APB, seeds 1 and
-                                2 (3 to 6 long)
-test_early_close_in_pulse       a pulse and eight narrow pulses in four low-DM lanes of beam 0       330     40 s
-test_input_stops_after_pulse    one pulse per beam, input stopped 2 to 11 rounds after them          252     35 s
-test_sim_speed                  idle, then full rate with monitors idle and on                       120     126 s
-test_sensitivity_grid           38 pulses over DM, width and phase at x1 to x8, narrow first (long)  2,989   1,605 s
-test_sensitivity_grid_shuffled  the same pulses in a shuffled order (long)                           3,112   1,259 s
-test_false_alarm_rate           pure noise at the threshold for 100 expected events (long)           1,200   1,600 s
-==============================  ===================================================================  ======  ==========
+=================================  ===================================================================  ======  ==========
+Test                               Traffic                                                              Rounds  Wall time
+=================================  ===================================================================  ======  ==========
+test_register_reset_and_access     APB only                                                             0       12 s
+test_commit_rules                  commits with no beam, threshold commit, 8 rounds                     8       22 s
+test_beams_without_plan            beams enabled after reset without a plan swap, then a plan swap      637     114 s
+test_reset_release                 power-on reset and a reset shorter than one clock, one packet each   0       3 s
+test_reset_in_traffic              reset with packets, APB and AXI bursts in flight, then 200 rounds    360     293 s
+test_dma_ring_and_errors           groups of four records, responses held up to 8,000 cycles, SLVERR    360     42 s
+test_every_trial_crosses           candidate threshold 0 for 12 rounds at x1, x2 and x4                 300     529 s
+test_dm0_burst_on_pulse            flat and sloped bursts of 3 and 12 sigma inside pulse sweeps         700     675 s
+test_decimation_boundary           pulses whose edges fall inside x2 and x4 samples                     740     998 s
+test_gaps_and_restart              lost packet, silent beam, sequence restart at 0                      1,100   1,731 s
+test_plan_change_in_flight         plan swap with sweeps in flight                                      700     1,003 s
+test_beam_sleep_and_wake           beam 2 asleep for 200 rounds, full-range plan                        900     1,600 s
+test_repeat_pulse                  two pulses at one DM per beam, 96 rounds apart                       640     603 s
+test_pulses_full_rate              four beams, five resolutions, random AW, W and B backpressure        1,100   1,549 s
+test_host_ring_stress              random AW, W and B stalls, responses held up to 12,000 cycles,       400     75 to 140 s
+                                   software ring service and interrupt handler over APB, seeds 1 and
+                                   2 (3 to 6 long)
+test_early_close_in_pulse          a pulse and eight narrow pulses in four low-DM lanes of beam 0       330     40 s
+test_sequence_wrap_time            SPP 16 and TIME_EPOCH 2^32, first round 41 below the sequence wrap   220     29 s
+test_forward_step_across_wrap      as above, with a forward step whose filled rounds cross the wrap     220     23 s
+test_stall_counts_only_full_queue  back-to-back packets with no resolution (four beams, one beam),      672     18 s
+                                   then with every resolution above the engine's rate
+test_input_stops_at_end_of_scan    one pulse per beam at x1, input stopped after round 213, LINK_T 32   214     25 s
+test_input_stops_after_pulse       one pulse per beam, input stopped 2 to 11 rounds after them          252     27 s
+test_resume_after_idle_close       input resumed with old sequence numbers, then ahead, after idle      200     21 s
+                                   closes
+test_sim_speed                     idle, then full rate with monitors idle and on                       120     126 s
+test_sensitivity_grid              38 pulses over DM, width and phase at x1 to x8, narrow first (long)  2,989   1,605 s
+test_sensitivity_grid_shuffled     the same pulses in a shuffled order (long)                           3,112   1,259 s
+test_false_alarm_rate              pure noise at the threshold for 100 expected events (long)           1,200   1,600 s
+=================================  ===================================================================  ======  ==========
 
 The DMA scenario earlier saw at most two bursts outstanding, because its records closed one at a time, thousands of cycles apart, while the slave returned each response within 150 cycles. With responses held for 4,000 to 8,000 cycles, groups of four records and a ring of four entries, the top reaches four bursts outstanding and issues no fifth, so the stimulus and not the RTL had limited it. Its time in the table was measured alone, at a load near 25.
 
@@ -184,13 +191,11 @@ The checks were shown to fire on four faults planted in a copy of the bench, all
 Review findings at the ports
 ----------------------------
 
-``test_top_review.py`` shows two open findings of the design review at the ports, one scenario each. Both run the full-range plan at x1 with the deployed thresholds, at 1,200 cycles per round, and compare every job, trigger and record with the model before they check the rule that the finding breaks.
+``test_top_review.py`` shows an open finding of the design review at the ports. Its scenario runs the full-range plan at x1 with the deployed thresholds, at 1,200 cycles per round, and compares every job, trigger and record with the model before it checks the rule that the finding breaks.
 
 In ``test_early_close_in_pulse`` beam 0 carries a pulse of delay 110, width 4 and S/N 25 ending at round 260, whose cluster is the first of the beam. Eight narrow pulses of S/N 12 at delays 4, 22, 40 and 58 end 4 rounds before it and 14 rounds after it, and each opens a cluster of its own. The last of them finds the table full and closes the pulse's cluster early, while the rest of the pulse still crosses THRESH.TRIG. Every cluster of the pulse lies above 70 base trials and every other cluster below, and the check requires one trigger and one record above that line.
 
-In ``test_input_stops_after_pulse`` each beam carries one pulse of width 2 and S/N 20, at delays 30, 60, 90 and 110, completed at rounds 240, 243, 246 and 249, and the input stops after round 251. The reference is the model given the same input followed by 80 rounds of noise, which raises the four triggers 15 to 18 rounds after the rounds that complete their pulses. The check requires, as in the other scenarios, a trigger that matches each pulse in beam, DM and time within 64 spectra of the round that completes it, and as many records matching the pulses as the continued model writes. The third invariant cannot see this case, because the model's newest processed round stops with the input and the crossings stay not yet due.
-
-Each entry is a strict expected failure that is excused only when the finding's check fails. A difference from the model, a scenario that does not set up its case (no early close of the pulse's cluster, or a continued model that does not trigger every pulse in time), CNT_STALL other than zero, a breach of the third invariant, the watchdog or a dead simulator fail the entry. The table below gives the results on this release's RTL, from ``python3 -m pytest dv/tests/top/test_top_review.py`` with ``OVF_TOP_JOBS=2`` on a build without coverage, at a machine load of about 14. In ``make test`` (coverage build, ``TEST_JOBS=2``, ``OVF_TOP_JOBS=2``, load about 13) they gave the same results in 60 s and 54 s side by side, which added 62.5 s to the run.
+The entry is a strict expected failure that is excused only when the finding's check fails. A difference from the model, a scenario that does not set up its case (no early close of the pulse's cluster), CNT_STALL other than zero, a breach of the third invariant, the watchdog or a dead simulator fail the entry. The table below gives the result on this release's RTL, from ``python3 -m pytest dv/tests/top/test_top_review.py`` with ``OVF_TOP_JOBS=2`` on a build without coverage, at a machine load of about 14. In ``make test`` (coverage build, ``TEST_JOBS=2``, ``OVF_TOP_JOBS=2``, load about 13) they gave the same results in 60 s and 54 s side by side, which added 62.5 s to the run.
 
 ============================  ======  =======  ==========  ==========================================================
 Test                          Rounds  Cycles   Wall time   Result
@@ -199,11 +204,69 @@ test_early_close_in_pulse     330     500,895  40 s        jobs, triggers and re
                                                            closes, CNT_STALL 0, 383 crossings of THRESH.TRIG with no
                                                            breach. The pulse gives two triggers, 17.2 rounds apart,
                                                            and two records, the first with EARLY and TRIGGERED
-test_input_stops_after_pulse  252     407,292  35 s        jobs, triggers and records equal to the model,
-                                                           CNT_STALL 0. None of the four pulses gets its trigger
-                                                           within 64 spectra or its record, and all 263 crossings
-                                                           stay not yet due
 ============================  ======  =======  ==========  ==========================================================
+
+Input stream and idle input
+---------------------------
+
+The bench gives the model every stretch of idle input that its own schedule leaves between packets. Before each packet and each commit it tells the model how many cycles have passed since the last packet ended, and the model closes the rounds that are due by then (interface specification, section Round assembly). A round closed this way counts as sent at its due cycle. The exact cycle at which the block starts and ends its count is not the bench's to know, so the bench refuses a stretch that ends within 400 cycles of an idle close's due time. Every comparison with the model also requires that no idle close is due that the model has not taken and that the last one lies at least six round times back.
+
+Scenarios that are not about idle input must not close rounds in their drain, so ``Bench.drain``, and ``Bench.hold`` for a number of cycles, send a late packet (the round before the open one, beam 0) after every six round times of idle input, which the block drops and counts in CNT_LATE and the model with it. A drain whose stretch has already closed a round sends nothing, because a packet behind the open round would then resynchronize. The scenarios that stop their input on purpose end the stretch with ``Bench.park``, a packet for the open round that fills an empty slot, and compare with the model six round times later, before the next idle close is due.
+
+``test_top_input.py`` holds the scenarios of the input stream below. Every one compares jobs, crossings, triggers, records and the ingest counters with the model and requires CNT_STALL = 0, except the stall scenario, which checks the counter itself.
+
+=================================  ========================================================================================
+Test                               Checks
+=================================  ========================================================================================
+test_sequence_wrap_time            SPP 16 and TIME_EPOCH 2^32 are committed before traffic, and the first round has
+                                   SEQ = 2^48 - 41. Every trigger and record time lies in SEQ x SPP + TIME_EPOCH for some
+                                   SEQ below 2^48, and each of the four pulses after the wrap has a trigger within 64
+                                   spectra at the time of its completing round
+test_forward_step_across_wrap      as above, with a forward step from SEQ 2^48 - 2 to SEQ 5, so that the filled rounds
+                                   cross the wrap before the pulses
+test_stall_counts_only_full_queue  304 rounds of four packets and then 304 rounds of beam 0 alone are offered back to
+                                   back with RES_EN = 0, so TVALID is high in every cycle and TREADY is held for pacing
+                                   only. CNT_STALL must stay at zero. Then 64 rounds with every resolution, about three
+                                   times the engine's rate, must stall (CNT_STALL above zero and at most the cycles held)
+                                   and drop nothing (CNT_SPECTRA, CNT_ROUNDS, CNT_JOBS and every job equal to the model)
+test_input_stops_at_end_of_scan    the 31-sample plan at x1, THRESH CAND 6.0 and TRIG 8.0, CLUSTER_CTRL at reset, one pulse
+                                   per beam (S/N 25) ending at rounds 200, 203, 206 and 209, input stopped after round
+                                   213. After 76.5 round times of idle input each pulse must have a trigger within 64
+                                   spectra of its completing round, the rounds after the last one sent counting at full
+                                   rate, and a record in the ring
+test_input_stops_after_pulse       the full-range plan at x1, one pulse per beam of width 2 and S/N 20 at delays 30, 60,
+                                   90 and 110, completed at rounds 240 to 249, input stopped after round 251. After 48.5
+                                   round times of idle input each pulse must have a trigger within 64 spectra and a
+                                   record, and at least as many records of the pulses as the model must be written
+test_resume_after_idle_close       100 rounds at x1 and x2, 22.5 round times of idle input (15 idle closes, every beam
+                                   lost), 50 rounds with the old sequence numbers, which resynchronize once (CNT_RESYNC,
+                                   IRQ_INGEST), 10.5 round times of idle input (3 idle closes) and 50 rounds starting 3
+                                   ahead of the open round, which the forward step fills
+=================================  ========================================================================================
+
+The table below gives the results on this release's RTL, which does not yet close the open round on idle input, from ``python3 -m pytest dv/tests/top/test_top_input.py`` with ``OVF_TOP_JOBS=2`` on a build without coverage. Every scenario fails there.
+
+=================================  ======  =======  =========  ====================================================================
+Test                               Rounds  Cycles   Wall time  Result
+=================================  ======  =======  =========  ====================================================================
+test_sequence_wrap_time            220     365,950  29 s       every trigger after the wrap stamped as if SEQ had not wrapped, the
+                                                               first 0x0010000100000770 against 0x0000000100000770 for SEQ 119
+test_forward_step_across_wrap      220     356,394  23 s       as above, the first trigger after the step 0x0010000100000770
+test_stall_counts_only_full_queue  672     217,036  18 s       CNT_STALL 70,970 of 73,704 cycles held with four beams and 21,142
+                                                               of 22,058 with beam 0 alone, where 0 is expected. With every
+                                                               resolution CNT_STALL 47,128 of 47,702 cycles held, and jobs,
+                                                               CNT_JOBS (124), CNT_ROUNDS (672) and CNT_SPECTRA equal to the model
+test_input_stops_at_end_of_scan    214     437,860  25 s       no trigger and no record for any of the four pulses after 175,108
+                                                               idle cycles, where the model closes 69 rounds, raises the four
+                                                               triggers 2 to 14 idle closes after the stop and writes their
+                                                               records at idle closes 58 and 62
+test_input_stops_after_pulse       252     422,308  27 s       no trigger and no record for any of the four pulses after 111,016
+                                                               idle cycles, where the model closes 41 rounds, raises the four
+                                                               triggers at idle closes 4 to 16 and writes their records at idle
+                                                               closes 24 and 36
+test_resume_after_idle_close       150     236,307  21 s       STATUS.LOST 0x0 after the first stretch of idle input, where the
+                                                               model closes 15 rounds and marks every beam lost
+=================================  ======  =======  =========  ====================================================================
 
 Simulation speed
 ----------------
@@ -313,6 +376,14 @@ APB setup phase in the last reset cycle, access in the     test_regs.py test_set
 first cycle after it, back-to-back transfers
 access phase without a setup phase: two wait states,       test_regs.py test_access_without_setup                passing
 one effect, PSLVERR as usual
+round time SEQ x SPP + TIME_EPOCH across the 48-bit         test_top_input.py test_sequence_wrap_time and         failing
+sequence wrap, filled rounds of a forward step included    test_forward_step_across_wrap
+CNT_STALL only for a full job queue, not for pacing; a     test_top_input.py                                     failing
+full queue stalls and drops nothing                        test_stall_counts_only_full_queue
+idle close of the open round when the input stops, its     test_top_input.py test_input_stops_after_pulse,       failing
+triggers and records, resumption behind and ahead          test_input_stops_at_end_of_scan and
+                                                           test_resume_after_idle_close; test_frontend.py
+                                                           (model)
 ``s_axis_tready`` independent of ``s_axis_tvalid`` in      test_ingest.py test_ready_from_register               passing
 its cycle, under source gaps and sink stalls
 bus models: beat at the first rising edge after the        test_bfm.py (five tests on a port stub)               passing
@@ -359,8 +430,8 @@ SR-5   test_commit_rules, threshold commit without swap            passing
 SR-6   unit test of the DMA                                        outside this plan
 FR-8   test_top_review.py test_early_close_in_pulse                expected failure, see the README's
                                                                    known issues
-FR-10  test_top_review.py test_input_stops_after_pulse             expected failure, see the README's
-                                                                   known issues
+FR-10  test_top_input.py test_input_stops_after_pulse and          failing until the ingest closes
+       test_input_stops_at_end_of_scan                             the open round on idle input
 FR-13  CNT_STALL = 0 required by Bench.check_pulses,               passing, zero in every scenario,
        crossing_failures and check_trigger_latency in every        the sensitivity grids included
        top-level scenario with a latency check                     (make test, make test-long)

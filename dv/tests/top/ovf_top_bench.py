@@ -23,6 +23,7 @@ from ovf_bfm_util import CLOCK_PS, cycle, value, wait_cycles          # noqa: E4
 from ovf_monitors import (CrossingMonitor, HandshakeMonitor, TriggerMonitor,  # noqa: E402
                           WriteMonitor)
 from ovfmodel.consts import N_RES, P, R, TEST_SIZE                    # noqa: E402
+from ovfmodel.frontend import IDLE_FILL_MAX, IDLE_ROUNDS, SEQ_MOD     # noqa: E402
 from ovfmodel.detect import Record                                    # noqa: E402
 from ovfmodel.dma import DmaModel                                     # noqa: E402
 from ovfmodel.frontend import SHADOWED, Config                        # noqa: E402
@@ -43,6 +44,15 @@ N_DM = TEST_SIZE.n_dm
 SNR_ONE = 256
 SNR_W = P["SN_W"]
 LINK_DELAY = 8
+
+# Idle input. A stretch that ends within IDLE_MARGIN cycles of an idle close's due time
+# is refused, because the port timing of the count is not the bench's to know. A drain
+# sends a late packet every KEEPALIVE_CYCLES of idle input, so that it closes no round.
+# SETTLE_CYCLES is the least time from the last idle close to a comparison with the model.
+assert TEST_SIZE.round_cycles == ROUND_CYCLES
+IDLE_MARGIN = 400
+KEEPALIVE_CYCLES = (IDLE_ROUNDS - 2) * ROUND_CYCLES
+SETTLE_CYCLES = 6 * ROUND_CYCLES
 
 # Bench modules compiled into every top-level build, and the modules whose signals
 # are public to VPI
@@ -101,7 +111,11 @@ class Bench:
         self.stalls = None                 # CNT_STALL at the last latency check
         self.stalls_cycle = None           # cycle of that read
         self.last_send_cycle = 0
+        self.keepalives = 0                # late packets sent by drains
+        self.longest_idle = 0              # longest stretch of idle input between packets
+        self.idle_log = []                 # (cycle, idle cycles, rounds closed) of long stretches
         dut.test_en.value = 0
+        self._track_packet_ends()
 
     async def start(self, monitors=True):
         # Start rst_n high and the clock low, so that reset is a real falling edge and the
@@ -126,6 +140,23 @@ class Bench:
         self._model = model
         self.ledger = ClusterLedger(model)
         self.round_sent = {}
+        self.idle_rounds = set()           # model round indices closed by idle input
+        self.packet_end = None             # cycle at which the last packet ended
+        self.last_idle_close = None        # due cycle of the last idle close fed to the model
+
+    def _track_packet_ends(self):
+        send_packet, send_beat = self.source.send_packet, self.source.send_beat
+
+        async def packet(beats):
+            await send_packet(beats)
+            self.packet_end = cycle()
+
+        async def beat(tdata, tlast):
+            await send_beat(tdata, tlast)
+            if tlast:
+                self.packet_end = cycle()
+
+        self.source.send_packet, self.source.send_beat = packet, beat
 
     def start_monitors(self):
         for monitor in (self.triggers, self.jobs, self.job_writes, self.axi, self.crossings):
@@ -170,6 +201,7 @@ class Bench:
         trig = config.reg_field("THRESH", R["THR_TRIG_LSB"], 16)
         self.crossings.set_threshold(trig)
         await self.apb.write(reg("COMMIT"), go)
+        self.sync_idle(cycle() - 1)
         self.model.commit(config)
         self.trig_threshold[config.epoch] = trig
         if wait:
@@ -230,6 +262,8 @@ class Bench:
             for beam in range(N_BEAM):
                 if (index, beam) in drop:
                     continue
+                if feed_model:
+                    self.sync_idle()
                 await self.source.send_packet(spectrum_beats(beam, seq, data[index, beam]))
                 if feed_model:
                     self.model.packet(beam, seq, data[index, beam])
@@ -244,14 +278,109 @@ class Bench:
             self.round_sent[index] = cycle()
 
     async def drain(self, rounds=80):
-        """Let the pipeline empty; the last partial RFI block stays held, as in the block."""
-        await wait_cycles(rounds * self.period)
+        """Let the pipeline empty; the last partial RFI block stays held, as in the block.
+
+        A late packet (the round before the open one, beam 0) every KEEPALIVE_CYCLES of
+        idle input keeps the open round from closing, so that the drain leaves the
+        rounds as the scenario sent them. A stretch that has already closed a round is
+        left to go on closing rounds, because a packet behind the open round would then
+        resynchronize.
+        """
+        await self.hold(rounds * self.period)
+
+    async def hold(self, cycles):
+        """Wait the given cycles with the input idle but for the late packets of drain()."""
+        end = cycle() + cycles
+        while True:
+            ingest = self.model.ingest
+            quiet = self.packet_end is not None and ingest.open_seq is not None \
+                and ingest.idle_closes == 0 and not ingest.after_idle
+            wake = self.packet_end + KEEPALIVE_CYCLES if quiet else end
+            if wake >= end:
+                break
+            await wait_cycles(wake - cycle())
+            self.sync_idle()
+            seq = (ingest.open_seq - 1) % SEQ_MOD
+            await self.source.send_packet(spectrum_beats(0, seq, np.zeros(TEST_SIZE.n_chan)))
+            self.model.packet(0, seq, np.zeros(TEST_SIZE.n_chan, dtype=np.int64))
+            self.keepalives += 1
+        await wait_cycles(end - cycle())
+        self.sync_idle()
+
+    async def idle(self, cycles):
+        """Leave the input idle for the given cycles, the model closing rounds as due."""
+        await wait_cycles(cycles)
+        self.sync_idle()
+
+    async def park(self, settle=SETTLE_CYCLES):
+        """End an idle stretch with a packet for the open round, then let its closes land.
+
+        The packet fills the first empty slot of the open round, so it neither closes a
+        round nor resynchronizes, and the model can be compared once settle cycles
+        have passed without an idle close.
+        """
+        assert settle + IDLE_MARGIN <= IDLE_ROUNDS * ROUND_CYCLES
+        self.sync_idle()
+        ingest = self.model.ingest
+        beam = min(set(range(N_BEAM)) - set(ingest.slots))
+        seq = ingest.open_seq
+        data = np.zeros(TEST_SIZE.n_chan, dtype=np.int64)
+        await self.source.send_packet(spectrum_beats(beam, seq, data))
+        self.model.packet(beam, seq, data)
+        self.note_rounds()
+        self.sent_packets += 1
+        await wait_cycles(settle)
+        self.sync_idle()
+
+    def sync_idle(self, now=None):
+        """Give the model the idle closes due by now; return how many it closed.
+
+        The k-th close of a stretch is due after (IDLE_ROUNDS + k - 1) round times of
+        idle input. Each closed round is taken as sent at its due cycle.
+        """
+        if self.packet_end is None:
+            return 0
+        now = cycle() if now is None else now
+        length = now - self.packet_end
+        self.longest_idle = max(self.longest_idle, length)
+        nearest = min(IDLE_FILL_MAX, max(1, round(length / ROUND_CYCLES) - IDLE_ROUNDS + 1))
+        due = (IDLE_ROUNDS + nearest - 1) * ROUND_CYCLES
+        assert abs(length - due) >= IDLE_MARGIN, \
+            f"idle stretch of {length} cycles from cycle {self.packet_end} ends within " \
+            f"{IDLE_MARGIN} cycles of idle close {nearest}, due after {due}"
+        first = self.model.ingest.idle_closes
+        closed = self.model.idle(length)
+        emitted = len(self.model.trace.rounds)
+        for offset in range(closed):
+            index = emitted - closed + offset
+            when = self.packet_end + (IDLE_ROUNDS + first + offset) * ROUND_CYCLES
+            self.round_sent[index] = when
+            self.idle_rounds.add(index)
+            self.time_cycle[self.model.trace.rounds[index].time] = when
+            self.last_idle_close = when
+        if closed:
+            self.idle_log.append((now, length, closed))
+            self.dut._log.info("idle input for %d cycles from cycle %d, %d rounds closed "
+                               "(%d in the stretch)", length, self.packet_end, closed,
+                               first + closed)
+        return closed
+
+    def model_current(self):
+        """The model holds every idle close due, and the last one has had time to land."""
+        assert self.sync_idle() == 0, "an idle close came due while the model was compared"
+        if self.last_idle_close is not None:
+            assert cycle() - self.last_idle_close >= SETTLE_CYCLES, \
+                f"model compared {cycle() - self.last_idle_close} cycles after an idle close"
 
     # ------------------------------------------------------------------------
     # Scoreboards
     # ------------------------------------------------------------------------
     def check_jobs(self):
         """Every spectrum enters dedispersion once per enabled resolution, with its samples."""
+        self.model_current()
+        self.dut._log.info("longest idle input %d cycles, %d late packets from drains, %d "
+                           "rounds closed by idle input", self.longest_idle, self.keepalives,
+                           len(self.idle_rounds))
         expected = [_job_key(j) for j in self.model.trace.jobs]
         observed = [(b["res"] if b["beams"] else 0, b["rnd"], b["epoch"], b["beams"], b["blank"],
                      b["gap"], b["cfg"]) for b in self.jobs.beats]
@@ -282,11 +411,13 @@ class Bench:
         return compare_trials(self.trials.beats, self.model)[0]
 
     def check_triggers(self):
+        self.model_current()
         compare_triggers(self.triggers.events, self.model)
         return len(self.triggers.events)
 
     def check_records(self, allow_drops=False):
         """Every record written equals the model's record of the same RECORD_SEQ."""
+        self.model_current()
         assert not self.axi.protocol_errors, self.axi.protocol_errors
         assert not self.axi.data_bursts, f"{len(self.axi.data_bursts)} data bursts never got " \
                                          f"an address"
@@ -411,6 +542,7 @@ class Bench:
         input_rate_failure judges it.
         """
         await self.read_stalls()
+        self.model_current()
         monitor = self.crossings
         assert monitor.running, "the crossing monitor was never started"
         width = len(self.dut.mf_snr)
@@ -510,7 +642,7 @@ class Bench:
     def round_deadline(self, rnd):
         """Cycle at which round index rnd + TRIGGER_BOUND_ROUNDS was, or would be, emitted."""
         target = rnd + TRIGGER_BOUND_ROUNDS
-        if target in self.round_sent:
+        if target in self.round_sent and target not in self.idle_rounds:
             return self.round_sent[target]
         return self.round_sent[rnd] + TRIGGER_BOUND_ROUNDS * self.period
 

@@ -214,6 +214,9 @@ async def test_pulses_full_rate(dut):
     dropped = await bench.read_counter("CNT_DROPPED")
     lost = {name: await bench.read_counter(name)
             for name in ("CNT_STALL", "CNT_LATE", "CNT_BAD_PACKET", "CNT_GAP_FILLED")}
+
+    # the drain's own late packets
+    lost["CNT_LATE"] -= bench.keepalives
     misses, wrong = await judge(dut, bench, recipe)
     false = bench.unmatched_triggers(pulses, recipe.trial_scale)
     for event in false:

@@ -390,17 +390,17 @@ async def test_host_ring_stress(dut):
     sending = cocotb.start_soon(bench.send(data, period=LIGHT_ROUND_CYCLES))
     await host.run(sending)
     for _ in range(HOST_DRAIN_ROUNDS // 4):
-        await wait_cycles(4 * LIGHT_ROUND_CYCLES)
+        await bench.drain(4)
         await host.service(everything=True)
 
     # Quiesce: no handler, every owed response returned, every published record taken
     host.stopped = True
     for _ in range(HOST_QUIESCE_TRIES):
         while bench.axi.busy():
-            await wait_cycles(1000)
+            await bench.hold(1000)
         taken = len(host.consumed)
         await host.service(everything=True)
-        await wait_cycles(2000)
+        await bench.hold(2000)
         if not bench.axi.busy() and len(host.consumed) == taken:
             break
     else:

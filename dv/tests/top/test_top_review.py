@@ -12,24 +12,18 @@ HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
 sys.path.insert(0, str(HERE.parents[0] / "common"))
 import ovf_top_scenarios as recipes                                          # noqa: E402
-from ovf_top_bench import (LIGHT_ROUND_CYCLES, N_BEAM, TRIGGER_BOUND_ROUNDS,  # noqa: E402
-                           completing_round,
-                           config_for, noise_rounds, pulse_matches)
+from ovf_top_bench import LIGHT_ROUND_CYCLES, config_for, noise_rounds       # noqa: E402
 from ovf_bfm_util import CLOCK_PS                                           # noqa: E402
 from ovf_build import build_dir_of, run_sim                                   # noqa: E402
 from ovf_top_build import (BUILD_NAME, build_top_unless_built, scenario_pool,  # noqa: E402
                            selected)
-from ovfmodel.consts import TEST_SIZE                                       # noqa: E402
 from ovfmodel.detect import FLAG_EARLY, Record                              # noqa: E402
-from ovfmodel.frontend import Config                                        # noqa: E402
 from ovfmodel.plan import compile_plan                                      # noqa: E402
 from ovfmodel.stimulus import Pulse                                         # noqa: E402
-from ovfmodel.top import TopModel                                           # noqa: E402
 
 # Simulated cycles of each scenario, with its plan writes
 RUN_CYCLES = {
     "test_early_close_in_pulse": 520_000,
-    "test_input_stops_after_pulse": 420_000,
 }
 
 
@@ -121,90 +115,6 @@ async def test_early_close_in_pulse(dut):
 
 
 # ============================================================================
-# Input stopping after a pulse
-# ============================================================================
-# One pulse per beam ends 2 to 11 rounds before the last round sent. The model given the
-# same input followed by STOP_CONTINUED rounds of noise is the reference, and it raises
-# every pulse's trigger within the bound.
-STOP_SEED = 21
-STOP_END = 240
-STOP_AFTER = 12
-STOP_DELAYS = (30.0, 60.0, 90.0, 110.0)
-STOP_WIDTH = 2.0
-STOP_SNR = 20.0
-STOP_CONTINUED = TRIGGER_BOUND_ROUNDS + 16
-
-
-def input_stops_after_pulse():
-    plan = compile_plan()
-    pulses = [Pulse(beam, delay, STOP_WIDTH, STOP_END + 3 * beam + 0.5, STOP_SNR)
-              for beam, delay in enumerate(STOP_DELAYS)]
-    last = STOP_END + STOP_AFTER
-    data = noise_rounds(last + STOP_CONTINUED, plan.freqs, pulses, seed=STOP_SEED)
-    steps = [recipes.Commit(config_for(plan, resolutions=0x1)),
-             recipes.Send(range(0, last))]
-    return recipes.Recipe(STOP_SEED, plan, data, pulses, recipes.FULL_SCALE, 0x1, steps,
-                          period=LIGHT_ROUND_CYCLES)
-
-
-def continued_model(recipe):
-    """The model fed every round of the recipe's data, and the input round of each trigger."""
-    model = TopModel(TEST_SIZE, Config(), recipe.seed)
-    model.commit(recipe.steps[0].config.copy())
-    raised = []
-    for index in range(recipe.data.shape[0]):
-        for beam in range(N_BEAM):
-            model.packet(beam, index, recipe.data[index, beam])
-        raised += [index] * (len(model.triggers) - len(raised))
-    return model, raised
-
-
-@cocotb.test(**watchdog("test_input_stops_after_pulse"))
-async def test_input_stops_after_pulse(dut):
-    """Input that stops after a pulse leaves the pulse without its trigger and record."""
-    start = time.time()
-    recipe = input_stops_after_pulse()
-    bench = await recipes.run(dut, recipe)
-    bench.check_jobs()
-    breaches = await bench.crossing_failures()
-    bench.check_triggers()
-    bench.check_records()
-
-    # reference triggers and records of the pulses
-    reference, raised = continued_model(recipe)
-    expected, missing = [], []
-    for pulse in recipe.pulses:
-        found = [(trigger, when) for trigger, when in zip(reference.triggers, raised)
-                 if pulse_matches(trigger, pulse, recipe.trial_scale)
-                 and when - completing_round(pulse, trigger.res) <= TRIGGER_BOUND_ROUNDS]
-        if found:
-            expected.append(found[0])
-        else:
-            missing.append(pulse)
-    for trigger, when in expected:
-        dut._log.info("continued model: %s raised at input round %d", trigger, when)
-    assert not missing, f"the continued model raises no trigger in time for {missing}"
-    records = [r for r in reference.records
-               if any(pulse_matches(r, pulse, recipe.trial_scale) for pulse in recipe.pulses)]
-
-    misses = await bench.check_pulses(recipe.pulses, recipe.trial_scale)
-    written = [r for r in written_records(bench)
-               if any(pulse_matches(r, pulse, recipe.trial_scale) for pulse in recipe.pulses)]
-    dut._log.info("%d of %d pulses without a trigger within %d spectra, %d of their records "
-                  "written (continued model %d), last round sent %d, newest processed round "
-                  "%s in the model, CNT_STALL %d, %.1f s of wall time", len(misses),
-                  len(recipe.pulses), TRIGGER_BOUND_ROUNDS, len(written), len(records),
-                  STOP_END + STOP_AFTER - 1, bench.model.clusterer.newest, bench.stalls,
-                  time.time() - start)
-    assert_input_rate(bench)
-    assert_invariant(breaches)
-    assert not misses and len(written) >= len(records), \
-        f"FR-10: {len(misses)} of {len(recipe.pulses)} pulses without a trigger within " \
-        f"{TRIGGER_BOUND_ROUNDS} spectra and {len(written)} of their records written, where " \
-        f"input continued by noise gives {len(records)}"
-
-
-# ============================================================================
 # pytest entries
 # ============================================================================
 # Scenarios that show an open finding of the design review, by finding
@@ -213,10 +123,6 @@ FINDINGS = {
                                           "early, and the rest of the pulse opens a second "
                                           "cluster, so the pulse gives two triggers and two "
                                           "records"),
-    "test_input_stops_after_pulse": ("FR-10", "the input stops 2 to 11 rounds after four "
-                                              "pulses, so no end marker advances the newest "
-                                              "processed round and no pulse gets its trigger "
-                                              "or record"),
 }
 
 
