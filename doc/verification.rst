@@ -79,8 +79,8 @@ test_host_ring_stress              random AW, W and B stalls, responses held up 
                                    software ring service and interrupt handler over APB, seeds 1 and
                                    2 (3 to 6 long)
 test_early_close_in_pulse          a pulse and eight narrow pulses in four low-DM lanes of beam 0       330     40 s
-test_sequence_wrap_time            SPP 16 and TIME_EPOCH 2^32, first round 41 below the sequence wrap   220     29 s
-test_forward_step_across_wrap      as above, with a forward step whose filled rounds cross the wrap     220     23 s
+test_sequence_wrap_time            SPP 16 and TIME_EPOCH 2^32, first round 41 below the sequence wrap   220     28 s
+test_forward_step_across_wrap      as above, with a forward step whose filled rounds cross the wrap     220     28 s
 test_stall_counts_only_full_queue  back-to-back packets with no resolution (four beams, one beam),      672     18 s
                                    then with every resolution above the engine's rate
 test_input_stops_at_end_of_scan    one pulse per beam at x1, input stopped after round 213, LINK_T 32   214     25 s
@@ -249,9 +249,9 @@ The table below gives the results on this release's RTL, which does not yet clos
 =================================  ======  =======  =========  ====================================================================
 Test                               Rounds  Cycles   Wall time  Result
 =================================  ======  =======  =========  ====================================================================
-test_sequence_wrap_time            220     365,950  29 s       every trigger after the wrap stamped as if SEQ had not wrapped, the
+test_sequence_wrap_time            220     365,950  28 s       every trigger after the wrap stamped as if SEQ had not wrapped, the
                                                                first 0x0010000100000770 against 0x0000000100000770 for SEQ 119
-test_forward_step_across_wrap      220     356,394  23 s       as above, the first trigger after the step 0x0010000100000770
+test_forward_step_across_wrap      220     356,394  28 s       as above, the first trigger after the step 0x0010000100000770
 test_stall_counts_only_full_queue  672     217,036  18 s       CNT_STALL 70,970 of 73,704 cycles held with four beams and 21,142
                                                                of 22,058 with beam 0 alone, where 0 is expected. With every
                                                                resolution CNT_STALL 47,128 of 47,702 cycles held, and jobs,

@@ -93,7 +93,7 @@ WRAP_SPP = 16
 WRAP_EPOCH = 1 << 32
 WRAP_FIRST = SEQ_MOD - 41
 WRAP_ROUNDS = 220
-WRAP_PULSES = ((10.0, 2.0), (15.0, 3.0), (20.0, 2.0), (25.0, 4.0))   # delay, width
+WRAP_PULSES = ((10.0, 2.0), (15.0, 2.0), (20.0, 2.0), (25.0, 4.0))   # delay, width
 WRAP_END = 160
 WRAP_STEP = (39, 47)        # last round before the step, first round after it
 
