@@ -23,10 +23,10 @@ from ovf_bfm_util import CLOCK_PS, cycle, value, wait_cycles          # noqa: E4
 from ovf_monitors import (CrossingMonitor, HandshakeMonitor, TriggerMonitor,  # noqa: E402
                           WriteMonitor)
 from ovfmodel.consts import N_RES, P, R, TEST_SIZE                    # noqa: E402
-from ovfmodel.frontend import IDLE_FILL_MAX, IDLE_ROUNDS, SEQ_MOD     # noqa: E402
 from ovfmodel.detect import Record                                    # noqa: E402
 from ovfmodel.dma import DmaModel                                     # noqa: E402
-from ovfmodel.frontend import SHADOWED, Config                        # noqa: E402
+from ovfmodel.frontend import (IDLE_FILL_MAX, IDLE_ROUNDS, SEQ_MOD,  # noqa: E402
+                               SHADOWED, Config)
 from ovfmodel.plan import ZERO_DM_STEPS, compile_plan, mf_tables     # noqa: E402
 from ovfmodel.stimulus import Pulse, make_spectra                     # noqa: E402
 from ovfmodel.top import TopModel, spectrum_beats                     # noqa: E402
@@ -113,7 +113,6 @@ class Bench:
         self.last_send_cycle = 0
         self.keepalives = 0                # late packets sent by drains
         self.longest_idle = 0              # longest stretch of idle input between packets
-        self.idle_log = []                 # (cycle, idle cycles, rounds closed) of long stretches
         dut.test_en.value = 0
         self._track_packet_ends()
 
@@ -289,7 +288,7 @@ class Bench:
         await self.hold(rounds * self.period)
 
     async def hold(self, cycles):
-        """Wait the given cycles with the input idle but for the late packets of drain()."""
+        """Wait the given cycles, with the late packets of drain() on idle input."""
         end = cycle() + cycles
         while True:
             ingest = self.model.ingest
@@ -359,7 +358,6 @@ class Bench:
             self.time_cycle[self.model.trace.rounds[index].time] = when
             self.last_idle_close = when
         if closed:
-            self.idle_log.append((now, length, closed))
             self.dut._log.info("idle input for %d cycles from cycle %d, %d rounds closed "
                                "(%d in the stretch)", length, self.packet_end, closed,
                                first + closed)
