@@ -213,7 +213,7 @@ The bench gives the model every stretch of idle input that its own schedule leav
 
 Scenarios that are not about idle input must not close rounds in their drain, so ``Bench.drain``, and ``Bench.hold`` for a number of cycles, send a late packet (the round before the open one, beam 0) after every six round times of idle input, which the block drops and counts in CNT_LATE and the model with it. A drain whose stretch has already closed a round sends nothing, because a packet behind the open round would then resynchronize. The scenarios that stop their input on purpose end the stretch with ``Bench.park``, a packet for the open round that fills an empty slot, and compare with the model six round times later, before the next idle close is due.
 
-``test_top_input.py`` holds the scenarios of the input stream below. Every one compares jobs, crossings, triggers, records and the ingest counters with the model and requires CNT_STALL = 0, except the stall scenario, which checks the counter itself.
+``test_top_input.py`` holds the scenarios of the input stream below. Every one compares jobs, crossings, triggers, records and the ingest counters with the model and requires CNT_STALL = 0. The stall scenario compares jobs, triggers, records and the ingest counters, and checks CNT_STALL itself. Its last phase lies outside the input-rate condition of the latency bound, so it runs no latency check.
 
 =================================  ========================================================================================
 Test                               Checks
