@@ -115,7 +115,7 @@ Trigger latency
 * Each crossing is held by a point of the model. A crossing that is not itself a point fails one of the peak finder's tests, so it is charged to the trial or step that beat it: trial d - 1 while its S/N is at least that of d, otherwise trial d + 1 while its S/N is higher, otherwise trial d at the stream's previous step while that S/N was higher. Each move goes to an S/N at least as high, so the walk ends at a point.
 * The cluster that holds the point, after every merge it went through, must raise its trigger on ``trig_*`` before round R + 64 is sent, where R is the round index of the crossing's job. Its trigger is the model's trigger of that cluster, paired in order with the block's trigger of the same payload.
 
-The number of crossings and the largest latency from a crossing's round to its trigger are logged. A crossing whose cluster has not triggered in the model is not yet due while the model has processed fewer than 64 rounds after it, and is a breach otherwise. Every top-level scenario runs this check except ``test_sim_speed``, which feeds no model. ``test_beams_without_plan`` feeds the model from reset, and gives the model's engine the rule that a job whose plan copy is not loaded runs no operation.
+The number of crossings and the largest latency from a crossing's round to its trigger are logged. A crossing whose cluster has not triggered in the model is not yet due while the model has processed fewer than 64 rounds after it, and is a breach otherwise. Every top-level scenario runs this check except ``test_sim_speed``, which feeds no model, and ``test_stall_counts_only_full_queue``, whose last phase lies outside the input-rate condition. ``test_beams_without_plan`` feeds the model from reset, and gives the model's engine the rule that a job whose plan copy is not loaded runs no operation.
 
 ``Bench.check_trigger_latency`` checks every trigger, including those of noise, against the round of its cluster's peak point. Every block trigger, paired in order with the model trigger of equal payload, must come within 64 spectra of that round. The grid and false-alarm scenarios run this check as well.
 
