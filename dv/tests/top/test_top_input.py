@@ -209,7 +209,7 @@ async def test_stall_counts_only_full_queue(dut):
     await bench.commit(config)
 
     # Four beams, then one beam alone, no resolution. Every beam sends the last round of
-    # the second phase, which so closes before the next commit.
+    # the second phase, so that it closes before the next commit.
     held, counted = {}, {}
     alone = {(index, beam) for index in range(STALL_ROUNDS, 2 * STALL_ROUNDS - 1)
              for beam in range(1, N_BEAM)}
@@ -276,7 +276,7 @@ SCAN_LAST = 213
 SCAN_IDLE = int(76.5 * ROUND_CYCLES)
 
 
-def stop_checks(dut, bench, recipe, misses):
+def stop_checks(dut, bench, recipe, misses, idle):
     """Each pulse has its trigger (from check_pulses) and a record written in the ring."""
     records = written_records(bench)
     without = [pulse for pulse in recipe.pulses
@@ -290,7 +290,7 @@ def stop_checks(dut, bench, recipe, misses):
     assert not misses and not without, \
         f"{len(misses)} of {len(recipe.pulses)} pulses without a trigger within " \
         f"{TRIGGER_BOUND_ROUNDS} spectra and {len(without)} without a record, after " \
-        f"{SCAN_IDLE} idle cycles"
+        f"{idle} idle cycles"
 
 
 @cocotb.test(**watchdog("test_input_stops_at_end_of_scan"))
@@ -315,7 +315,7 @@ async def test_input_stops_at_end_of_scan(dut):
     bench.period = ROUND_CYCLES
     await bench.idle(SCAN_IDLE)
     misses = await bench.check_pulses(pulses, recipe.trial_scale)
-    stop_checks(dut, bench, recipe, misses)
+    stop_checks(dut, bench, recipe, misses, SCAN_IDLE)
 
     await bench.park()
     breaches = await compare_with_model(bench)
@@ -368,7 +368,7 @@ async def test_input_stops_after_pulse(dut):
                   TRIGGER_BOUND_ROUNDS, len(written), len(expected), last - 1)
     assert len(written) >= len(expected), \
         f"{len(written)} records of the pulses written, the model closed {len(expected)}"
-    stop_checks(dut, bench, recipe, misses)
+    stop_checks(dut, bench, recipe, misses, STOP_IDLE)
 
     await bench.park()
     breaches = await compare_with_model(bench)
