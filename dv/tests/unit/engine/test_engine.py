@@ -663,12 +663,11 @@ async def reset_in_traffic(dut):
     assert bench.check("after reset") > 0
 
 
-@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
-async def throughput_full_rate(dut):
-    """Four beams at the full round rate with the full-DM plan."""
-    bench = Bench(dut, seed=19)
+async def full_rate(dut, seed, image, label):
+    """Four beams and five resolutions at the full round rate."""
+    bench = Bench(dut, seed=seed)
     await bench.start()
-    await bench.write_plan(1, full_plan())
+    await bench.write_plan(1, image)
     rounds = 48
     start = bench.now() + 10
     jobs = round_jobs(bench.nrng, rounds, epoch=1, pace=ROUND_CYCLES, start_cycle=start)
@@ -683,16 +682,28 @@ async def throughput_full_rate(dut):
     busy = counters["tb_busy_cycles"] / counters["tb_cycles"]
     per_busy = ops / max(1, counters["tb_busy_cycles"])
     dut._log.info(
-        "full rate: %d rounds in %d cycles (budget %d), %d operations, lane occupancy %.1f%%, "
+        "%s: %d rounds in %d cycles (budget %d), %d operations, lane occupancy %.1f%%, "
         "issuing in %.1f%% of cycles at %.2f per cycle, job-queue backpressure %d cycles, "
         "longest descriptor wait %d cycles",
-        rounds, cycles, rounds * ROUND_CYCLES, ops, 100 * occupancy, 100 * busy, per_busy,
+        label, rounds, cycles, rounds * ROUND_CYCLES, ops, 100 * occupancy, 100 * busy, per_busy,
         counters["tb_job_stall"], bench.max_job_wait)
-    bench.check("throughput")
+    bench.check(label)
     # The engine keeps up: the job queue never backs up, and the last round,
     # which completes every resolution, drains within two round times.
     assert counters["tb_job_stall"] == 0
     assert cycles <= (rounds + 2) * ROUND_CYCLES
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def throughput_full_rate(dut):
+    """Four beams at the full round rate with the full-DM plan."""
+    await full_rate(dut, 19, full_plan(), "full rate")
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def throughput_short_plan(dut):
+    """Four beams at the full round rate with the 31-sample plan."""
+    await full_rate(dut, 23, short_plan(max_delay=31), "full rate, 31-sample plan")
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
