@@ -171,7 +171,8 @@ module ovf_dd_engine_chk #(
   localparam integer HW_MOVE = 5;
   localparam integer HW_SAME = 8;
   localparam integer HW_KEY = 9 + BEAM_W;
-  localparam integer HW_W = HW_KEY + KEY_W;
+  localparam integer RING_W = $clog2(STREAM_WORDS);
+  localparam integer HW_W = HW_KEY + KEY_W + 1 + 2 * RING_W;
 
   function automatic logic [HW_W-1:0] window_fields(logic [QE_SAME:0] entry);
     logic       mark;
@@ -181,6 +182,9 @@ module ovf_dd_engine_chk #(
     add  = entry[PE_KIND] == PE_KIND_ADD;
     dst  = entry[PE_DST_LSB+:2];
     return {
+      entry[PE_WR_BASE_LSB+:RING_W],
+      entry[PE_RD_BASE_LSB+:RING_W],
+      !mark && add && entry[PE_LAG_LSB+:PLAN_LAG_W] == '0,
       entry[QE_SLOT+:SLOT_W],
       entry[QE_BEAM+:BEAM_W],
       entry[PE_RD_BASE_LSB+4+:CHAN_W-4],
@@ -465,6 +469,63 @@ module ovf_dd_engine_chk #(
     for (genvar beam_g = 0; beam_g < N_BEAM; beam_g = beam_g + 1) begin : g_sb_release
       a_release_issued :
       assert property (int'(sb_dec[beam_g*SB_DEC_W+:SB_DEC_W]) <= sb_open[beam_g]);
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Ring read after write
+  // ==========================================================================
+  // Each beam keeps the ring bases written since its scoreboard was last
+  // empty. A LAG-0 read seen at stage 1 must not name one of them while a
+  // write of its beam is open, nor the ring of a write in a lane before it.
+  generate
+    for (genvar beam_g = 0; beam_g < N_BEAM; beam_g = beam_g + 1) begin : g_ring
+      logic [RING_W-1:0] ring_bases  [$];
+      logic [ LANES-1:0] ring_writer;
+      logic [ LANES-1:0] ring_hazard;
+      int                ring_seen_n;
+
+      always_comb begin
+        ring_seen_n = 0;
+        ring_hazard = '0;
+        for (int lane = 0; lane < LANES; lane++) begin
+          logic [61:0] op;
+          op = sb_s1_plan[lane*62+:62];
+          ring_writer[lane] = sb_writer[lane] && op[PE_DST_LSB+:2] == PE_DST_RING &&
+              int'(sb_s1_beam[lane*BEAM_W+:BEAM_W]) == beam_g;
+          if (sb_writer[lane] && int'(sb_s1_beam[lane*BEAM_W+:BEAM_W]) == beam_g) ring_seen_n++;
+          if (sb_seen[lane] && !sb_s1_mark[lane] && op[PE_KIND] == PE_KIND_ADD &&
+              op[PE_LAG_LSB+:PLAN_LAG_W] == '0 && int'(sb_s1_beam[lane*BEAM_W+:BEAM_W]) == beam_g) begin
+            if (sb_open[beam_g] != 0) begin
+              foreach (ring_bases[index]) begin
+                if (ring_bases[index] == op[PE_RD_BASE_LSB+:RING_W]) ring_hazard[lane] = 1'b1;
+              end
+            end
+            for (int earlier = 0; earlier < lane; earlier++) begin
+              if (ring_writer[earlier] && sb_s1_plan[earlier*62+PE_WR_BASE_LSB+:RING_W] ==
+                  op[PE_RD_BASE_LSB+:RING_W]) begin
+                ring_hazard[lane] = 1'b1;
+              end
+            end
+          end
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ring_bases.delete();
+        end else begin
+          if (sb_open[beam_g] == 0 && ring_seen_n == 0) ring_bases.delete();
+          for (int lane = 0; lane < LANES; lane++) begin
+            if (ring_writer[lane]) begin
+              ring_bases.push_back(sb_s1_plan[lane*62+PE_WR_BASE_LSB+:RING_W]);
+            end
+          end
+        end
+      end
+
+      a_ring_hazard :
+      assert property (ring_hazard == '0);
     end
   endgenerate
 

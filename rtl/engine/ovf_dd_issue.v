@@ -68,6 +68,7 @@ module ovf_dd_issue #(
   localparam integer ROW_CRED_W = $clog2(ROW_SLOTS + 1);
   localparam integer SB_W = 8;
   localparam integer SB_DEC_W = $clog2(2 * LANES + 1);
+  localparam integer RING_W = $clog2(STREAM_WORDS);
 
   // queue entry layout
   localparam integer QE_MARK = OP_W;
@@ -93,7 +94,10 @@ module ovf_dd_issue #(
   localparam integer HW_SAME = 8;
   localparam integer HW_BEAM = 9;
   localparam integer HW_KEY = HW_BEAM + BEAM_W;
-  localparam integer HW_W = HW_KEY + KEY_W;
+  localparam integer HW_LAG0 = HW_KEY + KEY_W;
+  localparam integer HW_RD_BASE = HW_LAG0 + 1;
+  localparam integer HW_WR_BASE = HW_RD_BASE + RING_W;
+  localparam integer HW_W = HW_WR_BASE + RING_W;
 
   // ==========================================================================
   // Ports
@@ -174,6 +178,23 @@ module ovf_dd_issue #(
   reg     [       LCNT_W-1:0] iq_sb_new       [ 0:N_BEAM-1];
   reg     [       N_BEAM-1:0] iq_sb_busy;
 
+  // ring writes in flight
+  reg     [       RING_W-1:0] iq_ring_lo      [ 0:N_BEAM-1];
+  reg     [       RING_W-1:0] iq_ring_hi      [ 0:N_BEAM-1];
+  reg     [       N_BEAM-1:0] iq_ring_open;
+  reg     [       RING_W-1:0] iq_lo_next      [ 0:N_BEAM-1];
+  reg     [       RING_W-1:0] iq_hi_next      [ 0:N_BEAM-1];
+  reg     [       N_BEAM-1:0] iq_open_next;
+  reg     [  LANES*LANES-1:0] iq_base_le;
+  reg     [        LANES-1:0] iq_ring_take;
+  reg                         iq_ring_keep;
+  reg                         iq_ring_low;
+  reg                         iq_ring_high;
+  reg     [        LANES-1:0] iq_ring_wait;
+  reg     [       BEAM_W-1:0] iq_rd_beam;
+  reg     [       RING_W-1:0] iq_rd_base;
+  reg                         iq_rd_hit;
+
   // head window
   reg     [         HW_W-1:0] iq_win          [  0:LANES-1];
   reg     [         HW_W-1:0] iq_win_src      [0:2*LANES-1];
@@ -194,6 +215,7 @@ module ovf_dd_issue #(
   reg                         c_first;
   reg                         c_rel;
   reg                         c_same;
+  reg                         c_drain;
   reg     [       BEAM_W-1:0] c_beam;
   reg     [        KEY_W-1:0] c_key;
   reg                         c_held;
@@ -219,6 +241,12 @@ module ovf_dd_issue #(
   integer                     beam_2;
   integer                     offset;
   integer                     source;
+  integer                     lane_6;
+  integer                     lane_7;
+  integer                     lane_8;
+  integer                     lane_9;
+  integer                     beam_3;
+  integer                     beam_4;
 
   assign iq_adv  = ~sm_rd_stall;
   assign iq_occ  = iq_wp - iq_rp;
@@ -236,6 +264,9 @@ module ovf_dd_issue #(
       add = entry[PE_KIND] == PE_KIND_ADD;
       dst = entry[PE_DST_LSB+:2];
       head_fields = {
+        entry[PE_WR_BASE_LSB+:RING_W],
+        entry[PE_RD_BASE_LSB+:RING_W],
+        !mark && add && (entry[PE_LAG_LSB+:PLAN_LAG_W] == {PLAN_LAG_W{1'b0}}),
         entry[QE_SLOT+:SLOT_W],
         entry[QE_BEAM+:BEAM_W],
         entry[PE_RD_BASE_LSB+4+:WORD_W],
@@ -258,9 +289,10 @@ module ovf_dd_issue #(
   // ==========================================================================
   // Operations issue in plan order, up to one per lane. An operation waits
   // when its result would have no free slot, when it is the first of a level
-  // for a beam whose earlier writes are not all accepted, when a level FIFO
-  // value it pops is still on its way into the prefetch buffer, or when it
-  // needs a second job-buffer word in the cycle.
+  // or a LAG-0 read of a ring that may be in flight for a beam whose earlier
+  // writes are not all accepted, when a level FIFO value it pops is still on
+  // its way into the prefetch buffer, or when it needs a second job-buffer
+  // word in the cycle.
   //
   // Lanes issue as a prefix, so a lane is judged against every entry ahead
   // of it in the window, issued or not. This keeps the lanes' checks in
@@ -300,6 +332,7 @@ module ovf_dd_issue #(
       c_first  = iq_win[lane][HW_FIRST];
       c_rel    = iq_win[lane][HW_REL];
       c_same   = iq_win[lane][HW_SAME];
+      c_drain  = c_first || iq_ring_wait[lane];
       c_beam   = iq_win[lane][HW_BEAM+:BEAM_W];
       c_key    = iq_win[lane][HW_KEY+:KEY_W];
       c_held   = {{(LF_PF_W + 1 - LCNT_W) {1'b0}}, iq_pops_ahead} < lf_avail;
@@ -327,7 +360,7 @@ module ovf_dd_issue #(
       if (c_move && iq_move_ahead && !c_same) begin
         c_ok = 1'b0;
       end
-      if (c_first && (iq_sb_busy[c_beam] || iq_writes_ahead[c_beam])) begin
+      if (c_drain && (iq_sb_busy[c_beam] || iq_writes_ahead[c_beam])) begin
         c_ok = 1'b0;
       end
       iq_go = iq_go && c_ok;
@@ -397,6 +430,87 @@ module ovf_dd_issue #(
       iq_move      = 1'b0;
       iq_sb_inc    = {(N_BEAM * LCNT_W) {1'b0}};
       iq_last_next = iq_last;
+    end
+  end
+
+  // ==========================================================================
+  // Ring read after write
+  // ==========================================================================
+  // A LAG-0 read names the word that its ring is given in this step, so it
+  // waits for its beam's writes to drain when its base lies in the beam's
+  // range of ring bases or matches a ring write ahead of it in the window.
+  // The range holds every base that entered the window since the beam's
+  // scoreboard was last empty, so it covers every ring write in flight.
+  always @* begin
+    for (lane_6 = 0; lane_6 < LANES; lane_6 = lane_6 + 1) begin
+      iq_rd_beam = iq_win[lane_6][HW_BEAM+:BEAM_W];
+      iq_rd_base = iq_win[lane_6][HW_RD_BASE+:RING_W];
+      iq_rd_hit  = iq_ring_open[iq_rd_beam] && (iq_rd_base >= iq_ring_lo[iq_rd_beam]) &&
+          (iq_rd_base <= iq_ring_hi[iq_rd_beam]);
+      for (lane_7 = 0; lane_7 < lane_6; lane_7 = lane_7 + 1) begin
+        if (iq_win[lane_7][HW_RING] && (iq_win[lane_7][HW_BEAM+:BEAM_W] == iq_rd_beam) &&
+            (iq_win[lane_7][HW_WR_BASE+:RING_W] == iq_rd_base)) begin
+          iq_rd_hit = 1'b1;
+        end
+      end
+      iq_ring_wait[lane_6] = iq_win[lane_6][HW_LAG0] && iq_rd_hit;
+    end
+  end
+
+  // range update, every compare in parallel
+  always @* begin
+    for (lane_8 = 0; lane_8 < LANES; lane_8 = lane_8 + 1) begin
+      for (lane_9 = 0; lane_9 < LANES; lane_9 = lane_9 + 1) begin
+        iq_base_le[lane_8*LANES+lane_9] =
+            iq_win[lane_8][HW_WR_BASE+:RING_W] <= iq_win[lane_9][HW_WR_BASE+:RING_W];
+      end
+    end
+
+    for (beam_3 = 0; beam_3 < N_BEAM; beam_3 = beam_3 + 1) begin
+      iq_ring_keep = iq_sb_busy[beam_3] && iq_ring_open[beam_3];
+      for (lane_8 = 0; lane_8 < LANES; lane_8 = lane_8 + 1) begin
+        iq_ring_take[lane_8] = ({{(32 - QP_W - 1) {1'b0}}, iq_occ} > lane_8) &&
+            iq_win[lane_8][HW_RING] && (iq_win[lane_8][HW_BEAM+:BEAM_W] == beam_3[BEAM_W-1:0]);
+      end
+
+      iq_lo_next[beam_3]   = iq_ring_keep ? iq_ring_lo[beam_3] : {RING_W{1'b0}};
+      iq_hi_next[beam_3]   = iq_ring_keep ? iq_ring_hi[beam_3] : {RING_W{1'b0}};
+      iq_open_next[beam_3] = iq_ring_keep || (iq_ring_take != {LANES{1'b0}});
+      for (lane_8 = 0; lane_8 < LANES; lane_8 = lane_8 + 1) begin
+        iq_ring_low = iq_ring_take[lane_8] &&
+            (!iq_ring_keep || (iq_win[lane_8][HW_WR_BASE+:RING_W] <= iq_ring_lo[beam_3]));
+        iq_ring_high = iq_ring_take[lane_8] &&
+            (!iq_ring_keep || (iq_win[lane_8][HW_WR_BASE+:RING_W] >= iq_ring_hi[beam_3]));
+        for (lane_9 = 0; lane_9 < LANES; lane_9 = lane_9 + 1) begin
+          if ((lane_9 != lane_8) && iq_ring_take[lane_9]) begin
+            iq_ring_low  = iq_ring_low && iq_base_le[lane_8*LANES+lane_9];
+            iq_ring_high = iq_ring_high && iq_base_le[lane_9*LANES+lane_8];
+          end
+        end
+        // every lane chosen holds the same base
+        if (iq_ring_low) begin
+          iq_lo_next[beam_3] = iq_win[lane_8][HW_WR_BASE+:RING_W];
+        end
+        if (iq_ring_high) begin
+          iq_hi_next[beam_3] = iq_win[lane_8][HW_WR_BASE+:RING_W];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iq_ring_open <= {N_BEAM{1'b0}};
+      for (beam_4 = 0; beam_4 < N_BEAM; beam_4 = beam_4 + 1) begin
+        iq_ring_lo[beam_4] <= {RING_W{1'b0}};
+        iq_ring_hi[beam_4] <= {RING_W{1'b0}};
+      end
+    end else begin
+      iq_ring_open <= iq_open_next;
+      for (beam_4 = 0; beam_4 < N_BEAM; beam_4 = beam_4 + 1) begin
+        iq_ring_lo[beam_4] <= iq_lo_next[beam_4];
+        iq_ring_hi[beam_4] <= iq_hi_next[beam_4];
+      end
     end
   end
 

@@ -125,6 +125,35 @@ def long_code_plans(write):
             PlanImage(reference, image.level_end, image.warmup))
 
 
+def same_step_plan():
+    """31-sample plan in which some ADDs read, at LAG 0, the ring that an
+    earlier ADD of their level writes, so each reads the word written in its
+    own step. Pairs are 1 to 12 entries apart at levels 1 to 4. Only the
+    readers' ring fields change, so no word is written twice in a step and
+    every ring stays longer than its largest lag."""
+    image = short_plan(max_delay=31)
+    entries = list(image.entries)
+    fields = [decode_entry(entry) for entry in entries]
+    starts = [0] + [end + 1 for end in image.level_end[:-1]]
+    read_mask = ((1 << 19) - 1) << 4 | 31 << 23 | ((1 << 10) - 1) << 28
+    used = set()
+    pairs = []
+    for level, distance in ((1, 1), (1, 2), (1, 3), (2, 4), (2, 5), (2, 6), (3, 8), (4, 12)):
+        for writer in range(starts[level], image.level_end[level] + 1 - distance):
+            reader = writer + distance
+            if (fields[writer]["kind"] == 1 and fields[writer]["dst"] == 1
+                    and fields[reader]["kind"] == 1 and not {writer, reader} & used):
+                break
+        else:
+            raise AssertionError(f"no writer at level {level} for distance {distance}")
+        ring = fields[writer]
+        entries[reader] = ((entries[reader] & ~read_mask) | ring["wr_base"] << 4
+                           | ring["wr_len"] << 23)
+        used |= {writer, reader}
+        pairs.append((writer, reader))
+    return PlanImage(entries, image.level_end, image.warmup), pairs
+
+
 # ============================================================================
 # Jobs
 # ============================================================================
@@ -704,6 +733,27 @@ async def throughput_full_rate(dut):
 async def throughput_short_plan(dut):
     """Four beams at the full round rate with the 31-sample plan."""
     await full_rate(dut, 23, short_plan(max_delay=31), "full rate, 31-sample plan")
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def read_of_same_step_write(dut):
+    """LAG-0 reads of rings written earlier in the same level and step return
+    the new words, first with the state memory free, then with read stalls
+    and write backpressure that keep the writes longer in flight."""
+    bench = Bench(dut, seed=22)
+    await bench.start()
+    image, pairs = same_step_plan()
+    dut._log.info("writer and reader entries: %s", pairs)
+    await bench.write_plan(1, image)
+    jobs = round_jobs(bench.nrng, 48, epoch=1, res_mask=0x01)
+    jobs[0].cfg = (1, ALL_BEAMS)
+    await bench.run(jobs, max_cycles=400_000)
+    assert bench.check("same-step reads") > 0
+    bench.put("tb_stall_rate", 40)
+    bench.put("tb_wr_bp_rate", 120)
+    jobs = round_jobs(bench.nrng, 16, epoch=1, res_mask=0x01, first_round=48)
+    await bench.run(jobs, max_cycles=400_000)
+    assert bench.check("same-step reads, stalled") > 0
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
