@@ -1,5 +1,5 @@
 // ----------------------------------------------------------------------------
-// ovf_dd_issue_formal.sv: level hazard scoreboard proof
+// ovf_dd_issue_formal.sv: level and ring hazard proof
 // ----------------------------------------------------------------------------
 module ovf_dd_issue_formal #(
     parameter integer SB_LIMIT    = 64,
@@ -24,7 +24,8 @@ module ovf_dd_issue_formal #(
     lf_total,
     tr_credit_ret,
     row_credit_ret,
-    sb_dec
+    sb_dec,
+    watch_base
 );
 
   localparam integer N_BEAM = 2;
@@ -46,6 +47,7 @@ module ovf_dd_issue_formal #(
   localparam integer OPEN_W = 8;
   localparam integer SHADOW_AW = 4;
   localparam integer SHADOW_DEPTH = 1 << SHADOW_AW;
+  localparam integer RING_W = $clog2(STREAM_WORDS);
 
   input wire clk;
   input wire rst_n;
@@ -67,6 +69,7 @@ module ovf_dd_issue_formal #(
   input wire tr_credit_ret;
   input wire [1:0] row_credit_ret;
   input wire [N_BEAM*SB_DEC_W-1:0] sb_dec;
+  input wire [RING_W-1:0] watch_base;
 
   wire [     QFREE_W-1:0] q_free;
   wire                    q_empty;
@@ -130,13 +133,18 @@ module ovf_dd_issue_formal #(
   reg     [OPEN_W-1:0] open_writes [0:N_BEAM-1];
   integer              beam;
 
+  reg     [RING_W-1:0] watch_held;
+
   always @(posedge clk) begin
-    init <= 1'b0;
+    init       <= 1'b0;
+    watch_held <= watch_base;
   end
 
   always @* begin
     if (init) begin
       assume (!rst_n);
+    end else begin
+      assume (watch_base == watch_held);
     end
     if (grp_valid) begin
       assume (grp_cnt != {LCNT_W{1'b0}});
@@ -253,7 +261,7 @@ module ovf_dd_issue_formal #(
   localparam integer QE_SAME = QE_SLOT + SLOT_W + STEP_W;
   localparam integer QE_W = QE_SAME + 1;
   localparam integer KEY_W = SLOT_W + BEAM_W + CHAN_W - 4;
-  localparam integer HW_W = 9 + BEAM_W + KEY_W;
+  localparam integer HW_W = 9 + BEAM_W + KEY_W + 1 + 2 * RING_W;
 
   function [HW_W-1:0] window_fields;
     input [QE_W-1:0] entry;
@@ -265,6 +273,9 @@ module ovf_dd_issue_formal #(
       add = entry[PE_KIND] == PE_KIND_ADD;
       dst = entry[PE_DST_LSB+:2];
       window_fields = {
+        entry[PE_WR_BASE_LSB+:RING_W],
+        entry[PE_RD_BASE_LSB+:RING_W],
+        !mark && add && (entry[PE_LAG_LSB+:PLAN_LAG_W] == {PLAN_LAG_W{1'b0}}),
         entry[QE_SLOT+:SLOT_W],
         entry[QE_BEAM+:BEAM_W],
         entry[PE_RD_BASE_LSB+4+:CHAN_W-4],
@@ -303,11 +314,71 @@ module ovf_dd_issue_formal #(
     end
   end
 
+  // ==========================================================================
+  // Ring writes of the watched base
+  // ==========================================================================
+  // watch_base is a free constant. A beam's flag records a ring write of it
+  // seen since the beam's writes were last all released.
+  reg     [N_BEAM-1:0] watched;
+  reg     [N_BEAM-1:0] watched_next;
+  reg     [ LANES-1:0] watch_writer;
+  reg     [ LANES-1:0] ring_hazard;
+  reg     [      61:0] watch_op;
+  integer              lane_5;
+  integer              beam_5;
+  integer              lane_6;
+
+  always @* begin
+    ring_hazard = {LANES{1'b0}};
+    for (lane_5 = 0; lane_5 < LANES; lane_5 = lane_5 + 1) begin
+      watch_op = s1_plan[lane_5*OP_W+:OP_W];
+      watch_writer[lane_5] = seen_writer[lane_5] && (watch_op[PE_DST_LSB+:2] == PE_DST_RING) &&
+          (watch_op[PE_WR_BASE_LSB+:RING_W] == watch_base);
+    end
+    for (lane_5 = 0; lane_5 < LANES; lane_5 = lane_5 + 1) begin
+      watch_op = s1_plan[lane_5*OP_W+:OP_W];
+      if (seen[lane_5] && !s1_mark[lane_5] && (watch_op[PE_KIND] == PE_KIND_ADD) &&
+          (watch_op[PE_LAG_LSB+:PLAN_LAG_W] == {PLAN_LAG_W{1'b0}}) &&
+          (watch_op[PE_RD_BASE_LSB+:RING_W] == watch_base)) begin
+        if ((open_writes[s1_beam[lane_5*BEAM_W+:BEAM_W]] != {OPEN_W{1'b0}}) &&
+            watched[s1_beam[lane_5*BEAM_W+:BEAM_W]]) begin
+          ring_hazard[lane_5] = 1'b1;
+        end
+        for (lane_6 = 0; lane_6 < lane_5; lane_6 = lane_6 + 1) begin
+          if (watch_writer[lane_6] &&
+              (s1_beam[lane_6*BEAM_W+:BEAM_W] == s1_beam[lane_5*BEAM_W+:BEAM_W])) begin
+            ring_hazard[lane_5] = 1'b1;
+          end
+        end
+      end
+    end
+    for (beam_5 = 0; beam_5 < N_BEAM; beam_5 = beam_5 + 1) begin
+      watched_next[beam_5] = watched[beam_5] && ((open_writes[beam_5] != {OPEN_W{1'b0}}) ||
+          (seen_count[beam_5*LCNT_W+:LCNT_W] != {LCNT_W{1'b0}}));
+      for (lane_5 = 0; lane_5 < LANES; lane_5 = lane_5 + 1) begin
+        if (watch_writer[lane_5] && (s1_beam[lane_5*BEAM_W+:BEAM_W] == beam_5[BEAM_W-1:0])) begin
+          watched_next[beam_5] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watched <= {N_BEAM{1'b0}};
+    end else begin
+      watched <= watched_next;
+    end
+  end
+
   always @* begin
     if (!init && rst_n) begin
       // a level's first operation reads only after every earlier write of
       // its beam was accepted
       assert (hazard == {LANES{1'b0}});
+
+      // a LAG-0 read never passes an open write of its ring
+      assert (ring_hazard == {LANES{1'b0}});
 
       // issued operations leave the queue in order, lanes from zero up
       for (lane_3 = 0; lane_3 < LANES; lane_3 = lane_3 + 1) begin
