@@ -280,6 +280,7 @@ Operation                                                    Waits until
 trial result or job marker, no trial credit left             the trial output returns a credit
 ring write, no row slot free                                 the row FIFO frees a slot
 first operation of a level, writes of its beam still open    every earlier write of its beam has completed
+ADD at LAG 0 whose ring may be written in flight             every earlier write of its beam has completed
 pop of a level FIFO value not yet in the prefetch buffer     the value reaches the prefetch buffer
 move from a second job-buffer word in the cycle              the next cycle
 slot release behind another release in the cycle             the next cycle
@@ -294,6 +295,8 @@ The payload of the lanes is read from the queue at the read pointer and goes onl
 Write-back puts the ring writes of a row into the 16-row row FIFO. The row at its head moves into a register before it is offered to the state memory, whose write hash and bank occupancy prediction start from that register, so the FIFO's read multiplexer stays off the state memory's stall path. A row slot is returned when the row moves into the head register, and the head leaves when every lane of the row has been accepted.
 
 The level hazard scoreboard counts, per beam, the writes issued and not yet completed. A level FIFO push and a suppressed ring write complete at write-back, and a ring write when the state memory accepts it. The writes issued in a cycle are held in their own count for one cycle and then added to the scoreboard, which keeps the adder off the issue path, and the level check reads both counts. No write completes in the cycle after its issue, so the delayed add changes no decision.
+
+Every earlier level of a beam has completed when a level starts, so a ring read can meet a write still in flight only within its own level. A read at lag L names the word that its ring was given L steps earlier, and every ring is longer than its largest lag, so only a read at LAG 0 can name a word written in the same step. For each beam the issue stage keeps the lowest and highest ring base among the ring writes that have been in the head window since the beam's scoreboard was last empty. Every ring write in flight was in the window when it issued, so this range covers all of them. An ADD at LAG 0 waits like the first operation of a level when its read base lies in the range or equals the base of a ring write ahead of it in the window. The check compares bases, so it relies on the rings of a plan not overlapping, as the plan compiler lays them out. The plan compiler places the rings written by a level above those of the levels before it, so the reads of compiled plans fall below the range and never wait. The range is updated from the window registers, with the compares of every window entry against each other and against the range made in parallel, and the check reads only registers.
 
 Matched filter
 ==============

@@ -487,7 +487,7 @@ Cover point              Checker          Event
 Formal proofs
 =============
 
-SymbiYosys proves the units below at small sizes. ``make formal`` runs each job in ``dv/formal`` as one sby call, three jobs at a time with up to two tasks of a job at once, and passes only when the status file of every task reads PASS, so a failed, undecided, timed-out or missing proof fails the target. Each property is also written as a concurrent assertion in the unit's bound checker, which runs in every Verilator test of that unit. The table below gives each task with its size, engine and depth, and its run time in the ``make formal`` step of the ``.ci/run`` that gave the coverage figures, on an eight-core machine shared with other jobs, where the whole target took 81 s. The three state-memory rows come from a later ``make formal`` run with one job at a time (``FORMAL_JOBS=1``) on the same machine at a load average of about 40, where the whole target took 559 s and the state-memory job 371 s. The three state_mem_layout rows come from a ``make formal`` run with ``FORMAL_JOBS=2`` at a load average of about 7, where the whole target took 151 s, the state_mem job 127 s and the state_mem_layout job 62 s. The three mf_bank rows come from ``make formal`` run on a copy of the tree that held only that job, which took 3 s in all.
+SymbiYosys proves the units below at small sizes. ``make formal`` runs each job in ``dv/formal`` as one sby call, three jobs at a time with up to two tasks of a job at once, and passes only when the status file of every task reads PASS, so a failed, undecided, timed-out or missing proof fails the target. Each property is also written as a concurrent assertion in the unit's bound checker, which runs in every Verilator test of that unit. The table below gives each task with its size, engine and depth, and its run time in the ``make formal`` step of the ``.ci/run`` that gave the coverage figures, on an eight-core machine shared with other jobs, where the whole target took 81 s. The three state-memory rows come from a later ``make formal`` run with one job at a time (``FORMAL_JOBS=1``) on the same machine at a load average of about 40, where the whole target took 559 s and the state-memory job 371 s. The three state_mem_layout rows come from a ``make formal`` run with ``FORMAL_JOBS=2`` at a load average of about 7, where the whole target took 151 s, the state_mem job 127 s and the state_mem_layout job 62 s. The three mf_bank rows come from ``make formal`` run on a copy of the tree that held only that job, which took 3 s in all. The dd_issue row comes from that job run alone with sby on a machine shared with other jobs.
 
 ======================  ====================================  =============  ======================  ========
 Task                    Unit and size                         Engine         Depth                   Time
@@ -500,8 +500,8 @@ dd_level_fifo count     ``ovf_dd_bank_fifo``, 16 words of 2   smtbmc yices   unb
                         bits                                                 of depth 8
 dd_level_fifo order     ``ovf_dd_bank_fifo``, 16 words of 2   abc bmc3       bounded, 8 cycles from  16 s
                         bits                                                 reset
-dd_issue                ``ovf_dd_issue``, 2 beams, 64         abc bmc3       bounded, 8 cycles from  22 s
-                        channels, 8 trials                                   reset
+dd_issue                ``ovf_dd_issue``, 2 beams, 64         smtbmc         bounded, 8 cycles from  289 s
+                        channels, 8 trials                    bitwuzla       reset
 state_mem flow          ``ovf_state_mem``, 2 lanes, 4 banks,  abc pdr        unbounded               371 s
                         read delay 10
 state_mem bank          ``ovf_state_bank``, 4 lanes, read     smtbmc yices   unbounded, k-induction  273 s
@@ -551,6 +551,8 @@ Unit                    Property                                                
 ``ovf_dd_bank_fifo``    the head window holds the oldest values in push order           ``a_level_head``
 ``ovf_dd_issue``        the first operation of a level issues only after every earlier  ``a_level_hazard``, ``a_release_issued``
                         write of its beam was accepted
+``ovf_dd_issue``        an ADD at LAG 0 never issues while a ring write of its read     ``a_ring_hazard``
+                        base by its beam, issued before it, is still open
 ``ovf_dd_issue``        operations issue in queue order, lanes from zero up             ``a_issue_order``
 ``ovf_state_mem``       every accepted read returns once, exactly STATE_READ_DELAY      ``a_return_delay``, ``a_stall_bounded``
                         cycles later, and the stall always clears
@@ -607,7 +609,7 @@ the drain leaves out stages 0 and 1                       no seed read in flight
 the drain leaves out stages 4 to 6                        no factor read in flight    8
 ========================================================  ==========================  ====
 
-Two proofs are bounded at 8 cycles from reset, because their unbounded versions did not finish within ten minutes. The order proof of the level FIFO (k-induction over a shadow copy of every stored value was tried) carries values through the staging slots, the banks and the prefetch buffer, but wrap-around of the bank and prefetch pointers is not shown to be reached. The scoreboard proof (abc pdr and k-induction over the queue contents were tried) covers groups entering the queue, their issue at stage 1 and the release of their writes, and a copy of the unit without the scoreboard check fails it at step 4. Both rules are checked without a bound in simulation, by ``a_level_head`` and ``a_level_hazard``. The scoreboard proof turns undefined values of the netlist into free inputs (``setundef -anyseq``), which can only widen the behaviours it checks.
+Two proofs are bounded at 8 cycles from reset, because their unbounded versions did not finish within ten minutes. The order proof of the level FIFO (k-induction over a shadow copy of every stored value was tried) carries values through the staging slots, the banks and the prefetch buffer, but wrap-around of the bank and prefetch pointers is not shown to be reached. The scoreboard proof (abc pdr and k-induction over the queue contents were tried) covers groups entering the queue, their issue at stage 1 and the release of their writes, and a copy of the unit without the scoreboard check fails it at step 4. The same job proves the ring rule for one ring base, a free constant, and counts a write of that base as open from its issue until every write of its beam has been released, which is stricter than the rule needs. With the ring rule added, abc bmc3 did not finish step 5 within 15 minutes, so the job runs smtbmc with bitwuzla. A copy of the unit without the ring check fails it at step 3. The three rules are checked without a bound in simulation, by ``a_level_head``, ``a_level_hazard`` and ``a_ring_hazard``. The scoreboard proof turns undefined values of the netlist into free inputs (``setundef -anyseq``), which can only widen the behaviours it checks.
 
 Mutants
 =======
