@@ -194,6 +194,7 @@ module ovf_dd_issue #(
   reg     [       BEAM_W-1:0] iq_rd_beam;
   reg     [       RING_W-1:0] iq_rd_base;
   reg                         iq_rd_hit;
+  reg     [       N_BEAM-1:0] iq_in_range;
 
   // head window
   reg     [         HW_W-1:0] iq_win          [  0:LANES-1];
@@ -247,6 +248,7 @@ module ovf_dd_issue #(
   integer                     lane_9;
   integer                     beam_3;
   integer                     beam_4;
+  integer                     beam_5;
 
   assign iq_adv  = ~sm_rd_stall;
   assign iq_occ  = iq_wp - iq_rp;
@@ -445,8 +447,11 @@ module ovf_dd_issue #(
     for (lane_6 = 0; lane_6 < LANES; lane_6 = lane_6 + 1) begin
       iq_rd_beam = iq_win[lane_6][HW_BEAM+:BEAM_W];
       iq_rd_base = iq_win[lane_6][HW_RD_BASE+:RING_W];
-      iq_rd_hit  = iq_ring_open[iq_rd_beam] && (iq_rd_base >= iq_ring_lo[iq_rd_beam]) &&
-          (iq_rd_base <= iq_ring_hi[iq_rd_beam]);
+      for (beam_5 = 0; beam_5 < N_BEAM; beam_5 = beam_5 + 1) begin
+        iq_in_range[beam_5] = iq_ring_open[beam_5] && (iq_rd_base >= iq_ring_lo[beam_5]) &&
+            (iq_rd_base <= iq_ring_hi[beam_5]);
+      end
+      iq_rd_hit = iq_in_range[iq_rd_beam];
       for (lane_7 = 0; lane_7 < lane_6; lane_7 = lane_7 + 1) begin
         if (iq_win[lane_7][HW_RING] && (iq_win[lane_7][HW_BEAM+:BEAM_W] == iq_rd_beam) &&
             (iq_win[lane_7][HW_WR_BASE+:RING_W] == iq_rd_base)) begin
