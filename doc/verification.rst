@@ -500,7 +500,7 @@ dd_level_fifo count     ``ovf_dd_bank_fifo``, 16 words of 2   smtbmc yices   unb
                         bits                                                 of depth 8
 dd_level_fifo order     ``ovf_dd_bank_fifo``, 16 words of 2   abc bmc3       bounded, 8 cycles from  16 s
                         bits                                                 reset
-dd_issue                ``ovf_dd_issue``, 2 beams, 64         smtbmc         bounded, 8 cycles from  289 s
+dd_issue                ``ovf_dd_issue``, 2 beams, 64         smtbmc         bounded, 8 cycles from  303 s
                         channels, 8 trials                    bitwuzla       reset
 state_mem flow          ``ovf_state_mem``, 2 lanes, 4 banks,  abc pdr        unbounded               371 s
                         read delay 10
