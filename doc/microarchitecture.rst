@@ -296,7 +296,7 @@ Write-back puts the ring writes of a row into the 16-row row FIFO. The row at it
 
 The level hazard scoreboard counts, per beam, the writes issued and not yet completed. A level FIFO push and a suppressed ring write complete at write-back, and a ring write when the state memory accepts it. The writes issued in a cycle are held in their own count for one cycle and then added to the scoreboard, which keeps the adder off the issue path, and the level check reads both counts. No write completes in the cycle after its issue, so the delayed add changes no decision.
 
-Every earlier level of a beam has completed when a level starts, so a ring read can meet a write still in flight only within its own level. A read at lag L names the word that its ring was given L steps earlier, and every ring is longer than its largest lag, so only a read at LAG 0 can name a word written in the same step. For each beam the issue stage keeps the lowest and highest ring base among the ring writes that have been in the head window since the beam's scoreboard was last empty. Every ring write in flight was in the window when it issued, so this range covers all of them. An ADD at LAG 0 waits like the first operation of a level when its read base lies in the range or equals the base of a ring write ahead of it in the window. The check compares bases, so it relies on the rings of a plan not overlapping, as the plan compiler lays them out. The plan compiler places the rings written by a level above those of the levels before it, so the reads of compiled plans fall below the range and never wait. The range is updated from the window registers, with the compares of every window entry against each other and against the range made in parallel, and the check reads only registers.
+Every write of a beam's earlier levels has completed when its next level starts, so a ring read can meet a write still in flight only within its own level. A read at lag L names the word that its ring was given L steps earlier, and every ring is longer than its largest lag, so only a read at LAG 0 can name a word written in the same step. For each beam the issue stage keeps the lowest and highest ring base among the ring writes that have been in the head window since the beam's scoreboard was last empty. Every ring write in flight was in the window when it issued, so this range covers all of them. An ADD at LAG 0 waits like the first operation of a level when its read base lies in the range or equals the base of a ring write ahead of it in the window. The check compares bases, so it relies on the rings of a plan not overlapping, as the plan compiler lays them out. The plan compiler places the rings written by a level above those of the levels before it, so the reads of compiled plans fall below the range and never wait. The range is updated from the window registers, with the compares of every window entry against each other and against the range made in parallel, and the check reads only registers.
 
 Matched filter
 ==============
