@@ -551,8 +551,8 @@ Unit                    Property                                                
 ``ovf_dd_bank_fifo``    the head window holds the oldest values in push order           ``a_level_head``
 ``ovf_dd_issue``        the first operation of a level issues only after every earlier  ``a_level_hazard``, ``a_release_issued``
                         write of its beam was accepted
-``ovf_dd_issue``        an ADD at LAG 0 never issues while a ring write of its read     ``a_ring_hazard``
-                        base by its beam, issued before it, is still open
+``ovf_dd_issue``        an ADD at LAG 0 never issues while a ring write of its read     ``a_ring_hazard``,
+                        base by its beam, issued before it, is still open               ``a_read_after_write``
 ``ovf_dd_issue``        operations issue in queue order, lanes from zero up             ``a_issue_order``
 ``ovf_state_mem``       every accepted read returns once, exactly STATE_READ_DELAY      ``a_return_delay``, ``a_stall_bounded``
                         cycles later, and the stall always clears

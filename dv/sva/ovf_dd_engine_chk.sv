@@ -530,6 +530,83 @@ module ovf_dd_engine_chk #(
   endgenerate
 
   // ==========================================================================
+  // State-memory read after write
+  // ==========================================================================
+  // Ring writes leave stage 4 in plan order and stay pending until the state
+  // memory accepts them. A read accepted at the port must find no pending
+  // write of its word from an operation before it. A write accepted in the
+  // same cycle still counts, because that read returns the old word.
+  localparam integer WORD_KEY_W = BEAM_W + SM_ADDR_W;
+
+  logic [WORD_KEY_W-1:0] word_pending [    $];
+  logic [     LANES-1:0] word_rd;
+  logic [     LANES-1:0] word_wr;
+  logic [     LANES-1:0] word_done;
+  logic [WORD_KEY_W-1:0] word_rd_key  [LANES];
+  logic [WORD_KEY_W-1:0] word_wr_key  [LANES];
+  logic [WORD_KEY_W-1:0] word_done_key[LANES];
+  logic [     LANES-1:0] word_stale;
+
+  generate
+    for (genvar word_g = 0; word_g < LANES; word_g = word_g + 1) begin : g_word
+      assign word_rd[word_g] = eng_sm_rd_valid[word_g] && !sm_rd_stall;
+      assign word_rd_key[word_g] = {
+        eng_sm_rd_beam[word_g*BEAM_W+:BEAM_W],
+        ovf_dd_engine.eng_sm_rd_addr[word_g*SM_ADDR_W+:SM_ADDR_W]
+      };
+      assign word_wr[word_g] = !sm_rd_stall && ovf_dd_engine.g_lane[word_g].u_lane.ln_valid_s4 &&
+          ovf_dd_engine.g_lane[word_g].u_lane.ln_wr_ok_s4;
+      assign word_wr_key[word_g] = {
+        ovf_dd_engine.g_lane[word_g].u_lane.ln_beam_s4,
+        ovf_dd_engine.g_lane[word_g].u_lane.ln_wr_addr_s4
+      };
+      assign word_done[word_g] = eng_sm_wr_valid[word_g] && sm_wr_ready[word_g];
+      assign word_done_key[word_g] = {
+        eng_sm_wr_beam[word_g*BEAM_W+:BEAM_W],
+        ovf_dd_engine.eng_sm_wr_addr[word_g*SM_ADDR_W+:SM_ADDR_W]
+      };
+    end
+  endgenerate
+
+  always_comb begin
+    word_stale = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (word_rd[lane]) begin
+        foreach (word_pending[index]) begin
+          if (word_pending[index] == word_rd_key[lane]) word_stale[lane] = 1'b1;
+        end
+        for (int earlier = 0; earlier < lane; earlier++) begin
+          if (word_wr[earlier] && word_wr_key[earlier] == word_rd_key[lane])
+            word_stale[lane] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_pending.delete();
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (word_done[lane]) begin
+          for (int index = 0; index < word_pending.size(); index++) begin
+            if (word_pending[index] == word_done_key[lane]) begin
+              word_pending.delete(index);
+              break;
+            end
+          end
+        end
+      end
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (word_wr[lane]) word_pending.push_back(word_wr_key[lane]);
+      end
+    end
+  end
+
+  a_read_after_write :
+  assert property (word_stale == '0);
+
+  // ==========================================================================
   // Cover points
   // ==========================================================================
   c_full_issue :
