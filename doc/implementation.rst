@@ -11,16 +11,20 @@ Constraints
 
 One clock of 1,667 ps reaches every flop. The table below gives the values that every unit is timed with.
 
-========================================  ============  ====================================================
-Constraint                                Value         Reason
-========================================  ============  ====================================================
-clock period                              1,667 ps      600 MHz
-setup uncertainty                         50 ps         jitter and skew left after clock tree synthesis
-hold uncertainty                          10 ps         as above
-maximum input and output delay            500 ps        30% of the cycle used by the neighbouring unit
-minimum input and output delay            40 ps         shortest path in the neighbouring unit, fast corner
-port clock ``clk_io`` source latency      60 ps         insertion delay of the neighbouring unit's tree
-========================================  ============  ====================================================
+========================================  =====================  ====================================================
+Constraint                                Value                  Reason
+========================================  =====================  ====================================================
+clock period                              1,667 ps               600 MHz
+setup uncertainty                         50 ps                  jitter and skew left after clock tree synthesis
+hold uncertainty                          10 ps                  as above
+maximum input and output delay            500 ps                 30% of the cycle used by the neighbouring unit
+minimum input and output delay            40 ps                  shortest path in the neighbouring unit, fast corner
+port clock ``clk_io`` source latency      60 ps                  insertion delay of the neighbouring unit's tree
+driving cell of every input but ``clk``   ``BUFx2_ASAP7_75t_R``  output stage of the neighbouring unit
+load on every output                      4 fF                   a few input pins of the neighbouring unit and wire
+========================================  =====================  ====================================================
+
+The driving cell and the load are set in the SDC, because the flow adds them only to the constraints of its own synthesis mapping. Without them every input would be timed with an ideal edge and every output with no load.
 
 The ports of a unit face flops of a neighbouring unit, and those flops sit behind a clock tree like this unit's own. The port delays are therefore given against a virtual clock ``clk_io`` of the same period, whose source latency stands for that tree. Source latency is used because network latency on a virtual clock is dropped once the flow propagates the clocks after clock tree synthesis. The trees of the units reach their flops between about 40 and 130 ps at the slow corner, and 60 ps lies between the fast-corner and slow-corner insertion delay of a small unit. ``OVF_IO_LATENCY`` moves the value for a unit whose tree differs much from it. ovf_state_mem uses 600 ps, because clock tree synthesis balances its flops against the clock pins of its macro row. Its tree reaches the sinks 668 to 847 ps from the port at the slow corner and 462 to 614 ps at the fast corner, and at 60 ps its inputs needed chains of hold buffers (4,171 in all). One value must serve both corners, and 600 ps lies below the slow-corner span and near the top of the fast-corner one. The port checks were repeated after clock tree synthesis with the latency moved from 450 to 700 ps, and port slack follows the latency one for one. A neighbouring flop anywhere on the slow-corner span leaves the inputs at least 55 ps of setup slack and the outputs at least 82 ps of hold slack. At the fast corner, a neighbouring flop on this tree's earliest sink would leave the inputs about 2 ps short of hold, so that case is not covered by the sign-off figures.
 

@@ -1,5 +1,5 @@
 # ----------------------------------------------------------------------------
-# constraint.sdc: 600 MHz clock and port delays
+# constraint.sdc: 600 MHz clock, port delays, drive and load
 # ----------------------------------------------------------------------------
 # ASAP7 libraries work in picoseconds.
 
@@ -12,6 +12,8 @@ set hold_margin      10
 set io_max_delay     [expr {$clk_period * 0.30}]
 set io_min_delay     40
 set io_latency       [expr {[info exists ::env(OVF_IO_LATENCY)] ? $::env(OVF_IO_LATENCY) : 60}]
+set io_driver        BUFx2_ASAP7_75t_R
+set io_load          4
 
 # The margins cover jitter and the skew left after clock tree synthesis.
 create_clock -name clk -period $clk_period [get_ports clk]
@@ -41,6 +43,17 @@ set_input_delay  -max $io_max_delay -clock clk_io [all_inputs -no_clocks]
 set_input_delay  -min $io_min_delay -clock clk_io [all_inputs -no_clocks]
 set_output_delay -max $io_max_delay -clock clk_io [all_outputs]
 set_output_delay -min $io_min_delay -clock clk_io [all_outputs]
+
+# ============================================================================
+# Port drive and load
+# ============================================================================
+# The flow gives its synthesis mapping a driver and a load, but not the SDC
+# that timing repair and sign-off read, where an input would switch with an
+# ideal edge and an output would drive nothing. Every input is therefore
+# driven by a small buffer of the neighbouring block and every output loads
+# a few of its pins and the wire to them (fF).
+set_driving_cell -lib_cell $io_driver -pin Y [all_inputs -no_clocks]
+set_load $io_load [all_outputs]
 
 # ============================================================================
 # Exceptions
