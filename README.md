@@ -135,7 +135,7 @@ Layout gave the following (`make pnr-<unit>`, 1,667 ps, slack in ps, cell counts
 | Unit | Size | Cells | Cell area (um^2) | WC setup / hold | BC setup / hold | DRC | State |
 |---|---|---|---|---|---|---|---|
 | ovf_trigger | test | 790 | 86 | 718.2 / 25.5 | 932.5 / 38.3 | 0 | clean with drive and load (this release, no slew or capacitance violation, 4.9 min in all, 0.92 GB at one thread) |
-| ovf_regs | test | 11,371 | 1,410 | 315.7 / 21.4 | 716.4 / 28.4 | 0 | clean (release before the previous one) |
+| ovf_regs | test | 11,419 | 1,433 | 412.5 / 40.4 | 757.5 / 27.3 | 0 | clean with drive and load (this release, no slew or capacitance violation, 46.2 min in all, 3.46 GB at one thread) |
 | ovf_norm_requant | test | 15,788 | 2,313 | 225.9 / 35.0 | 537.3 / 29.8 | 0 | clean (release before the previous one) |
 | ovf_norm_stats | test | 22,646 | 3,881 | 65.4 / 34.6 | 402.0 / 3.0 | 0 | clean (release before the previous one) |
 | ovf_ingest | test | 27,195 | 4,146 | 210.4 / 71.4 | 470.0 / 26.8 | 0 | clean (release before the previous one, third attempt, 11.7 GB) |
