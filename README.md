@@ -155,7 +155,7 @@ Layout gave the following (`make pnr-<unit>`, 1,667 ps, slack in ps, cell counts
 | ovf_dd_issue (module) | layout | 19,432 | 2,323 | 26.3 / 60.2 | 335.7 / 26.7 | 0 | clean (this release, second attempt, with LVT cells beside RVT for this module, 735 LVT cells after layout; detailed routing 24.5 min and 6.19 GB at two threads); the first attempt, with RVT only, missed WC setup by 25.3 ps on the port-to-port path from lf_total to lf_pop, which the SDC charges with both port delays |
 | ovf_mf | sub-blocks | 143,539 whole |  |  |  |  | laid out as the modules of its hierarchy (`make pnr-sub-ovf_mf`), ovf_mf_tables at its own size; ovf_mf_stats, ovf_mf_box and ovf_mf_snr clean, ovf_mf_ram and ovf_mf_tables as in their rows; the unit's own top module (about 10% of its cells, from the modules' syntheses) stays outside layout |
 | ovf_mf_stats (module) | layout | 14,630 | 2,212 | 17.7 / 49.2 | 587.5 / 18.2 | 0 | clean (this release, 1 h 47 min, 4.86 GB at one thread) |
-| ovf_mf_box (module) | layout | 2,808 | 412 | 289.2 / 28.5 | 707.3 / 21.7 | 0 | clean (this release, 22.5 min, 1.76 GB at two threads) |
+| ovf_mf_box (module) | layout | 2,796 | 412 | 274.9 / 29.9 | 702.6 / 21.6 | 0 | clean with drive and load (this release, no slew or capacitance violation, 11.1 min, 1.33 GB at one thread) |
 | ovf_mf_snr (module) | layout | 28,878 | 4,036 | 15.9 / 54.4 | 560.2 / 21.4 | 0 | clean (this release, second attempt, with LVT cells beside RVT for this module; 39.7 min in all, detailed routing 26.3 min and 9.0 GB at two threads); the first attempt, with RVT only, routed with 0 DRC and missed WC setup by 19.7 ps on the input port sn_factors into width 7's first multiplier stage |
 | ovf_mf_ram (module) | layout | 23,833 after global routing | 11,934 with 24 macros | 536.7 / 39.2 after global routing | 624.0 / 18.1 after global routing |  | second attempt, with the 380 ps port latency of the gated-macro modules: clean through global routing, then the router ran out of a 7 GB limit just past 10% of its first pass on one thread; the first attempt stopped in clock tree synthesis out of hold buffers at the default 60 ps |
 | ovf_mf_tables (module) | layout at N_DM 512 | 11,159 after global routing | 16,575 with 44 macros | 448.9 / 31.9 after global routing | 601.4 / 20.2 after global routing |  | second attempt, with the 380 ps port latency: clean through global routing, then the router ran out of a 7.5 GB limit after 20% of its first pass on one thread; a third run on two threads reached 90% of the first pass at 8.75 GB and was stopped to free memory for the other layouts; the first attempt stopped in clock tree synthesis |
