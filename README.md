@@ -147,7 +147,7 @@ Layout gave the following (`make pnr-<unit>`, 1,667 ps, slack in ps, cell counts
 | ovf_cluster | layout | 55,842 | 8,241 | 27.5 / 57.8 | 682.0 / 24.9 | 0 | clean (this release, first attempt, whole unit; 5,631 hold buffers after clock tree synthesis; no slew or capacitance violation; through global routing 40.4 min at three threads, detailed routing 1 h 6 min at four threads with a peak of 19.4 GB, 1 h 23 min from global routing to the end) |
 | ovf_dd_engine | sub-blocks | 93,535 whole |  |  |  |  | laid out as the modules of its hierarchy (`make pnr-sub-ovf_dd_engine`); every module clean; the unit's own top module (about 9% of its cells, from the modules' syntheses) stays outside layout |
 | ovf_dd_seq (module) | layout | 3,600 | 470 | 21.9 / 23.1 | 336.1 / 26.3 | 0 | clean with drive and load (this release, no slew or capacitance violation, 16.0 min, 1.54 GB at one thread); with the old SDC it had 18.7 ps of WC setup slack |
-| ovf_dd_lane (module, four instances) | layout | 2,491 | 393 | 372.9 / 25.8 | 752.8 / 20.0 | 0 | clean (this release, 25.7 min, 1.79 GB at two threads) |
+| ovf_dd_lane (module, four instances) | layout | 2,479 | 393 | 358.3 / 21.9 | 746.6 / 19.8 | 0 | clean with drive and load (this release, no slew or capacitance violation, 14.8 min, 1.32 GB at one thread) |
 | ovf_dd_jobbuf (module) | layout | 11,859 | 1,883 | 300.7 / 51.5 | 722.3 / 37.3 | 0 | clean (this release, first attempt, 50.7 min, detailed routing 38.7 min and 4.48 GB at one thread) |
 | ovf_dd_plan (module) | layout | 4,506 | 6,057 with 16 macros | 32.3 / 131.7 | 326.9 / 27.5 | 0 | clean (this release, second attempt, with the 380 ps port latency of the gated-macro modules, a hold margin of 70 ps and the full hold-buffer allowance, 1,713 hold buffers, 21.8 min, 4.54 GB at two threads); the first attempt routed clean but missed BC hold by 26.1 ps on 163 outputs |
 | ovf_dd_trial_out (module) | layout | 20,885 | 2,818 | 183.8 / 65.5 | 479.7 / 39.6 | 0 | clean (this release, first attempt, resumed from the global routing of the previous release's tree, whose engine RTL and flow settings equal this release's; detailed routing 1 h 2 min and 6.53 GB at one thread) |
