@@ -134,20 +134,20 @@ Layout gave the following (`make pnr-<unit>`, 1,667 ps, slack in ps, cell counts
 
 | Unit | Size | Cells | Cell area (um^2) | WC setup / hold | BC setup / hold | DRC | State |
 |---|---|---|---|---|---|---|---|
-| ovf_trigger | test | 813 | 87 | 730.6 / 37.4 | 924.8 / 38.2 | 0 | clean (previous release) |
-| ovf_regs | test | 11,371 | 1,410 | 315.7 / 21.4 | 716.4 / 28.4 | 0 | clean (release before the previous one) |
+| ovf_trigger | test | 790 | 86 | 718.2 / 25.5 | 932.5 / 38.3 | 0 | clean with drive and load (this release, no slew or capacitance violation, 4.9 min in all, 0.92 GB at one thread) |
+| ovf_regs | test | 11,419 | 1,433 | 412.5 / 40.4 | 757.5 / 27.3 | 0 | clean with drive and load (this release, no slew or capacitance violation, 46.2 min in all, 3.46 GB at one thread) |
 | ovf_norm_requant | test | 15,788 | 2,313 | 225.9 / 35.0 | 537.3 / 29.8 | 0 | clean (release before the previous one) |
 | ovf_norm_stats | test | 22,646 | 3,881 | 65.4 / 34.6 | 402.0 / 3.0 | 0 | clean (release before the previous one) |
 | ovf_ingest | test | 27,195 | 4,146 | 210.4 / 71.4 | 470.0 / 26.8 | 0 | clean (release before the previous one, third attempt, 11.7 GB) |
-| ovf_peak | test | 6,458 | 4,415 with 10 macros | 170.1 / 57.0 | 417.2 / 20.3 | 0 | clean (this release, on this release's RTL with its ten macro clock gates, resized to ICGx4 by the flow; no slew or capacitance violation; 52.7 min in all, 4.51 GB at two router threads); the previous release's layout, before the macro clock gates, had 296.7 ps of WC setup slack |
+| ovf_peak | test | 6,400 | 4,409 with 10 macros | 168.1 / 58.4 | 407.8 / 14.8 | 0 | clean with drive and load (this release, with its ten macro clock gates resized to ICGx4 by the flow; no slew or capacitance violation; 24.7 min in all, 4.50 GB at two threads); with the old SDC it had 170.1 ps of WC setup slack |
 | ovf_decimator | layout | 21,845 | 3,849 with 2 macros | 118.6 / 58.5 | 657.6 / 17.9 | 0 | clean (this release, fourth attempt, on this release's RTL with its skid buffers and split; 1,394 hold buffers after clock tree synthesis; detailed routing 31.5 min and 7.4 GB at two threads, after a first run on one thread ran out of a 6 GB limit at 75% of its first pass) |
 | ovf_dma | test | 11,200 | 2,261 | 319.2 / 47.1 | 737.9 / 20.9 | 0 | clean (previous release, second attempt, with the hold buffers it needs; detailed routing 2.5 h at three threads, 4.1 GB) |
 | ovf_state_mem | layout | 13,555 after global routing |  | 276.5 / 30.8 after global routing | 435.7 / 20.1 after global routing |  | fourth attempt, at a smaller layout size of two beams and 8 macros on a compact core: clean at both corners through global routing, then detailed routing ran out of a 5 GB limit at about 21% of its first pass on one thread (4.95 GB at 20%); the router's memory follows the core area (doc/implementation.rst, Router memory); the previous size of 16 macros was clean through global routing with 67.3 ps of WC setup on this release's RTL and ran out at 15% under the same limit; a run on two threads was stopped at its start to free memory for the other layouts |
 | ovf_rfi | test | 46,607 | 10,080 with 10 macros | 89.6 / 46.7 | 380.5 / -39.7 | 0 | miss after two attempts (this release, whole unit): the second routed with no DRC, slew or capacitance violation and met setup at both corners, but eight outputs (rfi_epoch, rfi_chan, nst_ready and others) missed hold at BC by up to 39.7 ps (TNS -718.4 ps) against the 380 ps port latency of the gated-macro units; the same routed layout re-timed at a port latency of 300 ps meets setup and hold at both corners (BC hold 18.3 ps), and 300 ps is now the unit's setting, not yet run through the flow; through global routing 31.6 min at four threads, detailed routing 34.5 min at four threads with a peak of 16.3 GB; the first attempt, at the default 60 ps, missed setup by 104 ps on nst_ready after clock tree synthesis with 3,624 hold buffers and was stopped |
 | ovf_cluster | layout | 55,842 | 8,241 | 27.5 / 57.8 | 682.0 / 24.9 | 0 | clean (this release, first attempt, whole unit; 5,631 hold buffers after clock tree synthesis; no slew or capacitance violation; through global routing 40.4 min at three threads, detailed routing 1 h 6 min at four threads with a peak of 19.4 GB, 1 h 23 min from global routing to the end) |
 | ovf_dd_engine | sub-blocks | 93,535 whole |  |  |  |  | laid out as the modules of its hierarchy (`make pnr-sub-ovf_dd_engine`); every module clean; the unit's own top module (about 9% of its cells, from the modules' syntheses) stays outside layout |
-| ovf_dd_seq (module) | layout | 3,587 | 468 | 18.7 / 28.9 | 338.1 / 26.4 | 0 | clean (this release, 22.5 min, 1.96 GB at two threads) |
-| ovf_dd_lane (module, four instances) | layout | 2,491 | 393 | 372.9 / 25.8 | 752.8 / 20.0 | 0 | clean (this release, 25.7 min, 1.79 GB at two threads) |
+| ovf_dd_seq (module) | layout | 3,600 | 470 | 21.9 / 23.1 | 336.1 / 26.3 | 0 | clean with drive and load (this release, no slew or capacitance violation, 16.0 min, 1.54 GB at one thread); with the old SDC it had 18.7 ps of WC setup slack |
+| ovf_dd_lane (module, four instances) | layout | 2,479 | 393 | 358.3 / 21.9 | 746.6 / 19.8 | 0 | clean with drive and load (this release, no slew or capacitance violation, 14.8 min, 1.32 GB at one thread) |
 | ovf_dd_jobbuf (module) | layout | 11,859 | 1,883 | 300.7 / 51.5 | 722.3 / 37.3 | 0 | clean (this release, first attempt, 50.7 min, detailed routing 38.7 min and 4.48 GB at one thread) |
 | ovf_dd_plan (module) | layout | 4,506 | 6,057 with 16 macros | 32.3 / 131.7 | 326.9 / 27.5 | 0 | clean (this release, second attempt, with the 380 ps port latency of the gated-macro modules, a hold margin of 70 ps and the full hold-buffer allowance, 1,713 hold buffers, 21.8 min, 4.54 GB at two threads); the first attempt routed clean but missed BC hold by 26.1 ps on 163 outputs |
 | ovf_dd_trial_out (module) | layout | 20,885 | 2,818 | 183.8 / 65.5 | 479.7 / 39.6 | 0 | clean (this release, first attempt, resumed from the global routing of the previous release's tree, whose engine RTL and flow settings equal this release's; detailed routing 1 h 2 min and 6.53 GB at one thread) |
@@ -155,7 +155,7 @@ Layout gave the following (`make pnr-<unit>`, 1,667 ps, slack in ps, cell counts
 | ovf_dd_issue (module) | layout | 19,432 | 2,323 | 26.3 / 60.2 | 335.7 / 26.7 | 0 | clean (this release, second attempt, with LVT cells beside RVT for this module, 735 LVT cells after layout; detailed routing 24.5 min and 6.19 GB at two threads); the first attempt, with RVT only, missed WC setup by 25.3 ps on the port-to-port path from lf_total to lf_pop, which the SDC charges with both port delays |
 | ovf_mf | sub-blocks | 143,539 whole |  |  |  |  | laid out as the modules of its hierarchy (`make pnr-sub-ovf_mf`), ovf_mf_tables at its own size; ovf_mf_stats, ovf_mf_box and ovf_mf_snr clean, ovf_mf_ram and ovf_mf_tables as in their rows; the unit's own top module (about 10% of its cells, from the modules' syntheses) stays outside layout |
 | ovf_mf_stats (module) | layout | 14,630 | 2,212 | 17.7 / 49.2 | 587.5 / 18.2 | 0 | clean (this release, 1 h 47 min, 4.86 GB at one thread) |
-| ovf_mf_box (module) | layout | 2,808 | 412 | 289.2 / 28.5 | 707.3 / 21.7 | 0 | clean (this release, 22.5 min, 1.76 GB at two threads) |
+| ovf_mf_box (module) | layout | 2,796 | 412 | 274.9 / 29.9 | 702.6 / 21.6 | 0 | clean with drive and load (this release, no slew or capacitance violation, 11.1 min, 1.33 GB at one thread) |
 | ovf_mf_snr (module) | layout | 28,878 | 4,036 | 15.9 / 54.4 | 560.2 / 21.4 | 0 | clean (this release, second attempt, with LVT cells beside RVT for this module; 39.7 min in all, detailed routing 26.3 min and 9.0 GB at two threads); the first attempt, with RVT only, routed with 0 DRC and missed WC setup by 19.7 ps on the input port sn_factors into width 7's first multiplier stage |
 | ovf_mf_ram (module) | layout | 23,833 after global routing | 11,934 with 24 macros | 536.7 / 39.2 after global routing | 624.0 / 18.1 after global routing |  | second attempt, with the 380 ps port latency of the gated-macro modules: clean through global routing, then the router ran out of a 7 GB limit just past 10% of its first pass on one thread; the first attempt stopped in clock tree synthesis out of hold buffers at the default 60 ps |
 | ovf_mf_tables (module) | layout at N_DM 512 | 11,159 after global routing | 16,575 with 44 macros | 448.9 / 31.9 after global routing | 601.4 / 20.2 after global routing |  | second attempt, with the 380 ps port latency: clean through global routing, then the router ran out of a 7.5 GB limit after 20% of its first pass on one thread; a third run on two threads reached 90% of the first pass at 8.75 GB and was stopped to free memory for the other layouts; the first attempt stopped in clock tree synthesis |
