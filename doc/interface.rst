@@ -469,7 +469,7 @@ Bits    Field     Meaning
 63:62   -         zero
 ======  ========  ===============================================================
 
-A ring length code has bit 4 set for 3 x 2^k words and clear for 2^k words, with k in bits 3:0. Every ring holds one value index of one merge and is at least its largest lag plus one, so lengths up to 2^10 and 3 x 2^9 are enough, and longer codes are errors. Rings of one stream lie within its STREAM_WORDS words, and the plan compiler rejects a plan that does not fit.
+A ring length code has bit 4 set for 3 x 2^k words and clear for 2^k words, with k in bits 3:0. Every ring holds one value index of one merge and is at least its largest lag plus one, so lengths up to 2^10 and 3 x 2^9 are enough, and longer codes are errors. Rings of one stream lie within its STREAM_WORDS words and do not overlap, and the plan compiler rejects a plan that does not fit. The engine tells a ring apart by its base, so with overlapping rings a read at LAG 0 may return a word's value from before a same-step write of another ring.
 
 The plan header window holds the words below.
 
