@@ -1,0 +1,465 @@
+# ----------------------------------------------------------------------------
+# test_top_rules.py: engine and clustering rules at the ports
+# ----------------------------------------------------------------------------
+import sys
+import time
+from collections import Counter
+from dataclasses import replace
+from pathlib import Path
+
+import numpy as np
+import pytest
+import cocotb
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE))
+sys.path.insert(0, str(HERE.parents[0] / "common"))
+import ovf_top_scenarios as recipes                                          # noqa: E402
+from ovf_top_bench import (LIGHT_ROUND_CYCLES, N_BEAM, N_DM, SNR_ONE,        # noqa: E402
+                           TRIGGER_BOUND_ROUNDS, config_for, noise_rounds, pulse_matches, q88)
+from ovf_bfm_util import CLOCK_PS                                           # noqa: E402
+from ovf_build import build_dir_of, run_sim                                   # noqa: E402
+from ovf_top_build import BUILD_NAME, build_top_unless_built, scenario_pool, selected  # noqa: E402
+from ovfmodel.consts import R, TEST_SIZE                                    # noqa: E402
+from ovfmodel.detect import Record                                          # noqa: E402
+from ovfmodel.plan import (DST_FIFO, DST_RING, DST_TRIAL, KIND_ADD,         # noqa: E402
+                           compile_plan, decode_entry, encode_add)
+from ovfmodel.stimulus import Pulse                                         # noqa: E402
+
+# Simulated cycles of each scenario, with its plan writes
+RUN_CYCLES = {
+    "test_ring_read_after_write": 730_000,
+    "test_one_record_per_pulse": 1_910_000,
+    "test_wide_pulse_position": 900_000,
+}
+
+
+def watchdog(testcase):
+    """Cycle watchdog: the scenario fails once it runs past twice its simulated length."""
+    return {"timeout_time": 2 * RUN_CYCLES[testcase] * CLOCK_PS // 1_000_000,
+            "timeout_unit": "us"}
+
+
+def written_records(bench):
+    return [Record.from_words(words) for _, words, _ in bench.axi.bursts]
+
+
+def log_time(dut, name, start):
+    dut._log.info("%s took %.1f s of wall time", name, time.time() - start)
+
+
+async def model_checks(bench):
+    """Jobs first, then every comparison with the model, gathered as failure messages.
+
+    A scenario that fails on its own rule still logs how far the block agreed with the
+    model, so the comparisons are collected rather than raised one by one.
+    """
+    bench.check_jobs()
+    failures = []
+    breaches = await bench.crossing_failures()
+    if breaches:
+        failures.append(f"{len(breaches)} crossings of THRESH.TRIG without their trigger in "
+                        f"time or unlike the model, first {breaches[0]}")
+    for check in (bench.check_triggers, bench.check_records):
+        try:
+            check()
+        except AssertionError as error:
+            failures.append(str(error))
+    stalled = bench.input_rate_failure()
+    if stalled:
+        failures.append(stalled)
+    return failures
+
+
+# ============================================================================
+# Ring read after a write of the same step
+# ============================================================================
+# One plan per level holds four readers, each rewritten to read, with LAG 0, the ring
+# that an earlier ADD of its level writes in the same step, 12, 4, 2 and 1 entries
+# before it. Every other field of the plan is the compiler's.
+RAW_SEED = 33
+RAW_LEVELS = (1, 2, 4)
+RAW_DISTANCES = (12, 4, 2, 1)
+RAW_SPAN = 150                  # rounds under each plan
+RAW_TAIL = 60                   # rounds after the last plan's span
+RAW_WATCH = (40, 30)            # first round of the trial window after a swap, rounds
+RAW_PULSE_END = 100             # round after a swap at which beam 0's pulse ends
+RAW_PULSE_DELAYS = (6.0, 13.0, 20.0, 27.0)
+RAW_CAND = 3.0
+
+
+def level_span(plan, level):
+    return range(plan.level_end[level - 1] + 1, plan.level_end[level] + 1)
+
+
+def same_step_cases(plan, level, distances):
+    """(writer, reader) entry pairs of one level, one per distance, no entry in two pairs."""
+    entries = [decode_entry(entry) for entry in plan.entries]
+    span = level_span(plan, level)
+    used, cases = set(), []
+    for distance in distances:
+        for writer in span:
+            reader = writer + distance
+            if reader not in span or {writer, reader} & used:
+                continue
+            if entries[writer]["kind"] == KIND_ADD and entries[writer]["dst"] == DST_RING \
+                    and entries[reader]["kind"] == KIND_ADD:
+                cases.append((writer, reader))
+                used |= {writer, reader}
+                break
+        else:
+            raise ValueError(f"level {level} has no ring writer {distance} entries before an ADD")
+    return cases
+
+
+def read_after_write(plan, cases):
+    """The plan with each reader's delayed operand on its writer's ring at LAG 0."""
+    entries = list(plan.entries)
+    for writer, reader in cases:
+        source, target = decode_entry(entries[writer]), decode_entry(entries[reader])
+        entries[reader] = encode_add(target["pop"], target["dst"], source["wr_base"],
+                                     source["wr_len"], 0, target["wr_base"], target["wr_len"])
+    return replace(plan, entries=entries)
+
+
+def trials_reached(plan):
+    """Set of trials that depend on each entry, through the level FIFO and the rings."""
+    entries = [decode_entry(entry) for entry in plan.entries]
+    reached = [set() for _ in entries]
+    starts = [0] + [end + 1 for end in plan.level_end[:-1]]
+    levels = [range(start, end + 1) for start, end in zip(starts, plan.level_end)]
+    readers = {}
+    for index, entry in enumerate(entries):
+        if entry["kind"] == KIND_ADD:
+            readers.setdefault(entry["rd_base"], []).append(index)
+    for number in range(len(levels) - 1, -1, -1):
+        above = levels[number + 1] if number + 1 < len(levels) else range(0)
+        taken, current = [], -1
+        for index in above:
+            current += entries[index]["pop"]
+            taken.append(current)
+        pushes = [index for index in levels[number] if entries[index]["dst"] == DST_FIFO]
+        push_of = {index: order for order, index in enumerate(pushes)}
+
+        # later entries first, so a reader of the same level is done before its writer
+        for index in reversed(levels[number]):
+            entry = entries[index]
+            if entry["dst"] == DST_TRIAL:
+                reached[index].add(entry["wr_base"])
+            elif entry["dst"] == DST_FIFO:
+                for consumer, value in zip(above, taken):
+                    if value == push_of[index]:
+                        reached[index] |= reached[consumer]
+            elif entry["dst"] == DST_RING:
+                for consumer in readers.get(entry["wr_base"], []):
+                    if consumer > index:
+                        reached[index] |= reached[consumer]
+    return reached
+
+
+def ring_read_after_write():
+    base = compile_plan(max_delay=31)
+    plans = []
+    for level in RAW_LEVELS:
+        cases = same_step_cases(base, level, RAW_DISTANCES)
+        plans.append((level, cases, read_after_write(base, cases)))
+    n_rounds = len(plans) * RAW_SPAN + RAW_TAIL
+    pulses = [Pulse(beam, delay, 2.0, index * RAW_SPAN + RAW_PULSE_END + 7 * beam + 0.5, 20.0)
+              for index in range(len(plans)) for beam, delay in enumerate(RAW_PULSE_DELAYS)]
+    data = noise_rounds(n_rounds, base.freqs, pulses, seed=RAW_SEED)
+    steps = []
+    for index, (_, _, plan) in enumerate(plans):
+        first = index * RAW_SPAN
+        last = n_rounds if index == len(plans) - 1 else first + RAW_SPAN
+        steps += [recipes.Commit(config_for(plan, resolutions=0x1, cand=RAW_CAND),
+                                 wait=index == 0),
+                  recipes.Watch(first + RAW_WATCH[0], RAW_WATCH[1]),
+                  recipes.Send(range(first, last))]
+    recipe = recipes.Recipe(RAW_SEED, base, data, pulses, recipes.SHORT_SCALE, 0x1, steps,
+                            period=LIGHT_ROUND_CYCLES)
+    return recipe, plans
+
+
+def trial_differences(beats, model):
+    """Complete trial blocks seen, by epoch, and every way they differ from the model."""
+    expected = model.warm_trials()
+    half = 1 << (TEST_SIZE.state_w - 1)
+    blocks = {}
+    for beat in beats:
+        if beat["mark"]:
+            continue
+        key = (beat["beam"], beat["res"], beat["rnd"])
+        raw = beat["value"]
+        signed = raw - 2 * half if raw >= half else raw
+        blocks.setdefault(key, {})[beat["trial"]] = (signed, beat["warm"], beat["epoch"])
+    compared, wrong, flags = Counter(), [], []
+    for key, trials in blocks.items():
+        if len(trials) != N_DM:
+            continue
+        warm = all(flag for _, flag, _ in trials.values())
+        epoch = next(iter(trials.values()))[2]
+        if key not in expected:
+            if warm:
+                flags.append(f"block {key} warm, model not warm")
+            continue
+        if not warm:
+            flags.append(f"block {key} not warm, model warm")
+            continue
+        compared[epoch] += 1
+        for trial, (observed, _, _) in sorted(trials.items()):
+            if observed != expected[key][trial]:
+                wrong.append((epoch, key, trial, observed, int(expected[key][trial])))
+    return compared, wrong, flags
+
+
+@cocotb.test(**watchdog("test_ring_read_after_write"))
+async def test_ring_read_after_write(dut):
+    """A ring read returns a word that an earlier ADD of its level wrote in the same step."""
+    start = time.time()
+    recipe, plans = ring_read_after_write()
+    bench = await recipes.run(dut, recipe)
+    failures = await model_checks(bench)
+    plan_errors = await bench.read_counter("CNT_PLAN_ERR")
+
+    # trials of each plan against the model, by the case they depend on
+    compared, wrong, flags = trial_differences(bench.trials.beats, bench.model)
+    for epoch, (level, cases, plan) in enumerate(plans, start=1):
+        reached = trials_reached(plan)
+        readers = [reached[reader] for _, reader in cases]
+        assert all(readers), f"level {level}: a rewritten reader reaches no trial"
+        differ = {(key, trial) for number, key, trial, _, _ in wrong if number == epoch}
+        blocks = compared[epoch]
+        dut._log.info("level %d plan (epoch %d): %d warm blocks compared, %d trial values "
+                      "differ from the model", level, epoch, blocks, len(differ))
+        wrong_trials = {trial for _, trial in differ}
+        for (writer, reader), trials in zip(cases, readers):
+            alone = trials - set().union(*(r for r in readers if r is not trials))
+            dut._log.info("  writer %d, reader %d (%d entries after it): %d trials depend on "
+                          "it, %d of them differ, %d on it alone, %d of those differ", writer,
+                          reader, reader - writer, len(trials), len(trials & wrong_trials),
+                          len(alone), len(alone & wrong_trials))
+        untouched = set(range(N_DM)) - set().union(*readers)
+        dut._log.info("  %d trials depend on no rewritten reader, %d of them differ",
+                      len(untouched), len(untouched & wrong_trials))
+        assert blocks > 0, f"no warm trial block of the level-{level} plan was compared"
+    for epoch, key, trial, observed, expected in wrong[:10]:
+        dut._log.error("epoch %d block %s trial %d: %d, model %d", epoch, key, trial,
+                       observed, expected)
+    log_time(dut, "ring read after write", start)
+    assert plan_errors == bench.model.engine.plan_errors == 0, \
+        f"CNT_PLAN_ERR {plan_errors}, model {bench.model.engine.plan_errors}"
+    assert not flags, f"{len(flags)} warm flags unlike the model, first {flags[0]}"
+    if wrong:
+        failures.insert(0, f"{len(wrong)} trial values differ from the model over "
+                           f"{len({(e, k) for e, k, _, _, _ in wrong})} blocks, first epoch "
+                           f"{wrong[0][0]} block {wrong[0][1]} trial {wrong[0][2]}: "
+                           f"{wrong[0][3]}, model {wrong[0][4]}")
+    assert not failures, "; ".join(failures)
+
+
+# ============================================================================
+# Pulse position and one record per event
+# ============================================================================
+def event_window(events, pulse, half):
+    """Events of the pulse's beam whose time lies within half rounds of its last round."""
+    return [event for event in events
+            if _field(event, "beam") == pulse.beam
+            and abs(_field(event, "time") - pulse.last_round) <= half]
+
+
+def _field(event, name):
+    return event[name] if isinstance(event, dict) else getattr(event, name)
+
+
+def judge_events(dut, bench, pulses, trial_scale, half, trig):
+    """Pulses without exactly one trigger and one record, each within one trial and sample.
+
+    Records below THRESH.TRIG are not counted, because at the ports a noise event near
+    THRESH.CAND cannot be told from a weak part of the pulse.
+    """
+    records = [r for r in written_records(bench) if r.snr >= trig]
+    wrong = []
+    for pulse in pulses:
+        triggers = event_window(bench.triggers.events, pulse, half)
+        found = event_window(records, pulse, half)
+        text = ", ".join(
+            [f"trigger x{1 << t['res']} trial {t['trial']} time {t['time']} S/N "
+             f"{t['snr'] / SNR_ONE:.2f}" for t in triggers]
+            + [f"record trial {r.trial} time {r.time} S/N {r.snr / SNR_ONE:.2f} delays "
+               f"{r.delay_min} to {r.delay_max}, {r.members} members" for r in found])
+        dut._log.info("beam %d delay %.1f width %.1f last round %d: %s", pulse.beam,
+                      pulse.dm_delay, pulse.width, pulse.last_round, text or "nothing")
+        placed = all(pulse_matches(event, pulse, trial_scale) for event in triggers + found)
+        if len(triggers) != 1 or len(found) != 1 or not placed:
+            wrong.append(f"beam {pulse.beam} delay {pulse.dm_delay:.1f} last round "
+                         f"{pulse.last_round}: {len(triggers)} triggers and {len(found)} "
+                         f"records, {'all' if placed else 'not all'} within one trial and "
+                         f"one sample ({text or 'nothing'})")
+    return wrong
+
+
+# ============================================================================
+# Isolated pulses
+# ============================================================================
+# The beams take the pulses in turn, so pulses of one beam end N_BEAM x ISO_STAGGER
+# rounds apart, well beyond the reach of a cluster's links and closing.
+ISO_SEED = 202
+ISO_FIRST_END = 260
+ISO_STAGGER = 50
+ISO_ROUNDS = 1500
+ISO_TAIL = 100
+ISO_SNR = (11.0, 20.0)
+ISO_WIDTHS = (5.0, 9.0)
+ISO_DELAYS = (4.0, 40.0)
+ISO_CAND = 6.0
+ISO_TRIG = 8.0
+
+
+def isolated_pulses():
+    plan = compile_plan()
+    rng = np.random.default_rng(ISO_SEED)
+    pulses = []
+    for index, end in enumerate(range(ISO_FIRST_END, ISO_ROUNDS - ISO_TAIL, ISO_STAGGER)):
+        pulses.append(Pulse(index % N_BEAM, float(rng.uniform(*ISO_DELAYS)),
+                            float(rng.uniform(*ISO_WIDTHS)), end + float(rng.uniform(0.0, 1.0)),
+                            float(rng.uniform(*ISO_SNR))))
+    data = noise_rounds(ISO_ROUNDS, plan.freqs, pulses, seed=ISO_SEED)
+    config = config_for(plan, resolutions=0x1, cand=ISO_CAND, trig=ISO_TRIG,
+                        cluster_ctrl=R["RST_CLUSTER_CTRL"])
+    steps = [recipes.Commit(config), recipes.Send()]
+    return recipes.Recipe(ISO_SEED, plan, data, pulses, recipes.FULL_SCALE, 0x1, steps,
+                          period=LIGHT_ROUND_CYCLES)
+
+
+@cocotb.test(**watchdog("test_one_record_per_pulse"))
+async def test_one_record_per_pulse(dut):
+    """Isolated pulses of widths 5 to 9: one trigger and one record each, in place."""
+    start = time.time()
+    recipe = isolated_pulses()
+    bench = await recipes.run(dut, recipe)
+    failures = await model_checks(bench)
+    misses = await bench.check_pulses(recipe.pulses, recipe.trial_scale)
+    trig = q88(ISO_TRIG)
+    half = N_BEAM * ISO_STAGGER // 2 - 5
+    wrong = judge_events(dut, bench, recipe.pulses, recipe.trial_scale, half, trig)
+    log_time(dut, "isolated pulses", start)
+    if misses:
+        failures.insert(0, f"{len(misses)} of {len(recipe.pulses)} pulses without a trigger "
+                           f"within one trial, one sample and {TRIGGER_BOUND_ROUNDS} spectra")
+    assert not wrong + failures, "; ".join(wrong + failures)
+
+
+# ============================================================================
+# Bright wide pulses along a trial's path delays
+# ============================================================================
+WIDE_SEED = 19
+WIDE_PULSES = ((0, 105, 2.1), (1, 116, 2.2), (2, 123, 2.3), (3, 108, 2.2))  # beam, trial, sigma
+WIDE_FIRST_END = 380
+WIDE_SPACING = 40
+WIDE_WIDTH = 32
+WIDE_ROUNDS = 660
+WIDE_MEAN = 100.0
+WIDE_SIGMA = 10.0
+WIDE_CAND = 6.0
+WIDE_TRIG = 10.0
+WIDE_WINDOW = 100
+
+
+def path_pulse_data(plan, shapes, n_rounds, seed):
+    """Gaussian noise with top-hat pulses laid on the plan's path delays of one trial."""
+    rng = np.random.default_rng(seed)
+    values = rng.normal(0.0, 1.0, size=(n_rounds, N_BEAM, len(plan.freqs)))
+    for beam, trial, end, sigma in shapes:
+        for channel, delay in enumerate(plan.delays[trial]):
+            last = end - int(delay)
+            values[last - WIDE_WIDTH + 1:last + 1, beam, channel] += sigma
+    return np.clip(np.floor(WIDE_MEAN + WIDE_SIGMA * values + 0.5), 0, 255).astype(np.int64)
+
+
+def bright_wide_pulses():
+    plan = compile_plan()
+    shapes = [(beam, trial, WIDE_FIRST_END + WIDE_SPACING * beam, sigma)
+              for beam, trial, sigma in WIDE_PULSES]
+    data = path_pulse_data(plan, shapes, WIDE_ROUNDS, WIDE_SEED)
+    pulses = [Pulse(beam, float(plan.trial_delay[trial]), float(WIDE_WIDTH), end + 1.0, 0.0)
+              for beam, trial, end, _ in shapes]
+    config = config_for(plan, resolutions=0x1, cand=WIDE_CAND, trig=WIDE_TRIG,
+                        norm_ctrl=R["RST_NORM_CTRL"], cluster_ctrl=R["RST_CLUSTER_CTRL"])
+    steps = [recipes.Commit(config), recipes.Send()]
+    return recipes.Recipe(WIDE_SEED, plan, data, pulses, recipes.FULL_SCALE, 0x1, steps,
+                          period=LIGHT_ROUND_CYCLES)
+
+
+@cocotb.test(**watchdog("test_wide_pulse_position"))
+async def test_wide_pulse_position(dut):
+    """Bright 32-sample pulses at high DM: one trigger and record each, in place."""
+    start = time.time()
+    recipe = bright_wide_pulses()
+    bench = await recipes.run(dut, recipe)
+    failures = await model_checks(bench)
+    misses = await bench.check_pulses(recipe.pulses, recipe.trial_scale)
+    trig = q88(WIDE_TRIG)
+    wrong = judge_events(dut, bench, recipe.pulses, recipe.trial_scale, WIDE_WINDOW, trig)
+    log_time(dut, "bright wide pulses", start)
+    if misses:
+        failures.insert(0, f"{len(misses)} of {len(recipe.pulses)} pulses without a trigger "
+                           f"within one trial, one sample and {TRIGGER_BOUND_ROUNDS} spectra")
+    assert not wrong + failures, "; ".join(wrong + failures)
+
+
+# ============================================================================
+# pytest entries
+# ============================================================================
+SCENARIOS = ["test_ring_read_after_write", "test_one_record_per_pulse",
+             "test_wide_pulse_position"]
+
+
+class ScenarioFailure(AssertionError):
+    """A scenario ran to its end and one of its checks failed."""
+
+
+def _run_scenario(testcase):
+    """Run one scenario in its own simulator process; return (failure, wall time).
+
+    A dead simulator, a run with no result or the cycle watchdog give a RuntimeError.
+    """
+    run_dir = build_dir_of(BUILD_NAME) / "runs" / testcase
+    log = run_dir / "sim.log"
+    start = time.time()
+    kind, message = None, None
+    try:
+        total, failed = run_sim("ovf_top", ["test_top_rules"], BUILD_NAME, testcase=testcase,
+                                test_dir=HERE, run_dir=run_dir, log_file=log)
+        if total == 0:
+            kind, message = RuntimeError, f"{testcase}: no cocotb test ran"
+        elif failed:
+            kind, message = ScenarioFailure, f"{testcase}: {failed} of {total} cocotb tests failed"
+    except BaseException as error:      # the runner exits when the simulator dies
+        kind, message = RuntimeError, f"{testcase}: simulator run ended with {error!r}"
+    wall = time.time() - start
+    if kind is None:
+        return None, wall
+    text = log.read_text(errors="replace") if log.exists() else ""
+    if "SimTimeoutError" in text:
+        kind, message = RuntimeError, f"{testcase}: cycle watchdog expired"
+    elif "SimFailure" in text:
+        kind, message = RuntimeError, f"{testcase}: the simulator stopped the test"
+    tail = "\n".join(text.splitlines()[-40:])
+    return kind(f"{message} after {wall:.0f} s, log {log}\n{tail}"), wall
+
+
+@pytest.fixture(scope="module")
+def rule_runs(request):
+    """Run the selected scenarios in parallel on the top build of test_top.py."""
+    build_top_unless_built(request)
+    order = sorted(selected(request, "testcase"), key=lambda name: -RUN_CYCLES[name])
+    with scenario_pool() as pool:
+        yield {name: pool.submit(_run_scenario, name) for name in order}
+
+
+@pytest.mark.parametrize("testcase", SCENARIOS)
+def test_top_rule(rule_runs, testcase):
+    failure, wall = rule_runs[testcase].result()
+    print(f"{testcase}: {wall:.1f} s of wall time")
+    if failure is not None:
+        raise failure
