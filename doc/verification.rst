@@ -81,7 +81,7 @@ test_host_ring_stress           random AW, W and B stalls, responses held up to 
 test_early_close_in_pulse       a pulse and eight narrow pulses in four low-DM lanes of beam 0       330     40 s
 test_input_stops_after_pulse    one pulse per beam, input stopped 2 to 11 rounds after them          252     35 s
 test_ring_read_after_write      ADDs reading a ring word written earlier in their step, three plans  510     49 s
-test_one_record_per_pulse       23 isolated pulses of widths 5 to 9, one beam in turn                1,500   111 s
+test_one_record_per_pulse       23 isolated pulses of widths 5 to 9, one beam in turn                1,500   118 s
 test_wide_pulse_position        one bright 32-sample pulse per beam at trials 105 to 123             660     57 s
 test_sim_speed                  idle, then full rate with monitors idle and on                       120     126 s
 test_sensitivity_grid           38 pulses over DM, width and phase at x1 to x8, narrow first (long)  2,989   1,605 s
@@ -215,7 +215,7 @@ Rules at the ports
 
 ``test_ring_read_after_write`` checks that a ring read sees every ring write of earlier operations of its beam and step (interface specification, sections Dedispersion and Concurrent requests). The plan of largest delay 31 runs at x1 in three stretches of 150 rounds, each started by a plan swap. Each plan is the compiler's plan with four ADDs of one level (1, 2 or 4) rewritten, so that their delayed operand reads with LAG 0 the ring that an earlier ADD of the same level writes in the same step, 12, 4, 2 and 1 entries before them. No other field changes, so the plan keeps every rule of the plan format and writes no word twice in a step. The model runs such a plan entry by entry, exactly as the plan format defines it. The trial bus is compared with the model for 30 rounds of each stretch once its streams are warm, and CNT_PLAN_ERR must stay at zero. THRESH.CAND is 3.0, so that many points and records carry the rewritten trials. The log gives, for every rewritten ADD, the trials that depend on it and how many of them differ from the model.
 
-``test_one_record_per_pulse`` checks that an isolated pulse gives one record and one trigger (requirements, peak finder and clustering). It runs the full-range plan at x1 with THRESH and CLUSTER_CTRL at their reset values. The four beams take 23 pulses in turn, 50 rounds apart, so that pulses of one beam end 200 rounds apart. The pulses have S/N 11 to 20, widths 5 to 9 and delays 4 to 40, drawn with seed 202. In the model one of them, of delay 10.2, width 6 and S/N 16, splits into two triggered records, and it is the only split found in about 4,500 pulses of widths 5 to 9 on the model of this release, over the full delay range and several seeds and register sets. Each pulse must give exactly one trigger and one record of its beam within 95 rounds of its last round, both within one trial and one sample of the pulse. Records below THRESH.TRIG are not counted, because at the ports a noise event near THRESH.CAND cannot be told from a weak part of the pulse.
+``test_one_record_per_pulse`` checks that an isolated pulse gives one record and one trigger (requirements, peak finder and clustering). It runs the full-range plan at x1 with THRESH and CLUSTER_CTRL at their reset values. Each beam carries pulses of S/N 11 to 20, widths 5 to 9 and delays 4 to 40 that end 200 rounds apart, and the beams are staggered by 50 rounds, 23 pulses in all. A pulse that splits into two triggered records is rare. On the model of this release about 4,300 pulses of widths 5 to 9 over the full delay range, with several seeds and register sets, gave none, and about 4,200 pulses of delays 4 to 40 gave two. Each beam's input is therefore taken from one beam of a run of the generator with its own seed, beams 0 to 2 from seed 202 and beam 3 from seed 307, which hold those two pulses (delays 10.2 and 10.5, widths 6.0 and 6.6, S/N 16.0 and 17.2). Beams are processed apart, so each beam behaves as in its source run. Each pulse must give exactly one trigger and one record of its beam within 95 rounds of its last round, both within one trial and one sample of the pulse. Records below THRESH.TRIG are not counted, because at the ports a noise event near THRESH.CAND cannot be told from a weak part of the pulse.
 
 ``test_wide_pulse_position`` checks the position of bright wide pulses (requirements, arrival time to one sample and DM to one trial). It runs the full-range plan at x1 with NORM_CTRL and CLUSTER_CTRL at their reset values, THRESH.CAND 6.0 and THRESH.TRIG 10.0. After 380 rounds of noise of mean 100 and sigma 10, each beam carries one pulse of 32 samples laid on the path delays of trials 105, 116, 123 and 108, with 2.1 to 2.3 sigma per sample, ending at rounds 380, 420, 460 and 500. The block reports them at S/N 59.6 to 69.9. Each pulse must give exactly one trigger and one record at or above THRESH.TRIG within 100 rounds of its end, both within one trial of the trial that carries it and one sample of its end.
 
@@ -230,14 +230,16 @@ test_ring_read_after_write  510     725,240    49 s        jobs equal to the mod
                                                            distance (30,040 values), and every other trial equals it.
                                                            Triggers, records and 1,619 crossings of THRESH.TRIG differ
                                                            from the model as a result
-test_one_record_per_pulse   1,500   1,904,896  111 s       jobs, triggers, records and 3,717 crossings of THRESH.TRIG
+test_one_record_per_pulse   1,500   1,904,896  118 s       jobs, triggers, records and 3,453 crossings of THRESH.TRIG
                                                            equal to the model, no breach of the third invariant,
-                                                           CNT_STALL 0. The pulse of delay 10.2 ending at round 660
-                                                           gives two triggers and two records, at trial 10 (delays 4
-                                                           to 10, S/N 14.94) and 7 rounds later at trial 19 (delays
-                                                           19 to 25, S/N 8.93). Eight other pulses are reported 1.1
-                                                           to 3.6 trials off in DM, two of them also 2 samples early,
-                                                           and have no matching trigger
+                                                           CNT_STALL 0. Both split pulses give two triggers and two
+                                                           records, beam 0's at trial 10 (delays 4 to 10, S/N 14.94)
+                                                           and 7 rounds later at trial 19 (delays 19 to 25, S/N
+                                                           8.93), beam 3's at trial 10 (delays 2 to 15, S/N 17.26)
+                                                           and 12 rounds later at trial 24 (delays 24 to 37, S/N
+                                                           9.23). Seven other pulses are reported 1.1 to 3.6 trials
+                                                           off in DM, one of them also 2 samples early, and have no
+                                                           matching trigger
 test_wide_pulse_position    660     896,895    57 s        jobs, triggers, records and 21,461 crossings of THRESH.TRIG
                                                            equal to the model, CNT_STALL 0. Beams 0 and 1 are
                                                            reported in place. Beam 2's pulse (trial 123, end 460) is

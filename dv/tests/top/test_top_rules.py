@@ -302,7 +302,10 @@ def judge_events(dut, bench, pulses, trial_scale, half, trig):
 # Isolated pulses
 # ============================================================================
 # The beams take the pulses in turn, so pulses of one beam end N_BEAM x ISO_STAGGER
-# rounds apart, well beyond the reach of a cluster's links and closing.
+# rounds apart, well beyond the reach of a cluster's links and closing. A split is
+# rare, so each beam's input is taken from one beam of a run of the generator with its
+# own seed. Beams are processed apart, so a beam keeps the split of its source run.
+ISO_SOURCES = ((202, 0), (202, 1), (202, 2), (307, 3))     # seed and beam of each beam
 ISO_SEED = 202
 ISO_FIRST_END = 260
 ISO_STAGGER = 50
@@ -315,15 +318,27 @@ ISO_CAND = 6.0
 ISO_TRIG = 8.0
 
 
-def isolated_pulses():
-    plan = compile_plan()
-    rng = np.random.default_rng(ISO_SEED)
+def isolated_run(plan, seed):
+    """Pulses and input of one run of the isolated-pulse generator."""
+    rng = np.random.default_rng(seed)
     pulses = []
     for index, end in enumerate(range(ISO_FIRST_END, ISO_ROUNDS - ISO_TAIL, ISO_STAGGER)):
         pulses.append(Pulse(index % N_BEAM, float(rng.uniform(*ISO_DELAYS)),
                             float(rng.uniform(*ISO_WIDTHS)), end + float(rng.uniform(0.0, 1.0)),
                             float(rng.uniform(*ISO_SNR))))
-    data = noise_rounds(ISO_ROUNDS, plan.freqs, pulses, seed=ISO_SEED)
+    return pulses, noise_rounds(ISO_ROUNDS, plan.freqs, pulses, seed=seed)
+
+
+def isolated_pulses():
+    plan = compile_plan()
+    runs = {seed: isolated_run(plan, seed) for seed, _ in ISO_SOURCES}
+    data = np.empty_like(runs[ISO_SEED][1])
+    pulses = []
+    for beam, (seed, source) in enumerate(ISO_SOURCES):
+        run_pulses, run_data = runs[seed]
+        data[:, beam] = run_data[:, source]
+        pulses += [replace(pulse, beam=beam) for pulse in run_pulses if pulse.beam == source]
+    pulses.sort(key=lambda pulse: pulse.t_end)
     config = config_for(plan, resolutions=0x1, cand=ISO_CAND, trig=ISO_TRIG,
                         cluster_ctrl=R["RST_CLUSTER_CTRL"])
     steps = [recipes.Commit(config), recipes.Send()]
