@@ -79,15 +79,16 @@ class TargetMiss(AssertionError):
     """A detection target that the scenario's KNOWN_MISSES entry names was missed."""
 
 
-def check_targets(dut, bench, testcase, results):
+def check_targets(dut, bench, testcase, results, known_misses=None):
     """Fail on the detection targets, checked after every other check of the scenario.
 
     results maps each target to its failure message, or None where it was met. The
     input-rate condition of the latency bound (CNT_STALL = 0) is added to them. A missed
-    target that KNOWN_MISSES lists for the scenario raises TargetMiss, which alone the
-    scenario's expected-failure mark excuses. Any other missed target fails as usual.
+    target that KNOWN_MISSES (or the known_misses table of another test file) lists for
+    the scenario raises TargetMiss, which alone the scenario's expected-failure mark
+    excuses. Any other missed target fails as usual.
     """
-    known = KNOWN_MISSES.get(testcase, set())
+    known = (KNOWN_MISSES if known_misses is None else known_misses).get(testcase, set())
     results = {**results, "input rate": bench.input_rate_failure()}
     missed = {name: message for name, message in results.items() if message}
     for name, message in missed.items():
@@ -976,19 +977,19 @@ class KnownMiss(ScenarioFailure):
     """A scenario ran to its end and failed only on detection targets it is known to miss."""
 
 
-def _run_scenario(testcase):
-    """Run one scenario in its own simulator process; return (failure, wall time).
+def run_scenario(testcase, modules=("test_top", "test_top_detect")):
+    """Run one scenario of the cocotb modules in its own simulator process.
 
-    failure is None, a ScenarioFailure, or a RuntimeError when the simulator
-    died, left no results or hit its cycle watchdog, which no expected-failure
-    mark may excuse.
+    Returns (failure, wall time). failure is None, a ScenarioFailure, or a
+    RuntimeError when the simulator died, left no results or hit its cycle
+    watchdog, which no expected-failure mark may excuse.
     """
     run_dir = build_dir_of(BUILD_NAME) / "runs" / testcase
     log = run_dir / "sim.log"
     start = time.time()
     kind, message = None, None
     try:
-        total, failed = run_sim("ovf_top", ["test_top", "test_top_detect"], BUILD_NAME,
+        total, failed = run_sim("ovf_top", list(modules), BUILD_NAME,
                                 testcase=testcase, test_dir=HERE, run_dir=run_dir, log_file=log)
         if total == 0:
             kind, message = RuntimeError, f"{testcase}: no cocotb test ran"
@@ -1018,15 +1019,16 @@ def top_runs(request):
     build_top()
     order = sorted(selected(request, "testcase"), key=lambda name: -RUN_CYCLES.get(name, 0))
     with scenario_pool() as pool:
-        yield {name: pool.submit(_run_scenario, name) for name in order}
+        yield {name: pool.submit(run_scenario, name) for name in order}
 
 
-def top_param(testcase):
+def top_param(testcase, known_failing=None):
+    known_failing = KNOWN_FAILING if known_failing is None else known_failing
     marks = []
     if testcase in LONG_TESTS:
         marks.append(pytest.mark.long)
-    if testcase in KNOWN_FAILING:
-        marks.append(pytest.mark.xfail(reason=KNOWN_FAILING[testcase], strict=True,
+    if testcase in known_failing:
+        marks.append(pytest.mark.xfail(reason=known_failing[testcase], strict=True,
                                        raises=KnownMiss))
     return pytest.param(testcase, marks=marks, id=testcase)
 

@@ -6,6 +6,7 @@ import time
 from collections import Counter
 from dataclasses import replace
 from pathlib import Path
+from typing import NamedTuple
 
 import numpy as np
 import pytest
@@ -18,13 +19,13 @@ import ovf_top_scenarios as recipes                                          # n
 from ovf_top_bench import (LIGHT_ROUND_CYCLES, N_BEAM, N_DM, SNR_ONE,        # noqa: E402
                            TRIGGER_BOUND_ROUNDS, config_for, noise_rounds, pulse_matches, q88)
 from ovf_bfm_util import CLOCK_PS                                           # noqa: E402
-from ovf_build import build_dir_of, run_sim                                   # noqa: E402
-from ovf_top_build import BUILD_NAME, build_top_unless_built, scenario_pool, selected  # noqa: E402
+from ovf_top_build import build_top_unless_built, scenario_pool, selected    # noqa: E402
 from ovfmodel.consts import R, TEST_SIZE                                    # noqa: E402
 from ovfmodel.detect import Record                                          # noqa: E402
 from ovfmodel.plan import (DST_FIFO, DST_RING, DST_TRIAL, KIND_ADD,         # noqa: E402
                            compile_plan, decode_entry, encode_add)
 from ovfmodel.stimulus import Pulse                                         # noqa: E402
+from test_top import check_targets, run_scenario, top_param                 # noqa: E402
 
 # Simulated cycles of each scenario, with its plan writes
 RUN_CYCLES = {
@@ -49,26 +50,32 @@ def log_time(dut, name, start):
 
 
 async def model_checks(bench):
-    """Jobs first, then every comparison with the model, gathered as failure messages.
+    """Jobs first, then the comparisons with the model and the third invariant.
 
-    A scenario that fails on its own rule still logs how far the block agreed with the
-    model, so the comparisons are collected rather than raised one by one.
+    Returns (failures, overdue). failures holds a message for each comparison that
+    failed, gathered rather than raised, so that a scenario that fails on its own rule
+    still logs how far the block agreed with the model. overdue holds the crossings of
+    THRESH.TRIG whose trigger equals the model's but comes later than the bound.
     """
     bench.check_jobs()
     failures = []
-    breaches = await bench.crossing_failures()
-    if breaches:
-        failures.append(f"{len(breaches)} crossings of THRESH.TRIG without their trigger in "
-                        f"time or unlike the model, first {breaches[0]}")
+    errors, overdue = await bench.crossing_breaches()
+    if errors:
+        failures.append(f"{len(errors)} crossings of THRESH.TRIG that differ from the model "
+                        f"or lack the model's trigger, first {errors[0]}")
     for check in (bench.check_triggers, bench.check_records):
         try:
             check()
         except AssertionError as error:
             failures.append(str(error))
-    stalled = bench.input_rate_failure()
-    if stalled:
-        failures.append(stalled)
-    return failures
+    return failures, overdue
+
+
+def invariant_miss(overdue):
+    if not overdue:
+        return None
+    return f"{len(overdue)} crossings of THRESH.TRIG with their trigger later than " \
+           f"{TRIGGER_BOUND_ROUNDS} spectra, first {overdue[0]}"
 
 
 # ============================================================================
@@ -218,7 +225,7 @@ async def test_ring_read_after_write(dut):
     start = time.time()
     recipe, plans = ring_read_after_write()
     bench = await recipes.run(dut, recipe)
-    failures = await model_checks(bench)
+    failures, overdue = await model_checks(bench)
     plan_errors = await bench.read_counter("CNT_PLAN_ERR")
 
     # trials of each plan against the model, by the case they depend on
@@ -254,7 +261,9 @@ async def test_ring_read_after_write(dut):
                            f"{len({(e, k) for e, k, _, _, _ in wrong})} blocks, first epoch "
                            f"{wrong[0][0]} block {wrong[0][1]} trial {wrong[0][2]}: "
                            f"{wrong[0][3]}, model {wrong[0][4]}")
-    assert not failures, "; ".join(failures)
+    check_targets(dut, bench, "test_ring_read_after_write", {
+        "model": "; ".join(failures) or None,
+        "invariant": invariant_miss(overdue)}, KNOWN_MISSES)
 
 
 # ============================================================================
@@ -271,14 +280,28 @@ def _field(event, name):
     return event[name] if isinstance(event, dict) else getattr(event, name)
 
 
+class PulseEvents(NamedTuple):
+    pulse: Pulse
+    triggers: list
+    records: list
+    placed: bool
+    text: str
+
+    @property
+    def one_each(self):
+        return len(self.triggers) == 1 and len(self.records) == 1
+
+
 def judge_events(dut, bench, pulses, trial_scale, half, trig):
-    """Pulses without exactly one trigger and one record, each within one trial and sample.
+    """Triggers and records of each pulse's beam within half rounds of its last round.
 
     Records below THRESH.TRIG are not counted, because at the ports a noise event near
-    THRESH.CAND cannot be told from a weak part of the pulse.
+    THRESH.CAND cannot be told from a weak part of the pulse. Returns one row per pulse:
+    the pulse, its triggers, its records, whether every one of them lies within one
+    trial and one sample of it, and their description (PulseEvents).
     """
     records = [r for r in written_records(bench) if r.snr >= trig]
-    wrong = []
+    rows = []
     for pulse in pulses:
         triggers = event_window(bench.triggers.events, pulse, half)
         found = event_window(records, pulse, half)
@@ -286,16 +309,43 @@ def judge_events(dut, bench, pulses, trial_scale, half, trig):
             [f"trigger x{1 << t['res']} trial {t['trial']} time {t['time']} S/N "
              f"{t['snr'] / SNR_ONE:.2f}" for t in triggers]
             + [f"record trial {r.trial} time {r.time} S/N {r.snr / SNR_ONE:.2f} delays "
-               f"{r.delay_min} to {r.delay_max}, {r.members} members" for r in found])
+               f"{r.delay_min} to {r.delay_max}, {r.members} members" for r in found]) \
+            or "nothing"
         dut._log.info("beam %d delay %.1f width %.1f last round %d: %s", pulse.beam,
-                      pulse.dm_delay, pulse.width, pulse.last_round, text or "nothing")
+                      pulse.dm_delay, pulse.width, pulse.last_round, text)
         placed = all(pulse_matches(event, pulse, trial_scale) for event in triggers + found)
-        if len(triggers) != 1 or len(found) != 1 or not placed:
-            wrong.append(f"beam {pulse.beam} delay {pulse.dm_delay:.1f} last round "
-                         f"{pulse.last_round}: {len(triggers)} triggers and {len(found)} "
-                         f"records, {'all' if placed else 'not all'} within one trial and "
-                         f"one sample ({text or 'nothing'})")
-    return wrong
+        rows.append(PulseEvents(pulse, triggers, found, placed, text))
+    return rows
+
+
+def event_miss(rows, failed, what):
+    """Message for the rows that fail, or None."""
+    bad = [row for row in rows if failed(row)]
+    if not bad:
+        return None
+    return f"{len(bad)} of {len(rows)} pulses {what}: " + "; ".join(
+        f"beam {row.pulse.beam} delay {row.pulse.dm_delay:.1f} last round "
+        f"{row.pulse.last_round} gives {len(row.triggers)} triggers and {len(row.records)} "
+        f"records ({row.text})" for row in bad)
+
+
+async def pulse_targets(dut, bench, recipe, half, trig):
+    """The rows of judge_events, with the accuracy and trigger targets of every pulse.
+
+    A pulse with a trigger or record off in DM or time has no matching trigger either,
+    so only the pulses reported in place count against the trigger target.
+    """
+    late = await bench.check_pulses(recipe.pulses, recipe.trial_scale)
+    rows = judge_events(dut, bench, recipe.pulses, recipe.trial_scale, half, trig)
+    off = {id(row.pulse) for row in rows if not row.placed}
+    untriggered = [pulse for pulse in late if id(pulse) not in off]
+    targets = {
+        "accuracy": event_miss(rows, lambda row: not row.placed,
+                               "with a trigger or record outside one trial and one sample"),
+        "trigger": f"{len(untriggered)} of {len(rows)} pulses reported in place without a "
+                   f"matching trigger within {TRIGGER_BOUND_ROUNDS} spectra"
+                   if untriggered else None}
+    return rows, targets
 
 
 # ============================================================================
@@ -352,16 +402,16 @@ async def test_one_record_per_pulse(dut):
     start = time.time()
     recipe = isolated_pulses()
     bench = await recipes.run(dut, recipe)
-    failures = await model_checks(bench)
-    misses = await bench.check_pulses(recipe.pulses, recipe.trial_scale)
-    trig = q88(ISO_TRIG)
+    failures, overdue = await model_checks(bench)
     half = N_BEAM * ISO_STAGGER // 2 - 5
-    wrong = judge_events(dut, bench, recipe.pulses, recipe.trial_scale, half, trig)
+    rows, targets = await pulse_targets(dut, bench, recipe, half, q88(ISO_TRIG))
     log_time(dut, "isolated pulses", start)
-    if misses:
-        failures.insert(0, f"{len(misses)} of {len(recipe.pulses)} pulses without a trigger "
-                           f"within one trial, one sample and {TRIGGER_BOUND_ROUNDS} spectra")
-    assert not wrong + failures, "; ".join(wrong + failures)
+    check_targets(dut, bench, "test_one_record_per_pulse", {
+        "model": "; ".join(failures) or None,
+        "one record per event": event_miss(rows, lambda row: not row.one_each,
+                                           "without exactly one trigger and one record"),
+        **targets,
+        "invariant": invariant_miss(overdue)}, KNOWN_MISSES)
 
 
 # ============================================================================
@@ -411,15 +461,16 @@ async def test_wide_pulse_position(dut):
     start = time.time()
     recipe = bright_wide_pulses()
     bench = await recipes.run(dut, recipe)
-    failures = await model_checks(bench)
-    misses = await bench.check_pulses(recipe.pulses, recipe.trial_scale)
-    trig = q88(WIDE_TRIG)
-    wrong = judge_events(dut, bench, recipe.pulses, recipe.trial_scale, WIDE_WINDOW, trig)
+    failures, overdue = await model_checks(bench)
+    rows, targets = await pulse_targets(dut, bench, recipe, WIDE_WINDOW, q88(WIDE_TRIG))
     log_time(dut, "bright wide pulses", start)
-    if misses:
-        failures.insert(0, f"{len(misses)} of {len(recipe.pulses)} pulses without a trigger "
-                           f"within one trial, one sample and {TRIGGER_BOUND_ROUNDS} spectra")
-    assert not wrong + failures, "; ".join(wrong + failures)
+    check_targets(dut, bench, "test_wide_pulse_position", {
+        "model": "; ".join(failures) or None,
+        "position": event_miss(rows, lambda row: not (row.one_each and row.placed),
+                               "without exactly one trigger and one record, both within one "
+                               "trial and one sample"),
+        **targets,
+        "invariant": invariant_miss(overdue)}, KNOWN_MISSES)
 
 
 # ============================================================================
@@ -428,39 +479,20 @@ async def test_wide_pulse_position(dut):
 SCENARIOS = ["test_ring_read_after_write", "test_one_record_per_pulse",
              "test_wide_pulse_position"]
 
+# Scenarios that fail on the current design, each listed in the README's known issues
+KNOWN_FAILING = {}
 
-class ScenarioFailure(AssertionError):
-    """A scenario ran to its end and one of its checks failed."""
-
-
-def _run_scenario(testcase):
-    """Run one scenario in its own simulator process; return (failure, wall time).
-
-    A dead simulator, a run with no result or the cycle watchdog give a RuntimeError.
-    """
-    run_dir = build_dir_of(BUILD_NAME) / "runs" / testcase
-    log = run_dir / "sim.log"
-    start = time.time()
-    kind, message = None, None
-    try:
-        total, failed = run_sim("ovf_top", ["test_top_rules"], BUILD_NAME, testcase=testcase,
-                                test_dir=HERE, run_dir=run_dir, log_file=log)
-        if total == 0:
-            kind, message = RuntimeError, f"{testcase}: no cocotb test ran"
-        elif failed:
-            kind, message = ScenarioFailure, f"{testcase}: {failed} of {total} cocotb tests failed"
-    except BaseException as error:      # the runner exits when the simulator dies
-        kind, message = RuntimeError, f"{testcase}: simulator run ended with {error!r}"
-    wall = time.time() - start
-    if kind is None:
-        return None, wall
-    text = log.read_text(errors="replace") if log.exists() else ""
-    if "SimTimeoutError" in text:
-        kind, message = RuntimeError, f"{testcase}: cycle watchdog expired"
-    elif "SimFailure" in text:
-        kind, message = RuntimeError, f"{testcase}: the simulator stopped the test"
-    tail = "\n".join(text.splitlines()[-40:])
-    return kind(f"{message} after {wall:.0f} s, log {log}\n{tail}"), wall
+# Targets that a scenario's mark may excuse, each for a known issue of the README:
+#   test_one_record_per_pulse   accuracy    the estimate's accuracy
+#   test_wide_pulse_position    invariant   the hold counted from the peak
+# The comparisons with the model and each scenario's own rule (one record per event,
+# position) are never listed, so no mark excuses them.
+KNOWN_MISSES = {
+    "test_one_record_per_pulse": {"accuracy"},
+    "test_wide_pulse_position": {"invariant"},
+}
+OWN_RULES = {"model", "one record per event", "position"}
+assert not any(OWN_RULES & targets for targets in KNOWN_MISSES.values())
 
 
 @pytest.fixture(scope="module")
@@ -469,10 +501,10 @@ def rule_runs(request):
     build_top_unless_built(request)
     order = sorted(selected(request, "testcase"), key=lambda name: -RUN_CYCLES[name])
     with scenario_pool() as pool:
-        yield {name: pool.submit(_run_scenario, name) for name in order}
+        yield {name: pool.submit(run_scenario, name, ["test_top_rules"]) for name in order}
 
 
-@pytest.mark.parametrize("testcase", SCENARIOS)
+@pytest.mark.parametrize("testcase", [top_param(name, KNOWN_FAILING) for name in SCENARIOS])
 def test_top_rule(rule_runs, testcase):
     failure, wall = rule_runs[testcase].result()
     print(f"{testcase}: {wall:.1f} s of wall time")
