@@ -491,8 +491,8 @@ KNOWN_MISSES = {
     "test_one_record_per_pulse": {"accuracy"},
     "test_wide_pulse_position": {"invariant"},
 }
-OWN_RULES = {"model", "one record per event", "position"}
-assert not any(OWN_RULES & targets for targets in KNOWN_MISSES.values())
+NEVER_EXCUSED = {"model", "one record per event", "position"}
+assert not any(NEVER_EXCUSED & targets for targets in KNOWN_MISSES.values())
 
 
 @pytest.fixture(scope="module")
