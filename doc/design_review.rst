@@ -290,7 +290,7 @@ R-11   For a cluster that closes early because the table is full,    low       O
 Findings of the review of the footprint estimate
 ================================================
 
-A redesign of the clusterer's estimate and trigger hold was reviewed in the same way from the requirements and the specification, and was not taken (README, known issues). Three of its findings also applied to the rules in force, and the table below lists them. FR-8 and FR-10 are open, and FR-13 is fixed in the specification.
+A redesign of the clusterer's estimate and trigger hold was reviewed in the same way from the requirements and the specification, and was not taken (README, known issues). Three of its findings also applied to the rules in force, and the table below lists them. FR-8 is open, FR-10 is fixed in the ingest and FR-13 in the specification.
 
 =====  ============================================================  ========  ============================================================  ====================================================
 Case   Failing case                                                  Severity  Fix                                                           Covered by
@@ -299,9 +299,10 @@ FR-8   A full table closes the cluster opened earliest in the        high      O
        middle of its pulse. It triggers at its close, and the rest             that later points join without a second trigger               (failing)
        of the pulse links to no open cluster and opens a new one,
        which triggers and is recorded again
-FR-10  The input stops after a pulse (end of a scan). No round       medium    Open. A flush bit of COMMIT could trigger and close every     test_top_review.test_input_stops_after_pulse
-       closes, so no job end marker advances the newest processed              cluster at its marker                                         (failing)
-       round, and the pulse's trigger and record never come
+FR-10  The input stops after a pulse (end of a scan). No round       medium    Fixed. After IDLE_ROUNDS round times of idle input the open   test_top_review.test_input_stops_after_pulse,
+       closes, so no job end marker advances the newest processed              round closes, and one more closes every round time, so the    test_top_input.test_input_stops_at_end_of_scan,
+       round, and the pulse's trigger and record never come                    RFI block, the coarse samples and the clusterer's holds and   test_ingest.test_idle_close
+                                                                               closes run on without input
 FR-13  The 64-spectrum bound assumes that the engine keeps up with   medium    Fixed. The specification states full rate (16,384 spectra     every top-level scenario with a latency check
        the input. A source faster than full rate stalls the input,             per second for each beam) as the condition of the bound, and  (Bench.check_pulses, crossing_failures,
        and the latency then grows with the job queue                           that above it the input stalls (CNT_STALL) and the latency    check_trigger_latency); both sensitivity grids run
