@@ -299,7 +299,7 @@ FR-8   A full table closes the cluster opened earliest in the        high      O
        middle of its pulse. It triggers at its close, and the rest             that later points join without a second trigger               (failing)
        of the pulse links to no open cluster and opens a new one,
        which triggers and is recorded again
-FR-10  The input stops after a pulse (end of a scan). No round       medium    Fixed. After IDLE_ROUNDS round times of idle input the open   test_top_review.test_input_stops_after_pulse,
+FR-10  The input stops after a pulse (end of a scan). No round       medium    Fixed. After IDLE_ROUNDS round times of idle input the open   test_top_input.test_input_stops_after_pulse,
        closes, so no job end marker advances the newest processed              round closes, and one more closes every round time, so the    test_top_input.test_input_stops_at_end_of_scan,
        round, and the pulse's trigger and record never come                    RFI block, the coarse samples and the clusterer's holds and   test_ingest.test_idle_close
                                                                                closes run on without input
