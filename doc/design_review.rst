@@ -125,7 +125,7 @@ RV-18  A bad packet of a disabled beam had two possible counters     low       I
 Findings on later changes
 =========================
 
-Five changes were made while the RTL was written, after the reviews above: the matched-filter hold-off, the estimate rule of the clusterer, the out-of-reset flags of the ready outputs, the centre trial of the peak finder and its maximum over time. Each was then worked through with concrete cases against the interface specification as it now stands. The table below gives the case that led to each change and the cases found against the changed rules. A case marked open has no fix yet.
+Six changes were made after the reviews above: the matched-filter hold-off, the estimate rule of the clusterer, the out-of-reset flags of the ready outputs, the centre trial of the peak finder, its maximum over time and the delay reach of the clusterer's linking test. The first five were made while the RTL was written, and the last after top-level runs in which the RTL followed the specification. Each was then worked through with concrete cases against the interface specification as it now stands. The table below gives the case that led to each change and the cases found against the changed rules. A case marked open has no fix yet.
 
 =====  ============================================================  ========  ============================================================  ====================================================
 Case   Failing case                                                  Severity  Fix                                                           Covered by
@@ -167,6 +167,14 @@ LC-7   A bright wide pulse keeps crossing THRESH.CAND at some local  medium    A
        its cluster stays open and swallows the next pulses of the              well as DM and width                                          orders)
        beam (delay 90, width 32, S/N 40 in the grid: one record 240
        rounds long)
+LC-8   At x1 with the reset LINK_T, LINK_DELAY and TRIG_HOLD, an     high      Fixed. The delay window of the linking test reaches           test_cluster_link, delay reach cases (model);
+       isolated pulse at trial 59 (width 7, S/N 19.4) gives a                  LINK_DELAY + max(0, R - L) above the cluster's delay span, L  test_cluster.cluster_delay_reach
+       triggered record with delays 37 to 60, and five rounds later            being its last round, because a pulse reaches a larger delay
+       a second triggered record with delays 69 to 85 and a trigger            at most one round per sample of delay later
+       of its own, which freezes the voltage buffer again. The
+       wider boxes of the pulse at larger trials end a few rounds
+       after its peak and more than LINK_DELAY above the cluster's
+       delays
 =====  ============================================================  ========  ============================================================  ====================================================
 
 Review of the DM estimate rule

@@ -27,6 +27,7 @@ module ovf_cluster_chk #(
     f_mark,
     f_rnd,
     clu_newest,
+    it_rnd,
     wb_write,
     mg_entry,
     clu_sel_beam,
@@ -99,6 +100,7 @@ module ovf_cluster_chk #(
   input logic f_mark;
   input logic [RND_W-1:0] f_rnd;
   input logic [RND_W-1:0] clu_newest;
+  input logic [RND_W-1:0] it_rnd;
   input logic wb_write;
   input logic [CE_W-1:0] mg_entry;
   input logic [BEAM_W-1:0] clu_sel_beam;
@@ -307,6 +309,30 @@ module ovf_cluster_chk #(
       wb_write |-> ridge_lo <= ridge_trial && ridge_trial <= ridge_hi);
 
   // ==========================================================================
+  // Delay reach
+  // ==========================================================================
+  // The upper delay test takes R - L as never negative, so a point never
+  // comes before the last round of an open cluster of its beam, and the link
+  // key of every written entry is its last round less DELAY_MAX.
+  logic [RND_W-1:0] entry_key;
+  logic [SLOTS-1:0] before_last;
+
+  assign entry_key = mg_entry[CE_LAST+:RND_W] - RND_W'(mg_entry[CE_DMAX+:CLU_DELAY_W]);
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      logic [RND_W-1:0] step;
+      step = it_rnd - v_slots[slot*CE_W+CE_LAST+:RND_W];
+      before_last[slot] = clu_valid[it_beam*SLOTS+slot] && step[RND_W-1];
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!armed)
+      wb_write |-> mg_entry[CE_LKEY+:RND_W] == entry_key);
+  assert property (@(posedge clk) disable iff (!armed)
+      clu_state == ST_COMPARE |-> before_last == '0);
+
+  // ==========================================================================
   // Outputs
   // ==========================================================================
   assert property (@(posedge clk) disable iff (!armed)
@@ -343,6 +369,7 @@ bind ovf_cluster ovf_cluster_chk #(
     .f_mark         (f_mark),
     .f_rnd          (f_rnd),
     .clu_newest     (clu_newest),
+    .it_rnd         (it_rnd),
     .wb_write       (wb_write),
     .mg_entry       (mg_entry),
     .clu_sel_beam   (clu_sel_beam),

@@ -173,8 +173,8 @@ module ovf_cluster #(
   reg  [CLU_EXTENT_W-1:0] it_extent;
   reg  [ CLU_DELAY_W-1:0] it_delay;
   reg  [   CLU_DELAY_W:0] it_delay_hi;
-  reg  [   CLU_DELAY_W:0] it_delay_lo;
   reg  [       RND_W-1:0] it_rnd_floor;
+  reg  [       RND_W-1:0] it_link_key;
   reg                     clu_pop_slot;
   wire                    f_mark;
   wire [      BEAM_W-1:0] f_beam;
@@ -273,14 +273,14 @@ module ovf_cluster #(
     end
   end
 
-  // Linking windows of the point, formed with the item register so that the
-  // compare against every slot is one subtraction or comparison deep. No
-  // point is taken in the cycle that switches the configuration.
+  // Linking windows and link key, so that each slot's compare is one subtraction or comparison
+  // deep. No point is taken in the cycle that switches the configuration.
   always @(posedge clk) begin
     if (clu_pop) begin
       it_delay_hi  <= {1'b0, f_delay} + {{(CLU_DELAY_W - 7) {1'b0}}, clu_link_d_act};
-      it_delay_lo  <= {1'b0, f_delay} - {{(CLU_DELAY_W - 7) {1'b0}}, clu_link_d_act};
       it_rnd_floor <= f_rnd - {{(RND_W - 8) {1'b0}}, clu_link_t_act};
+      it_link_key  <= f_rnd - {{(RND_W - CLU_DELAY_W) {1'b0}}, f_delay} +
+          {{(RND_W - 8) {1'b0}}, clu_link_d_act};
     end
   end
 
@@ -427,8 +427,8 @@ module ovf_cluster #(
       .it_extent         (it_extent),
       .it_delay          (it_delay),
       .it_delay_hi       (it_delay_hi),
-      .it_delay_lo       (it_delay_lo),
       .it_rnd_floor      (it_rnd_floor),
+      .it_link_key       (it_link_key),
       .dec_time          (dec_time),
       .clu_trig_act      (clu_trig_act),
       .v_slots           (v_slots),

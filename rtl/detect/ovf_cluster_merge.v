@@ -26,8 +26,8 @@ module ovf_cluster_merge #(
     it_extent,
     it_delay,
     it_delay_hi,
-    it_delay_lo,
     it_rnd_floor,
+    it_link_key,
     dec_time,
     clu_trig_act,
     v_slots,
@@ -81,8 +81,8 @@ module ovf_cluster_merge #(
   input [CLU_EXTENT_W-1:0] it_extent;
   input [CLU_DELAY_W-1:0] it_delay;
   input [CLU_DELAY_W:0] it_delay_hi;
-  input [CLU_DELAY_W:0] it_delay_lo;
   input [RND_W-1:0] it_rnd_floor;
+  input [RND_W-1:0] it_link_key;
   input [TIME_W-1:0] dec_time;
   input [SN_W-1:0] clu_trig_act;
   input [SLOTS*CE_W-1:0] v_slots;
@@ -131,6 +131,7 @@ module ovf_cluster_merge #(
   wire [     SN_W-1:0] v_est_snr[0:SLOTS-1];
   wire [    RES_W-1:0] v_est_res[0:SLOTS-1];
   wire [    RND_W-1:0] v_est_rnd[0:SLOTS-1];
+  wire [    RND_W-1:0] v_lkey   [0:SLOTS-1];
   wire [     DM_W-1:0] v_rlo    [0:SLOTS-1];
   wire [     DM_W-1:0] v_rhi    [0:SLOTS-1];
   wire [CE_PEAK_W-1:0] v_peak   [0:SLOTS-1];
@@ -153,6 +154,7 @@ module ovf_cluster_merge #(
       assign v_est_snr[slot] = v_slots[slot*CE_W+CE_EST_SNR+:SN_W];
       assign v_est_res[slot] = v_slots[slot*CE_W+CE_EST_RES+:RES_W];
       assign v_est_rnd[slot] = v_slots[slot*CE_W+CE_EST_RND+:RND_W];
+      assign v_lkey[slot]    = v_slots[slot*CE_W+CE_LKEY+:RND_W];
       assign v_rlo[slot]     = v_slots[slot*CE_W+CE_RLO+:DM_W];
       assign v_rhi[slot]     = v_slots[slot*CE_W+CE_RHI+:DM_W];
       assign v_peak[slot]    = v_slots[slot*CE_W+CE_SNR+:CE_PEAK_W];
@@ -196,16 +198,18 @@ module ovf_cluster_merge #(
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_link
       wire [RND_W-1:0] cm_last_margin;
+      wire [RND_W-1:0] cm_reach_margin;
       wire [RND_W-1:0] cm_peak_margin;
       wire [RND_W-1:0] cm_key_margin;
 
-      // The round window holds when the last round is at least R - LINK_T,
-      // and the delay window when D - LINK_DELAY <= DELAY_MAX and
-      // D + LINK_DELAY >= DELAY_MIN.
+      // The round window holds when the last round L is at least R - LINK_T.
+      // The delay window holds when D + LINK_DELAY >= DELAY_MIN and
+      // D <= DELAY_MAX + LINK_DELAY + (R - L), which is a sign test of
+      // (R + LINK_DELAY - D) - (L - DELAY_MAX), because R is never before L.
       assign cm_last_margin = v_last[slot] - it_rnd_floor;
+      assign cm_reach_margin = it_link_key - v_lkey[slot];
       assign cm_link_now[slot] = v_valid[slot] & ~cm_last_margin[RND_W-1] &
-          (it_delay_hi >= {1'b0, v_dmin[slot]}) &
-          (it_delay_lo[DELAY_W] | (it_delay_lo[DELAY_W-1:0] <= v_dmax[slot]));
+          (it_delay_hi >= {1'b0, v_dmin[slot]}) & ~cm_reach_margin[RND_W-1];
 
       // The box starts after the peak round P when P + reach - R is negative,
       // and after P + D - D_P when (P - D_P) + extent - R is negative.
@@ -600,11 +604,17 @@ module ovf_cluster_merge #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [DM_W-1:0] wb_trial;
 
+  // link key of the merged cluster, its last round (the point's) less DELAY_MAX
+  wire [RND_W-1:0] wb_link_key;
+
+  assign wb_link_key = it_rnd - {{(RND_W - DELAY_W) {1'b0}}, mg_dmax};
+
   assign wb_ridge_sum = {1'b0, mg_rlo} + {1'b0, mg_rhi};
   assign wb_trial = ((mg_rlo == {DM_W{1'b0}}) | (&mg_rhi)) ? mg_est[CE_EST_TRIAL-CE_EST+:DM_W] :
       wb_ridge_sum[DM_W:1];
 
   assign mg_entry = {
+    wb_link_key,
     wb_trial,
     mg_rhi,
     mg_rlo,

@@ -290,9 +290,11 @@ class Clusterer:
         self.counts["POINTS"] += 1
         table = self.slots[point.beam]
         rnd, delay = point.rnd, point.delay
+        # the delay reach grows by the rounds since the last member
         near = [c for c in table
                 if c.first - link_t <= rnd <= c.last + link_t
-                and c.delay_min - link_d <= delay <= c.delay_max + link_d]
+                and c.delay_min - link_d <= delay
+                <= c.delay_max + link_d + max(0, rnd - c.last)]
 
         # a box that starts after a triggered peak could have reached holds a later event
         start = rnd - (point.width << point.res) + 1

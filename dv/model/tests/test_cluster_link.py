@@ -103,29 +103,29 @@ def test_follower_keeps_apart_from_the_triggered_cluster():
 
 
 def test_late_point_makes_the_cluster_it_joins_a_follower():
-    # an untriggered cluster at trial 60 is joined by a point that is late for the
-    # triggered one at trial 50
+    # an untriggered cluster at trial 40, below the triggered one's reach, is joined by a
+    # point that is late for the triggered one at trial 50
     regs = config(link_delay=6)
     clusterer = triggered([(50, 100)], regs)
-    clusterer.point(point(60, 120, 8 * 256), regs)
-    assert members(clusterer) == [(50, 1, False), (60, 1, False)]
-    clusterer.point(point(55, 121, 9 * 256), regs)
-    assert members(clusterer) == [(50, 1, False), (55, 2, True)]
+    clusterer.point(point(40, 120, 8 * 256), regs)
+    assert members(clusterer) == [(50, 1, False), (40, 1, False)]
+    clusterer.point(point(45, 121, 9 * 256), regs)
+    assert members(clusterer) == [(50, 1, False), (45, 2, True)]
 
 
 def test_follower_survives_a_merge():
-    # a follower at trial 44 and a cluster at trial 58 merge through a point at trial 51,
+    # a cluster at trial 42 and a follower at trial 56 merge through a point at trial 49,
     # and the merged cluster keeps away from the triggered one although that point
     # itself was not late
     regs = config(link_delay=7)
     clusterer = triggered([(50, 100)], regs)
-    clusterer.point(point(58, 118, 8 * 256), regs)
-    clusterer.point(point(44, 130, 8 * 256), regs)
-    assert members(clusterer) == [(50, 1, False), (58, 1, False), (44, 1, True)]
-    clusterer.point(point(51, 131, 9 * 256, width=32), regs)
-    assert members(clusterer) == [(50, 1, False), (51, 3, True)]
-    clusterer.point(point(52, 132, 9 * 256, width=32), regs)
-    assert members(clusterer) == [(50, 1, False), (51, 4, True)]
+    clusterer.point(point(42, 129, 8 * 256), regs)
+    clusterer.point(point(56, 130, 8 * 256), regs)
+    assert members(clusterer) == [(50, 1, False), (42, 1, False), (56, 1, True)]
+    clusterer.point(point(49, 131, 9 * 256, width=32), regs)
+    assert members(clusterer) == [(50, 1, False), (49, 3, True)]
+    clusterer.point(point(51, 132, 9 * 256, width=32), regs)
+    assert members(clusterer) == [(50, 1, False), (49, 4, True)]
 
 
 # ============================================================================
@@ -144,8 +144,63 @@ def test_untriggered_cluster_merges_into_the_triggered_one():
     # the merged cluster does not trigger again
     regs = config(link_delay=7)
     clusterer = triggered([(50, 100)], regs)
-    clusterer.point(point(58, 117, 8 * 256), regs)
-    clusterer.point(point(54, 118, 9 * 256, width=24), regs)
+    clusterer.point(point(42, 117, 8 * 256), regs)
+    clusterer.point(point(46, 118, 9 * 256, width=24), regs)
     assert members(clusterer) == [(50, 3, False)]
     clusterer.end_of_job(140, regs)
     assert len(clusterer.triggers) == 1
+
+
+# ============================================================================
+# Delay reach over time
+# ============================================================================
+def one_pulse(later):
+    """Points of one x1 pulse at trial 59 ending at round 200, then those of later.
+
+    The wider boxes of the pulse at larger trials end a few rounds after its peak, more
+    than LINK_DELAY above the delays of the members before them. An end marker follows
+    every round, and the triggers and records are returned.
+    """
+    regs = config()
+    clusterer = Clusterer(TEST_SIZE)
+    steps = {
+        190: [point(37, 190, 7 * 256, width=24)],
+        194: [point(45, 194, 9 * 256, width=16)],
+        197: [point(52, 197, 12 * 256, width=12)],
+        200: [point(59, 200, 19 * 256 + 100, width=6), point(60, 200, 15 * 256, width=8)],
+    }
+    for item in later:
+        steps.setdefault(item.rnd, []).append(item)
+    for rnd in range(190, 300):
+        for item in sorted(steps.get(rnd, []), key=lambda p: p.trial):
+            clusterer.point(item, regs)
+        clusterer.end_of_job(rnd, regs)
+    return clusterer.triggers, clusterer.records
+
+
+def test_wider_boxes_of_one_pulse_join_it():
+    # boxes at trials 69 to 85, five to twelve rounds after the peak, reach the cluster
+    # only through the rounds since its last member
+    tail = [point(69, 205, 11 * 256 + 51, width=8), point(74, 207, 10 * 256, width=12),
+            point(79, 209, 9 * 256, width=12), point(85, 212, 8 * 256, width=16)]
+    triggers, records = one_pulse(tail)
+    assert [(t.trial, t.snr) for t in triggers] == [(59, 19 * 256 + 100)]
+    (record,) = records
+    assert (record.delay_min, record.delay_max, record.members) == (37, 85, 9)
+
+
+@pytest.mark.parametrize("trial, rnd, joins", [
+    (73, 205, True), (74, 205, False), (83, 215, True), (84, 215, False),
+])
+def test_reach_grows_one_delay_per_round(trial, rnd, joins):
+    # the cluster's last member is at round 200 and its largest delay 60
+    triggers, records = one_pulse([point(trial, rnd, 11 * 256, width=8)])
+    assert len(records) == (1 if joins else 2)
+    assert len(triggers) == (1 if joins else 2)
+
+
+def test_later_event_beyond_the_reach_keeps_its_own_trigger():
+    # a second pulse at trial 100 five rounds after the first opens its own cluster
+    triggers, records = one_pulse([point(100, 205, 12 * 256, width=4)])
+    assert sorted(t.trial for t in triggers) == [59, 100]
+    assert len(records) == 2

@@ -714,6 +714,36 @@ async def cluster_ridge_ends(dut):
 
 
 @cocotb.test()
+async def cluster_delay_reach(dut):
+    """The wider boxes of one pulse at larger trials, a few rounds after its
+    peak and more than LINK_DELAY above its members, join its cluster through
+    the rounds since its last member, so the pulse gives one trigger and one
+    record. A pulse beyond that reach keeps its own."""
+    bench = Bench(dut, 46)
+    await bench.start()
+    config = make_config(link_t=32, link_d=8, hold=16, trig=0x0800)
+    points = {
+        190: [(0, 37, 8, 0x0700, 0)],
+        194: [(0, 45, 7, 0x0900, 0)],
+        197: [(0, 52, 6, 0x0C00, 0)],
+        200: [(0, 59, 4, 0x1364, 0), (0, 60, 5, 0x0F00, 0), (1, 59, 4, 0x1364, 0)],
+        205: [(0, 69, 5, 0x0B33, 0), (1, 74, 5, 0x0C00, 0)],
+        207: [(0, 74, 6, 0x0A00, 0)],
+        209: [(0, 79, 6, 0x0900, 0)],
+        212: [(0, 85, 7, 0x0800, 0)],
+    }
+    jobs = [Job(1, config, 0, rnd, (rnd - 190) % 32, points.get(rnd, []))
+            for rnd in range(190, 300)]
+    expected, _, _ = await bench.run(jobs)
+    compare(dut, bench.events, expected)
+    trgs = sorted(triggers(bench.events))
+    assert [(t[0], t[2]) for t in trgs] == [(0, 59), (1, 59), (1, 74)]
+    recs = sorted(records(bench.events), key=lambda r: (r.beam, r.delay_min))
+    assert [(r.beam, r.delay_min, r.delay_max, r.members) for r in recs] == \
+        [(0, 37, 85, 9), (1, 59, 59, 1), (1, 74, 74, 1)]
+
+
+@cocotb.test()
 async def cluster_time_fifo_empty(dut):
     """Points processed while the point FIFO runs empty, after it has wrapped
     many times, report the time of their own job's tag."""
