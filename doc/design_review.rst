@@ -125,7 +125,7 @@ RV-18  A bad packet of a disabled beam had two possible counters     low       I
 Findings on later changes
 =========================
 
-Six changes were made after the reviews above: the matched-filter hold-off, the estimate rule of the clusterer, the out-of-reset flags of the ready outputs, the centre trial of the peak finder, its maximum over time and the delay reach of the clusterer's linking test. The first five were made while the RTL was written, and the last after top-level runs in which the RTL followed the specification. Each was then worked through with concrete cases against the interface specification as it now stands. The table below gives the case that led to each change and the cases found against the changed rules. A case marked open has no fix yet.
+Seven changes were made after the reviews above: the matched-filter hold-off, the estimate rule of the clusterer, the out-of-reset flags of the ready outputs, the centre trial of the peak finder, its maximum over time, the delay reach of the clusterer's linking test and the ridge ends that a new estimate takes. The first five were made while the RTL was written, and the last two after top-level runs in which the RTL followed the specification. Each was then worked through with concrete cases against the interface specification as it now stands. The table below gives the case that led to each change and the cases found against the changed rules. A case marked open has no fix yet.
 
 =====  ============================================================  ========  ============================================================  ====================================================
 Case   Failing case                                                  Severity  Fix                                                           Covered by
@@ -175,6 +175,12 @@ LC-8   At x1 with the reset LINK_T, LINK_DELAY and TRIG_HOLD, an     high      F
        wider boxes of the pulse at larger trials end a few rounds
        after its peak and more than LINK_DELAY above the cluster's
        delays
+LC-9   A bright 32-sample x1 pulse at trial 116 that ends at round   high      Fixed. Ridge rule 2 takes the own run ends of each joined     test_cluster_ridge.test_rising_peak_keeps_its_own_ridge
+       420 (S/N 55) is reported at trial 98. Its peak climbed from             estimate beside the new one, not its ridge ends, and each     and
+       side lobes at low trials about 30 rounds earlier by less                cluster keeps its estimate's run ends. The diagonal ridge of  test_new_estimate_takes_the_own_run_of_the_estimate_beside_it
+       than 1/32 a round, so every new estimate lay beside the one             ER-2 gives the same trials as before                          (model); test_cluster.cluster_rising_ridge
+       before and took over its RLO, and the RLO of 73 from the
+       side lobes reached the final ridge 73 to 124
 =====  ============================================================  ========  ============================================================  ====================================================
 
 Review of the DM estimate rule

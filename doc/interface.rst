@@ -396,10 +396,10 @@ A candidate's S/N in this choice is its own, not that of its run. The linking te
 A ridge that moves across trials from one step to the next makes the estimate's own step a choice of noise, so the reported trial is taken over the runs of the steps beside the estimate as well. Beside its estimate point E, each cluster keeps two trials of E's resolution r, the ridge ends RLO and RHI, and every point carries its run ends lo and hi (section `Peak finder`_). A candidate lies beside E when it has resolution r, its round differs from E's by at most 2^r, and its S/N is at least S_E - (S_E >> 5), where S_E is E's S/N. After each point the ridge ends are set as follows:
 
 1. A new cluster takes the lo and hi of its point.
-2. When E is the estimate of a joined cluster, RLO and RHI start from that cluster's. When E is the point, they start from the point's lo and hi, and each joined cluster whose estimate lies beside E lowers RLO to its RLO and raises RHI to its RHI where those reach further.
+2. When E is the estimate of a joined cluster, RLO and RHI start from that cluster's. When E is the point, they start from the point's lo and hi, and each joined cluster whose estimate lies beside E lowers RLO to that estimate's own lo and raises RHI to its own hi where those reach further.
 3. When E is not the point and the point lies beside E, RLO becomes the lower of RLO and the point's lo, and RHI the higher of RHI and its hi.
 
-E is always either the point or the estimate of a joined cluster, because an estimate is never below its cluster's peak in resolution and never below the floor of its peak. In rule 2 the estimates of the joined clusters are those held before the point. The reported trial is the centre trial (section `Peak finder`_) of the run from RLO to RHI around E's own trial d, so a ridge that reaches an end of the trial range reports d. The table below gives the source of every field of the trigger and the record.
+E is always either the point or the estimate of a joined cluster, because an estimate is never below its cluster's peak in resolution and never below the floor of its peak. In rule 2 the estimates of the joined clusters are those held before the point. Rule 2 takes the own run of each estimate beside E, not its ridge ends, so that ridge ends are never handed on from estimate to estimate. A bright wide pulse whose peak climbs along its ridge by less than 1/32 a round would otherwise carry the run ends of its side lobes, many trials away, into the ridge of its final estimate. Each cluster therefore also keeps the lo and hi of its estimate point. The reported trial is the centre trial (section `Peak finder`_) of the run from RLO to RHI around E's own trial d, so a ridge that reaches an end of the trial range reports d. The table below gives the source of every field of the trigger and the record.
 
 =====================================  ==============================================================
 Field                                  Source

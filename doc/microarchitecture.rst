@@ -366,9 +366,9 @@ Every select and strobe that reaches the slots of all beams starts at a flop. Th
 
 COMPARE holds no adder chain. When the item register is loaded, it also takes the point's delay D, the window R - LINK_T on the last round, D + LINK_DELAY for the low end of the delay span, the link key R + LINK_DELAY - D, the point's reach w x 2^r - 1 and its extent reach + D. The reach and the extent are both (x << r) OR (2^r - 1), so only the extent needs a small adder. The round window holds when the last round less R - LINK_T is not negative. Each slot holds its link key L - DELAY_MAX, which WRITE forms with one 24-bit subtraction from the point's round, the merged cluster's last round L. Because R is never before L, the high end of the delay window, D <= DELAY_MAX + LINK_DELAY + (R - L), holds when the point's link key less the slot's is not negative, which is one 24-bit subtraction per slot in COMPARE beside the round window's. Each slot holds its peak's round P and key P - D_P, written with the peak. The box starts after P when P + reach - R is negative, and after P + max(0, D - D_P) when that holds and P - D_P + extent - R is negative as well, so each slot takes two three-input sums in parallel with the linking test. The linked slots then split into those that have not triggered and those that have, an ``ovf_oldest`` under the creation order picks the earliest triggered one, and a follower among the untriggered ones drops the triggered ones. The follower bit of a slot is written with the entry, set when the point was late for any triggered slot or a joined slot was a follower.
 
-Each slot holds an estimate point (S/N, resolution, own trial, width, round, time and epoch), its ridge ends and its reported trial beside its peak. A point's run ends travel with it through the point FIFO and reach only the ridge ends, because the linking test and the delay span use the point's own trial. COMPARE ranks the estimates of the beam's slots pairwise, the coarser resolution first, then the higher S/N, then the earlier opening, and ranks each against the point, which loses a tie. SELECT registers the floor S - (S >> EST_SHIFT) of the merged peak's S/N and the peak's resolution. MERGE takes the best-ranked of the joined estimates and the point among those at or above the floor, and keeps it only when its resolution is coarser than the peak's. Otherwise the estimate is the peak. Neither an estimate nor the point can have a higher S/N than the merged peak, so the result equals that of the ordered rule in the interface specification. The trigger and the record take their position from the estimate and their S/N from the peak.
+Each slot holds an estimate point (S/N, resolution, own trial, run ends, width, round, time and epoch), its ridge ends and its reported trial beside its peak. A point's run ends travel with it through the point FIFO and reach only the ridge ends, because the linking test and the delay span use the point's own trial. COMPARE ranks the estimates of the beam's slots pairwise, the coarser resolution first, then the higher S/N, then the earlier opening, and ranks each against the point, which loses a tie. SELECT registers the floor S - (S >> EST_SHIFT) of the merged peak's S/N and the peak's resolution. MERGE takes the best-ranked of the joined estimates and the point among those at or above the floor, and keeps it only when its resolution is coarser than the peak's. Otherwise the estimate is the peak. Neither an estimate nor the point can have a higher S/N than the merged peak, so the result equals that of the ordered rule in the interface specification. The trigger and the record take their position from the estimate and their S/N from the peak.
 
-The ridge ends follow the estimate. COMPARE tests every slot's estimate against the point for the same resolution and a round no more than 2^r back, with the point's S/N floor for an estimate beside the point and the estimate's own floor for the point beside it. SELECT reduces the ends of the joined estimates beside the point over pairs of slots, and forms for every slot its ends widened by the point's when the point lies beside it. MERGE takes the point's run widened by the first set when the point is the estimate, and otherwise the second set's entry of the estimate's slot. The reported trial is formed from the merged ends with one adder in WRITE, or taken as the estimate's own trial when the ridge reaches an end of the trial range, and ``ovf_cluster_emit`` reads it from its own field. ``ovf_cluster_emit`` selects the emitted slot with the registered one-hot select and packs the trigger and the record.
+The ridge ends follow the estimate. COMPARE tests every slot's estimate against the point for the same resolution and a round no more than 2^r back, with the point's S/N floor for an estimate beside the point and the estimate's own floor for the point beside it. SELECT reduces the own run ends of the joined estimates beside the point over pairs of slots, and forms for every slot its ends widened by the point's when the point lies beside it. MERGE takes the point's run widened by the first set when the point is the estimate, and otherwise the second set's entry of the estimate's slot. The reported trial is formed from the merged ends with one adder in WRITE, or taken as the estimate's own trial when the ridge reaches an end of the trial range, and ``ovf_cluster_emit`` reads it from its own field. ``ovf_cluster_emit`` selects the emitted slot with the registered one-hot select and packs the trigger and the record.
 
 The scan (``ovf_cluster_scan``) spends one cycle per beam marking the held peaks and the expired clusters. It then takes the marked clusters one at a time in creation order, held peaks first, with a pick cycle and an emit cycle each and one more cycle for a record after a trigger at close. The next item waits for the scan, so the longest scan is N_BEAM + 5 x N_BEAM x CLUSTER_SLOTS + 2 cycles.
 

@@ -308,6 +308,20 @@ module ovf_cluster_chk #(
   assert property (@(posedge clk) disable iff (!armed)
       wb_write |-> ridge_lo <= ridge_trial && ridge_trial <= ridge_hi);
 
+  // the ridge ends hold the estimate's own run, which holds its trial
+  logic [DM_W-1:0] est_run_lo;
+  logic [DM_W-1:0] est_run_hi;
+  logic [DM_W-1:0] est_trial;
+
+  assign est_run_lo = mg_entry[CE_EST_RLO+:DM_W];
+  assign est_run_hi = mg_entry[CE_EST_RHI+:DM_W];
+  assign est_trial = mg_entry[CE_EST_TRIAL+:DM_W];
+
+  assert property (@(posedge clk) disable iff (!armed)
+      wb_write |-> est_run_lo <= est_trial && est_trial <= est_run_hi);
+  assert property (@(posedge clk) disable iff (!armed)
+      wb_write |-> ridge_lo <= est_run_lo && est_run_hi <= ridge_hi);
+
   // ==========================================================================
   // Delay reach
   // ==========================================================================

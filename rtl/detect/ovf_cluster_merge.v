@@ -131,6 +131,8 @@ module ovf_cluster_merge #(
   wire [     SN_W-1:0] v_est_snr[0:SLOTS-1];
   wire [    RES_W-1:0] v_est_res[0:SLOTS-1];
   wire [    RND_W-1:0] v_est_rnd[0:SLOTS-1];
+  wire [     DM_W-1:0] v_est_rlo[0:SLOTS-1];
+  wire [     DM_W-1:0] v_est_rhi[0:SLOTS-1];
   wire [    RND_W-1:0] v_lkey   [0:SLOTS-1];
   wire [     DM_W-1:0] v_rlo    [0:SLOTS-1];
   wire [     DM_W-1:0] v_rhi    [0:SLOTS-1];
@@ -154,6 +156,8 @@ module ovf_cluster_merge #(
       assign v_est_snr[slot] = v_slots[slot*CE_W+CE_EST_SNR+:SN_W];
       assign v_est_res[slot] = v_slots[slot*CE_W+CE_EST_RES+:RES_W];
       assign v_est_rnd[slot] = v_slots[slot*CE_W+CE_EST_RND+:RND_W];
+      assign v_est_rlo[slot] = v_slots[slot*CE_W+CE_EST_RLO+:DM_W];
+      assign v_est_rhi[slot] = v_slots[slot*CE_W+CE_EST_RHI+:DM_W];
       assign v_lkey[slot]    = v_slots[slot*CE_W+CE_LKEY+:RND_W];
       assign v_rlo[slot]     = v_slots[slot*CE_W+CE_RLO+:DM_W];
       assign v_rhi[slot]     = v_slots[slot*CE_W+CE_RHI+:DM_W];
@@ -428,9 +432,10 @@ module ovf_cluster_merge #(
   // Ridge ends
   // ==========================================================================
   // With the point as the estimate, the ridge ends are the point's run ends
-  // widened by every joined estimate beside it, reduced here over pairs of
-  // slots and finished in MERGE. With a joined estimate, they are that
-  // slot's ends, widened by the point's when the point lies beside it.
+  // widened by the own run of every joined estimate beside it, reduced here
+  // over pairs of slots and finished in MERGE. With a joined estimate, they
+  // are that slot's ends, widened by the point's when the point lies beside
+  // it.
   reg  [DM_W-1:0] se_ridge_lo     [0:1];
   reg  [DM_W-1:0] se_ridge_hi     [0:1];
   reg  [DM_W-1:0] se_slot_lo      [0:SLOTS-1];
@@ -444,8 +449,8 @@ module ovf_cluster_merge #(
 
   always @(*) begin
     for (ridge = 0; ridge < SLOTS; ridge = ridge + 1) begin
-      rg_lo[ridge] = (cm_hit[ridge] & cm_beside_point[ridge]) ? v_rlo[ridge] : {DM_W{1'b1}};
-      rg_hi[ridge] = (cm_hit[ridge] & cm_beside_point[ridge]) ? v_rhi[ridge] : {DM_W{1'b0}};
+      rg_lo[ridge] = (cm_hit[ridge] & cm_beside_point[ridge]) ? v_est_rlo[ridge] : {DM_W{1'b1}};
+      rg_hi[ridge] = (cm_hit[ridge] & cm_beside_point[ridge]) ? v_est_rhi[ridge] : {DM_W{1'b0}};
     end
     for (ridge = 0; ridge < 4; ridge = ridge + 1) begin
       rg_lo4[ridge] = (rg_lo[2*ridge+1] < rg_lo[2*ridge]) ? rg_lo[2*ridge+1] : rg_lo[2*ridge];
@@ -539,7 +544,9 @@ module ovf_cluster_merge #(
   wire [SLOT_IDX_W-1:0] mg_pick_index;
 
   assign mg_point_peak = {cm_key, it_rnd, it_res, it_snr};
-  assign mg_point_est  = {se_time, it_epoch, it_rnd, it_box, it_res, it_trial, it_snr};
+  assign mg_point_est  = {
+    it_run_hi, it_run_lo, se_time, it_epoch, it_rnd, it_box, it_res, it_trial, it_snr
+  };
   assign mg_win_index  = se_win_slot;
   assign mg_pick_index = se_pick_slot;
 

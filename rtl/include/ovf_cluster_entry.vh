@@ -19,7 +19,9 @@ localparam integer CE_EST_BOX       = CE_EST_RES + RES_W;
 localparam integer CE_EST_RND       = CE_EST_BOX + BOX_W;
 localparam integer CE_EST_EPOCH     = CE_EST_RND + RND_W;
 localparam integer CE_EST_TIME      = CE_EST_EPOCH + EPOCH_W;
-localparam integer CE_MEMBERS       = CE_EST_TIME + TIME_W;
+localparam integer CE_EST_RLO       = CE_EST_TIME + TIME_W;
+localparam integer CE_EST_RHI       = CE_EST_RLO + DM_W;
+localparam integer CE_MEMBERS       = CE_EST_RHI + DM_W;
 localparam integer CE_GAP           = CE_MEMBERS + CLU_MEMBERS_W;
 localparam integer CE_FOLLOW        = CE_GAP + 1;
 localparam integer CE_RLO           = CE_FOLLOW + 1;
@@ -27,6 +29,6 @@ localparam integer CE_RHI           = CE_RLO + DM_W;
 localparam integer CE_TRIAL         = CE_RHI + DM_W;
 localparam integer CE_LKEY          = CE_TRIAL + DM_W;
 localparam integer CE_W             = CE_LKEY + RND_W;
-// peak from CE_SNR to CE_PKEY, estimate point from CE_EST_SNR to CE_EST_TIME
+// peak from CE_SNR to CE_PKEY, estimate point from CE_EST_SNR to CE_EST_RHI
 localparam integer CE_PEAK_W        = CE_EST - CE_SNR;
 localparam integer CE_EST_W         = CE_MEMBERS - CE_EST;

@@ -420,13 +420,18 @@ def _beside(candidate, est):
 
 
 def _ridge(est, ridges, point):
-    """Ridge ends of the new estimate from (estimate, RLO, RHI) of each joined cluster."""
+    """Ridge ends of the new estimate from (estimate, RLO, RHI) of each joined cluster.
+
+    A new estimate point takes the own runs of the joined estimates beside it,
+    not their ridge ends, so that ends are never handed on from estimate to
+    estimate.
+    """
     if est is point:
         low, high = point.run_lo, point.run_hi
-        for joined_est, joined_lo, joined_hi in ridges:
+        for joined_est, _, _ in ridges:
             if _beside(joined_est, est):
-                low = min(low, joined_lo)
-                high = max(high, joined_hi)
+                low = min(low, joined_est.run_lo)
+                high = max(high, joined_est.run_hi)
         return low, high
     owner = [(low, high) for joined_est, low, high in ridges if joined_est is est]
     if not owner:

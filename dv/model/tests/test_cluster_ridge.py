@@ -139,3 +139,47 @@ def test_trigger_and_record_take_the_ridge_when_sent():
     (record,) = clusterer.records
     assert (trigger.trial, record.trial) == (40, 43)
     assert (trigger.snr, record.snr) == (S_E, S_E)
+
+
+# ============================================================================
+# Ridge ends are not handed on
+# ============================================================================
+def rising_ridge():
+    """A bright wide pulse whose peak climbs from side lobes at low trials.
+
+    Each round from 390 holds a new peak within a thirty-second of the one
+    before, along a ridge that climbs from trial 80 (run 73 to 85) to trial 116
+    at round 420 (run 114 to 120). Returns the points in round order.
+    """
+    points = []
+    for step in range(31):
+        rnd = 390 + step
+        trial = 80 + (36 * step) // 30
+        snr = int(40 * 256 * (55.02 / 40) ** (step / 30))
+        run = (73, 85) if step == 0 else (trial - 2, trial + 4)
+        points.append(point(trial, run, snr, rnd=rnd))
+    return points
+
+
+def test_rising_peak_keeps_its_own_ridge():
+    regs = config(hold=16)
+    clusterer = Clusterer(TEST_SIZE)
+    for item in rising_ridge():
+        clusterer.point(item, regs)
+        clusterer.end_of_job(item.rnd, regs)
+    for rnd in range(421, 480):
+        clusterer.end_of_job(rnd, regs)
+    (trigger,) = clusterer.triggers
+    (record,) = clusterer.records
+    assert abs(trigger.trial - 116) <= 1 and abs(trigger.rnd - 420) <= 1
+    assert abs(record.trial - 116) <= 1 and abs(record.time - 420) <= 1
+
+
+def test_new_estimate_takes_the_own_run_of_the_estimate_beside_it():
+    # the estimate at round 100 has widened its ridge to 30..44 by a point beside it,
+    # and the new estimate at round 101 takes that estimate's own run 38..42 alone
+    clusterer = feed([point(40, (38, 42), S_E), point(35, (30, 44), BESIDE, rnd=101),
+                      point(43, (42, 46), S_E + 26, rnd=101)])
+    (cluster,) = clusterer.slots[BEAM]
+    assert cluster.est.trial == 43
+    assert ridge(clusterer) == [(38, 46, 42)]

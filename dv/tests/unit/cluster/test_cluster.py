@@ -744,6 +744,31 @@ async def cluster_delay_reach(dut):
 
 
 @cocotb.test()
+async def cluster_rising_ridge(dut):
+    """A peak that climbs along a ridge by less than a thirty-second a round
+    reports the ridge of its own steps, not ends handed on from the side lobes
+    where the climb began."""
+    bench = Bench(dut, 47)
+    await bench.start()
+    config = make_config(link_t=32, link_d=8, hold=16, trig=0x0800)
+    points = {}
+    for step in range(31):
+        trial = 80 + (36 * step) // 30
+        run = (73, 85) if step == 0 else (trial - 2, trial + 4)
+        snr = int(40 * 256 * (55.02 / 40) ** (step / 30))
+        points[390 + step] = [(2, trial, 9, snr, 0, run)]
+    jobs = [Job(1, config, 0, rnd, (rnd - 390) % 32, points.get(rnd, []))
+            for rnd in range(390, 480)]
+    expected, _, _ = await bench.run(jobs)
+    compare(dut, bench.events, expected)
+    near = {time_of((rnd - 390) % 32) for rnd in (419, 420, 421)}
+    (trg,) = triggers(bench.events)
+    (rec,) = records(bench.events)
+    assert abs(trg[2] - 116) <= 1 and trg[5] in near
+    assert abs(rec.trial - 116) <= 1 and rec.time in near
+
+
+@cocotb.test()
 async def cluster_time_fifo_empty(dut):
     """Points processed while the point FIFO runs empty, after it has wrapped
     many times, report the time of their own job's tag."""
