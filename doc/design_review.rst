@@ -175,10 +175,10 @@ LC-8   At x1 with the reset LINK_T, LINK_DELAY and TRIG_HOLD, an     high      F
        wider boxes of the pulse at larger trials end a few rounds
        after its peak and more than LINK_DELAY above the cluster's
        delays
-LC-9   A bright 32-sample x1 pulse at trial 116 that ends at round   high      Fixed. Ridge rule 2 takes the own run ends of each joined     test_cluster_ridge.test_rising_peak_keeps_its_own_ridge
-       420 (S/N 55) is reported at trial 98. Its peak climbed from             estimate beside the new one, not its ridge ends, and each     and
-       side lobes at low trials about 30 rounds earlier by less                cluster keeps its estimate's run ends. The diagonal ridge of  test_new_estimate_takes_the_own_run_of_the_estimate_beside_it
-       than 1/32 a round, so every new estimate lay beside the one             ER-2 gives the same trials as before                          (model); test_cluster.cluster_rising_ridge
+LC-9   A bright 32-sample x1 pulse at trial 116 that ends at round   high      Fixed. Ridge rule 2 takes the own run ends of each joined     test_cluster_ridge, own-run cases and
+       420 (S/N 55) is reported at trial 98. Its peak climbed from             estimate beside the new one, not its ridge ends, and each     test_bright_wide_pulse_through_the_model (model);
+       side lobes at low trials about 30 rounds earlier by less                cluster keeps its estimate's run ends. The diagonal ridge of  test_cluster.cluster_rising_ridge
+       than 1/32 a round, so every new estimate lay beside the one             ER-2 gives the same trials as before
        before and took over its RLO, and the RLO of 73 from the
        side lobes reached the final ridge 73 to 124
 =====  ============================================================  ========  ============================================================  ====================================================

@@ -1,11 +1,14 @@
 # ----------------------------------------------------------------------------
 # test_cluster_ridge.py: ridge ends and the reported trial of a cluster
 # ----------------------------------------------------------------------------
+import numpy as np
 import pytest
 
 from ovfmodel.consts import R, TEST_SIZE
 from ovfmodel.detect import Clusterer, Point
 from ovfmodel.frontend import Config
+from ovfmodel.plan import compile_plan
+from ovfmodel.top import TopModel, make_config
 
 N_DM = TEST_SIZE.n_dm
 BEAM = 1
@@ -183,3 +186,26 @@ def test_new_estimate_takes_the_own_run_of_the_estimate_beside_it():
     (cluster,) = clusterer.slots[BEAM]
     assert cluster.est.trial == 43
     assert ridge(clusterer) == [(38, 46, 42)]
+
+
+def test_bright_wide_pulse_through_the_model():
+    # A 32-sample pulse of 2.15 sigma per sample along trial 114's path delays ends at
+    # round 420 in beam 1, on noise of mean 100 and sigma 10 (S/N 65 at the block). Its
+    # estimate is the point at trial 114, round 420, whose ridge would reach trial 107
+    # through the estimates before it.
+    plan = compile_plan()
+    noise = np.random.default_rng(6).normal(0.0, 1.0, size=(680, 4, plan.freqs.size))[:, 1, :]
+    for channel in range(plan.freqs.size):
+        last = 420 - int(plan.delays[114][channel])
+        noise[last - 31:last + 1, channel] += 2.154740913802025
+    raw = np.clip(np.floor(100 + 10 * noise + 0.5), 0, 255).astype(np.int64)
+    regs = {"NORM_CTRL": 0x608, "MF_CTRL": 0x100408,
+            "THRESH": ((10 * 256) << R["THR_TRIG_LSB"]) | (6 * 256)}
+    model = TopModel(TEST_SIZE, Config(), 6)
+    model.commit(make_config(plan, beams=0x2, resolutions=0x1, **regs))
+    for rnd, spectrum in enumerate(raw):
+        model.packet(1, rnd, spectrum)
+    (trigger,) = model.triggers
+    (record,) = model.records
+    assert abs(trigger.trial - 114) <= 1 and abs(trigger.time - 420) <= 1
+    assert abs(record.trial - 114) <= 1 and abs(record.time - 420) <= 1
