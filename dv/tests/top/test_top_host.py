@@ -34,7 +34,7 @@ HOST_ROUNDS = 400
 HOST_RING_LOG2 = (3, 2, 0, 1)         # DMA_CTRL.LOG2 by seed, in turn
 HOST_LINK = 4
 HOST_DELAYS = (4.0, 15.0, 26.0)
-HOST_PULSE_SPACING = 20
+HOST_PULSE_SPACING = 12
 HOST_FIRST_PULSE = 120
 HOST_DRAIN_ROUNDS = 60
 HOST_QUIESCE_TRIES = 50
@@ -387,8 +387,13 @@ async def test_host_ring_stress(dut):
     await bench.apb.write(reg("IRQ_ENABLE"), IRQ_ENABLED)
     handler = cocotb.start_soon(host.interrupt_handler())
 
+    # The host may still be away when the last round has gone, so the input is
+    # kept from falling idle until it returns.
     sending = cocotb.start_soon(bench.send(data, period=LIGHT_ROUND_CYCLES))
-    await host.run(sending)
+    hosting = cocotb.start_soon(host.run(sending))
+    await sending
+    while not hosting.done():
+        await bench.hold(1000)
     for _ in range(HOST_DRAIN_ROUNDS // 4):
         await bench.drain(4)
         await host.service(everything=True)
