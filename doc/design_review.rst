@@ -125,7 +125,7 @@ RV-18  A bad packet of a disabled beam had two possible counters     low       I
 Findings on later changes
 =========================
 
-Five changes were made while the RTL was written, after the reviews above: the matched-filter hold-off, the estimate rule of the clusterer, the out-of-reset flags of the ready outputs, the centre trial of the peak finder and its maximum over time. Each was then worked through with concrete cases against the interface specification as it now stands. The table below gives the case that led to each change and the cases found against the changed rules. A case marked open has no fix yet.
+Seven changes were made after the reviews above: the matched-filter hold-off, the estimate rule of the clusterer, the out-of-reset flags of the ready outputs, the centre trial of the peak finder, its maximum over time, the delay reach of the clusterer's linking test and the ridge ends that a new estimate takes. The first five were made while the RTL was written, and the last two after top-level runs in which the RTL followed the specification. Each was then worked through with concrete cases against the interface specification as it now stands. The table below gives the case that led to each change and the cases found against the changed rules. A case marked open has no fix yet.
 
 =====  ============================================================  ========  ============================================================  ====================================================
 Case   Failing case                                                  Severity  Fix                                                           Covered by
@@ -167,6 +167,20 @@ LC-7   A bright wide pulse keeps crossing THRESH.CAND at some local  medium    A
        its cluster stays open and swallows the next pulses of the              well as DM and width                                          orders)
        beam (delay 90, width 32, S/N 40 in the grid: one record 240
        rounds long)
+LC-8   At x1 with the reset LINK_T, LINK_DELAY and TRIG_HOLD, an     high      Fixed. The delay window of the linking test reaches           test_cluster_link, delay reach cases (model);
+       isolated pulse at trial 59 (width 7, S/N 19.4) gives a                  LINK_DELAY + max(0, R - L) above the cluster's delay span, L  test_cluster.cluster_delay_reach
+       triggered record with delays 37 to 60, and five rounds later            being its last round, because a pulse reaches a larger delay
+       a second triggered record with delays 69 to 85 and a trigger            at most one round per sample of delay later
+       of its own, which freezes the voltage buffer again. The
+       wider boxes of the pulse at larger trials end a few rounds
+       after its peak and more than LINK_DELAY above the cluster's
+       delays
+LC-9   A bright 32-sample x1 pulse at trial 116 that ends at round   high      Fixed. Ridge rule 2 takes the own run ends of each joined     test_cluster_ridge, own-run cases and
+       420 (S/N 55) is reported at trial 98. Its peak climbed from             estimate beside the new one, not its ridge ends, and each     test_bright_wide_pulse_through_the_model (model);
+       side lobes at low trials about 30 rounds earlier by less                cluster keeps its estimate's run ends. The diagonal ridge of  test_cluster.cluster_rising_ridge
+       than 1/32 a round, so every new estimate lay beside the one             ER-2 gives the same trials as before
+       before and took over its RLO, and the RLO of 73 from the
+       side lobes reached the final ridge 73 to 124
 =====  ============================================================  ========  ============================================================  ====================================================
 
 Review of the DM estimate rule
@@ -290,7 +304,7 @@ R-11   For a cluster that closes early because the table is full,    low       O
 Findings of the review of the footprint estimate
 ================================================
 
-A redesign of the clusterer's estimate and trigger hold was reviewed in the same way from the requirements and the specification, and was not taken (README, known issues). Three of its findings also applied to the rules in force, and the table below lists them. FR-8 and FR-10 are open, and FR-13 is fixed in the specification.
+A redesign of the clusterer's estimate and trigger hold was reviewed in the same way from the requirements and the specification, and was not taken (README, known issues). Three of its findings also applied to the rules in force, and the table below lists them. FR-8 is open, FR-10 is fixed in the ingest and FR-13 in the specification.
 
 =====  ============================================================  ========  ============================================================  ====================================================
 Case   Failing case                                                  Severity  Fix                                                           Covered by
@@ -299,9 +313,10 @@ FR-8   A full table closes the cluster opened earliest in the        high      O
        middle of its pulse. It triggers at its close, and the rest             that later points join without a second trigger               (failing)
        of the pulse links to no open cluster and opens a new one,
        which triggers and is recorded again
-FR-10  The input stops after a pulse (end of a scan). No round       medium    Open. A flush bit of COMMIT could trigger and close every     test_top_review.test_input_stops_after_pulse
-       closes, so no job end marker advances the newest processed              cluster at its marker                                         (failing)
-       round, and the pulse's trigger and record never come
+FR-10  The input stops after a pulse (end of a scan). No round       medium    Fixed. After IDLE_ROUNDS round times of idle input the open   test_top_input.test_input_stops_after_pulse,
+       closes, so no job end marker advances the newest processed              round closes, and one more closes every round time, so the    test_top_input.test_input_stops_at_end_of_scan,
+       round, and the pulse's trigger and record never come                    RFI block, the coarse samples and the clusterer's holds and   test_ingest.test_idle_close
+                                                                               closes run on without input
 FR-13  The 64-spectrum bound assumes that the engine keeps up with   medium    Fixed. The specification states full rate (16,384 spectra     every top-level scenario with a latency check
        the input. A source faster than full rate stalls the input,             per second for each beam) as the condition of the bound, and  (Bench.check_pulses, crossing_failures,
        and the latency then grows with the job queue                           that above it the input stalls (CNT_STALL) and the latency    check_trigger_latency); both sensitivity grids run

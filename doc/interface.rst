@@ -381,7 +381,7 @@ Points leave in the order of their trials within each beam of a job, and the job
 Clustering
 ----------
 
-The clusterer works in base units: a point's time is its job's round index R and its delay is D = d x 2^r. Its box of w samples covers the w x 2^r base rounds that end at R, so the box starts at round B = R - w x 2^r + 1. Per beam the clusterer keeps up to CLUSTER_SLOTS open clusters. A point links to an open cluster of its beam when the cluster's round span, widened by LINK_T on each side, contains R, and its delay span, widened by LINK_DELAY on each side, contains D.
+The clusterer works in base units: a point's time is its job's round index R and its delay is D = d x 2^r. Its box of w samples covers the w x 2^r base rounds that end at R, so the box starts at round B = R - w x 2^r + 1. Per beam the clusterer keeps up to CLUSTER_SLOTS open clusters. A point links to an open cluster of its beam when the cluster's round span, widened by LINK_T on each side, contains R, and D lies within the cluster's delay span widened by LINK_DELAY below it and by LINK_DELAY + max(0, R - L) above it, where L is the cluster's last round. A pulse that ends at delay D_P in round L reaches a larger delay D at most D - D_P rounds later, so the wider boxes of one pulse at larger trials, which end a few rounds after its other members, still link to its cluster. Points arrive in round order, so R is never before L.
 
 A cluster that has triggered takes one more test. With P the round and D_P the delay of its peak point, the point links to it only when B <= P + max(0, D - D_P). A pulse that ends at round P at delay D_P reaches a trial of larger delay D at most D - D_P rounds later, so a box that starts after that round holds a later event. A point that passes the round and delay tests of a triggered cluster but fails this one is late, and every cluster that a late point opens or joins becomes a follower. The point then joins clusters by these rules:
 
@@ -400,10 +400,10 @@ A candidate's S/N in this choice is its own, not that of its run. The linking te
 A ridge that moves across trials from one step to the next makes the estimate's own step a choice of noise, so the reported trial is taken over the runs of the steps beside the estimate as well. Beside its estimate point E, each cluster keeps two trials of E's resolution r, the ridge ends RLO and RHI, and every point carries its run ends lo and hi (section `Peak finder`_). A candidate lies beside E when it has resolution r, its round differs from E's by at most 2^r, and its S/N is at least S_E - (S_E >> 5), where S_E is E's S/N. After each point the ridge ends are set as follows:
 
 1. A new cluster takes the lo and hi of its point.
-2. When E is the estimate of a joined cluster, RLO and RHI start from that cluster's. When E is the point, they start from the point's lo and hi, and each joined cluster whose estimate lies beside E lowers RLO to its RLO and raises RHI to its RHI where those reach further.
+2. When E is the estimate of a joined cluster, RLO and RHI start from that cluster's. When E is the point, they start from the point's lo and hi, and each joined cluster whose estimate lies beside E lowers RLO to that estimate's own lo and raises RHI to its own hi where those reach further.
 3. When E is not the point and the point lies beside E, RLO becomes the lower of RLO and the point's lo, and RHI the higher of RHI and its hi.
 
-E is always either the point or the estimate of a joined cluster, because an estimate is never below its cluster's peak in resolution and never below the floor of its peak. In rule 2 the estimates of the joined clusters are those held before the point. The reported trial is the centre trial (section `Peak finder`_) of the run from RLO to RHI around E's own trial d, so a ridge that reaches an end of the trial range reports d. The table below gives the source of every field of the trigger and the record.
+E is always either the point or the estimate of a joined cluster, because an estimate is never below its cluster's peak in resolution and never below the floor of its peak. In rule 2 the estimates of the joined clusters are those held before the point. Rule 2 takes the own run of each estimate beside E, not its ridge ends, so that ridge ends are never handed on from estimate to estimate. A bright wide pulse whose peak climbs along its ridge by less than 1/32 a round would otherwise carry the run ends of its side lobes, many trials away, into the ridge of its final estimate. Each cluster therefore also keeps the lo and hi of its estimate point. The reported trial is the centre trial (section `Peak finder`_) of the run from RLO to RHI around E's own trial d, so a ridge that reaches an end of the trial range reports d. The table below gives the source of every field of the trigger and the record.
 
 =====================================  ==============================================================
 Field                                  Source
