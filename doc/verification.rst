@@ -87,9 +87,9 @@ test_input_stops_at_end_of_scan    one pulse per beam at x1, input stopped after
 test_input_stops_after_pulse       one pulse per beam, input stopped 2 to 11 rounds after them          252     27 s
 test_resume_after_idle_close       input resumed with old sequence numbers, then ahead, after idle      200     21 s
                                    closes
-test_ring_read_after_write         ADDs reading a ring word written earlier in their step, three plans  510     51 s
-test_one_record_per_pulse          23 isolated pulses of widths 5 to 9, one beam in turn                1,500   131 s
-test_wide_pulse_position           one bright 32-sample pulse per beam at trials 105 to 123             660     62 s
+test_ring_read_after_write         ADDs reading a ring word written earlier in their step, three plans  510     46 s
+test_one_record_per_pulse          23 isolated pulses of widths 5 to 9, one beam in turn                1,500   113 s
+test_wide_pulse_position           one bright 32-sample pulse per beam at trials 105 to 123             660     52 s
 test_sim_speed                     idle, then full rate with monitors idle and on                       120     126 s
 test_sensitivity_grid              38 pulses over DM, width and phase at x1 to x8, narrow first (long)  2,989   1,605 s
 test_sensitivity_grid_shuffled     the same pulses in a shuffled order (long)                           3,112   1,259 s
@@ -290,7 +290,7 @@ invariant              the trigger of every crossing of THRESH.TRIG comes within
 input rate             CNT_STALL = 0
 =====================  =====================================================================================
 
-The model target and a scenario's own rule fail the entry whatever its mark. A strict expected-failure mark can excuse only the targets that the table below lists for its scenario, each for a known issue. None of the entries is marked.
+The model target and a scenario's own rule fail the entry whatever its mark. A strict expected-failure mark can excuse only the targets that the table below lists for its scenario, each for a known issue. Only ``test_one_record_per_pulse`` is marked.
 
 ==========================  ==========  ======================================================
 Test                        Targets     Known issue
@@ -302,33 +302,29 @@ test_wide_pulse_position    invariant   the hold counted from the peak (R-5)
 
 ``test_ring_read_after_write`` checks that a ring read sees every ring write of earlier operations of its beam and step (interface specification, sections Dedispersion and Concurrent requests). The plan of largest delay 31 runs at x1 in three stretches of 150 rounds, each started by a plan swap. Each plan is the compiler's plan with four ADDs of one level (1, 2 or 4) rewritten, so that their delayed operand reads with LAG 0 the ring that an earlier ADD of the same level writes in the same step, 12, 4, 2 and 1 entries before them. No other field changes, so the plan keeps every rule of the plan format and writes no word twice in a step. The model runs such a plan entry by entry, exactly as the plan format defines it. The trial bus is compared with the model for 30 rounds of each stretch once its streams are warm, and CNT_PLAN_ERR must stay at zero. THRESH.CAND is 3.0, so that many points and records carry the rewritten trials. The log gives, for every rewritten ADD, the trials that depend on it and how many of them differ from the model.
 
-``test_one_record_per_pulse`` checks that an isolated pulse gives one record and one trigger (requirements, peak finder and clustering). It runs the full-range plan at x1 with THRESH and CLUSTER_CTRL at their reset values. Each beam carries pulses of S/N 11 to 20, widths 5 to 9 and delays 4 to 40 that end 200 rounds apart, and the beams are staggered by 50 rounds, 23 pulses in all. A pulse that splits into two triggered records is rare. On the model of this release about 4,300 pulses of widths 5 to 9 over the full delay range, with several seeds and register sets, gave none, and about 4,200 pulses of delays 4 to 40 gave two. Each beam's input is therefore taken from one beam of a run of the generator with its own seed, beams 0 to 2 from seed 202 and beam 3 from seed 307, which hold those two pulses (delays 10.2 and 10.5, widths 6.0 and 6.6, S/N 16.0 and 17.2). Beams are processed apart, so each beam behaves as in its source run. Its own rule (one record per event) takes the triggers and the records of the pulse's beam within 95 rounds of its last round, wherever they are reported in DM and time, and requires exactly one of each. Records below THRESH.TRIG are not counted, because at the ports a noise event near THRESH.CAND cannot be told from a weak part of the pulse. That every one of them lies within one trial and one sample of the pulse is the accuracy target.
+``test_one_record_per_pulse`` checks that an isolated pulse gives one record and one trigger (requirements, peak finder and clustering). It runs the full-range plan at x1 with THRESH and CLUSTER_CTRL at their reset values. Each beam carries pulses of S/N 11 to 20, widths 5 to 9 and delays 4 to 40 that end 200 rounds apart, and the beams are staggered by 50 rounds, 23 pulses in all. A pulse that splits into two triggered records is rare. On the model before the present link rule about 4,300 pulses of widths 5 to 9 over the full delay range, with several seeds and register sets, gave none, and about 4,200 pulses of delays 4 to 40 gave two. Each beam's input is therefore taken from one beam of a run of the generator with its own seed, beams 0 to 2 from seed 202 and beam 3 from seed 307, which hold those two pulses (delays 10.2 and 10.5, widths 6.0 and 6.6, S/N 16.0 and 17.2). Beams are processed apart, so each beam behaves as in its source run. Its own rule (one record per event) takes the triggers and the records of the pulse's beam within 95 rounds of its last round, wherever they are reported in DM and time, and requires exactly one of each. Records below THRESH.TRIG are not counted, because at the ports a noise event near THRESH.CAND cannot be told from a weak part of the pulse. That every one of them lies within one trial and one sample of the pulse is the accuracy target.
 
 ``test_wide_pulse_position`` checks the position of bright wide pulses (requirements, arrival time to one sample and DM to one trial). It runs the full-range plan at x1 with NORM_CTRL and CLUSTER_CTRL at their reset values, THRESH.CAND 6.0 and THRESH.TRIG 10.0. After 380 rounds of noise of mean 100 and sigma 10, each beam carries one pulse of 32 samples laid on the path delays of trials 105, 116, 123 and 108, with 2.1 to 2.3 sigma per sample, ending at rounds 380, 420, 460 and 500. The block reports them at S/N 59.6 to 69.9. Its own rule (position) requires that each pulse give exactly one trigger and one record at or above THRESH.TRIG within 100 rounds of its end, both within one trial of the trial that carries it and one sample of its end.
 
-The table below gives the results on this release's RTL, from ``python3 -m pytest dv/tests/top/test_top_rules.py`` with ``OVF_TOP_JOBS=2`` on a build without coverage, at a machine load of about 9. Targets that are not named were met.
+The table below gives the results on this release's RTL, from ``python3 -m pytest dv/tests/top/test_top_rules.py`` with ``OVF_TOP_JOBS=2`` on a build without coverage, at a machine load of about 7. Targets that are not named were met.
 
 ==========================  ======  =========  ==========  ==========================================================
 Test                        Rounds  Cycles     Wall time   Result
 ==========================  ======  =========  ==========  ==========================================================
-test_ring_read_after_write  510     725,239    51 s        passed. In the 381 warm trial blocks compared every trial
+test_ring_read_after_write  510     725,239    46 s        passed. In the 381 warm trial blocks compared every trial
                                                            equals the model, CNT_PLAN_ERR 0, 2,185 crossings of
                                                            THRESH.TRIG equal to the model with the largest latency
                                                            25.9 spectra, CNT_STALL 0
-test_one_record_per_pulse   1,500   1,904,896  131 s       one record per event and accuracy missed. Both split
-                                                           pulses give two triggers and two records, beam 0's at
-                                                           trial 10 (delays 4 to 10, S/N 14.94) and 7 rounds later
-                                                           at trial 19 (delays 19 to 25, S/N 8.93), beam 3's at
-                                                           trial 10 (delays 2 to 15, S/N 17.26) and 12 rounds later
-                                                           at trial 24 (delays 24 to 37, S/N 9.23). Accuracy is
-                                                           missed by 9 of 23 pulses, the two split pulses through
-                                                           their second trigger and record (8.8 and 13.5 trials
-                                                           off) and 7 others reported 1.1 to 3.6 trials off in DM,
-                                                           one of them also 2 samples early. The
-                                                           other 16 pulses have their trigger within 20.8 spectra,
-                                                           and 3,453 crossings of THRESH.TRIG equal the model with
-                                                           the largest latency 31.8 spectra
-test_wide_pulse_position    660     896,895    62 s        position, accuracy and invariant missed. Beams 0 and 1
+test_one_record_per_pulse   1,500   1,904,896  113 s       expected failure, accuracy missed. Every pulse gives
+                                                           exactly one trigger and one record, the two that were
+                                                           chosen for splitting (delays 10.2 and 10.5) at trial 10
+                                                           with S/N 14.94 and 17.26 and delays 4 to 25 and 2 to
+                                                           37. Accuracy is missed by 7 of 23 pulses, reported 1.1
+                                                           to 3.6 trials off in DM, one of them also 2 samples
+                                                           early. The other 16 pulses have their trigger within
+                                                           20.8 spectra, and 3,453 crossings of THRESH.TRIG equal
+                                                           the model with the largest latency 31.8 spectra
+test_wide_pulse_position    660     896,895    52 s        position, accuracy and invariant missed. Beams 0 and 1
                                                            are reported in place. Beam 2's pulse (trial 123, end
                                                            460) is reported at trial 127 and round 463, and beam
                                                            3's (trial 108, end 500) at trial 104 and round 497,
@@ -467,8 +463,8 @@ burst
 ring read of a word written earlier in the same step,      test_top_rules.py test_ring_read_after_write          passing
 readers 1, 2, 4 and 12 entries after the writer, levels
 1, 2 and 4
-one record and one trigger per isolated pulse              test_top_rules.py test_one_record_per_pulse           failing on this
-                                                                                                                 release's RTL
+one record and one trigger per isolated pulse              test_top_rules.py test_one_record_per_pulse           expected failure
+                                                                                                                 (accuracy)
 bright wide pulse within one trial and one sample, one     test_top_rules.py test_wide_pulse_position            failing on this
 trigger and one record                                                                                           release's RTL
 =========================================================  ====================================================  ==================

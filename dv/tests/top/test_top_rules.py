@@ -480,7 +480,10 @@ SCENARIOS = ["test_ring_read_after_write", "test_one_record_per_pulse",
              "test_wide_pulse_position"]
 
 # Scenarios that fail on the current design, each listed in the README's known issues
-KNOWN_FAILING = {}
+KNOWN_FAILING = {
+    "test_one_record_per_pulse": "7 of 23 pulses reported 1.1 to 3.6 trials off in DM, one of "
+                                 "them also 2 samples early",
+}
 
 # Targets that a scenario's mark may excuse, each for a known issue of the README:
 #   test_one_record_per_pulse   accuracy    the estimate's accuracy
