@@ -156,7 +156,7 @@ Layout gave the following (`make pnr-<unit>`, 1,667 ps, slack in ps, cell counts
 | ovf_mf | sub-blocks | 143,539 whole |  |  |  |  | laid out as the modules of its hierarchy (`make pnr-sub-ovf_mf`), ovf_mf_tables at its own size; ovf_mf_stats, ovf_mf_box and ovf_mf_snr clean, ovf_mf_ram and ovf_mf_tables as in their rows; the unit's own top module (about 10% of its cells, from the modules' syntheses) stays outside layout |
 | ovf_mf_stats (module) | layout | 14,630 | 2,212 | 17.7 / 49.2 | 587.5 / 18.2 | 0 | clean (this release, 1 h 47 min, 4.86 GB at one thread) |
 | ovf_mf_box (module) | layout | 2,796 | 412 | 274.9 / 29.9 | 702.6 / 21.6 | 0 | clean with drive and load (this release, no slew or capacitance violation, 11.1 min, 1.33 GB at one thread) |
-| ovf_mf_snr (module) | layout | 28,878 | 4,036 | 15.9 / 54.4 | 560.2 / 21.4 | 0 | clean (this release, second attempt, with LVT cells beside RVT for this module; 39.7 min in all, detailed routing 26.3 min and 9.0 GB at two threads); the first attempt, with RVT only, routed with 0 DRC and missed WC setup by 19.7 ps on the input port sn_factors into width 7's first multiplier stage |
+| ovf_mf_snr (module) | layout | 28,101 | 3,980 | 86.8 / 50.8 | 600.4 / 19.6 | 0 | clean with drive and load (this release, with LVT cells beside RVT for this module, 2,409 LVT cells after layout; worst WC path still from the input port sn_factors into width 6's first multiplier stage; no slew or capacitance violation; 43.0 min in all, detailed routing 25.7 min and 8.46 GB at two threads); with the old SDC it had 15.9 ps of WC setup slack |
 | ovf_mf_ram (module) | layout | 23,833 after global routing | 11,934 with 24 macros | 536.7 / 39.2 after global routing | 624.0 / 18.1 after global routing |  | second attempt, with the 380 ps port latency of the gated-macro modules: clean through global routing, then the router ran out of a 7 GB limit just past 10% of its first pass on one thread; the first attempt stopped in clock tree synthesis out of hold buffers at the default 60 ps |
 | ovf_mf_tables (module) | layout at N_DM 512 | 11,159 after global routing | 16,575 with 44 macros | 448.9 / 31.9 after global routing | 601.4 / 20.2 after global routing |  | second attempt, with the 380 ps port latency: clean through global routing, then the router ran out of a 7.5 GB limit after 20% of its first pass on one thread; a third run on two threads reached 90% of the first pass at 8.75 GB and was stopped to free memory for the other layouts; the first attempt stopped in clock tree synthesis |
 
