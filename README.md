@@ -130,35 +130,35 @@ Unit synthesis at the chip size gave the following (`make synth TOP=<unit> FILEL
 | ovf_dma | 8,123 | 1,875 | 10 | 374 |
 | ovf_regs | 9,274 | 1,288 | 0 | 563 |
 
-Layout gave the following (`make pnr-<unit>`, 1,667 ps, slack in ps, cell counts after layout, or after synthesis where the layout did not finish), at the test size or at the unit's layout size of the table in the section on sizes. Each row gives the best attempt and the release whose run it is, and the last column its state. The rows of earlier releases stand for this release where the unit's RTL and flow settings have not changed since (ovf_regs, ovf_norm_requant, ovf_norm_stats, ovf_ingest, ovf_dma, ovf_trigger). In this release the machine was shared by two whole-chip syntheses, six unit syntheses, the gate-level synthesis and its simulation, up to four layouts and up to six simulation jobs, at a load of 2 to 26 on eight cores. The layouts of ovf_peak, ovf_cluster and ovf_rfi ran later, with up to two other layouts and up to four simulation jobs beside them.
+Layout gave the following (`make pnr-<unit>`, 1,667 ps, slack in ps, cell counts after layout, or after synthesis where the layout did not finish), at the test size or at the unit's layout size of the table in the section on sizes. Each row gives the best attempt and the release whose run it is, and the last column its state. A row whose state says with drive and load was laid out in this release with the present SDC, which drives every input but the clock from a BUFx2_ASAP7_75t_R and loads every output with 4 fF (implementation document, section Constraints). Those runs shared the machine with up to two other layouts and six simulation jobs, at a load of 2 to 11 on eight cores, and each peak is that of the run's largest process. Every other row was laid out with the old SDC, which timed every input with an ideal edge and every output with no load, so it does not show that the unit meets the present constraints (known issue 11). Those runs shared the machine with whole-chip and unit syntheses, up to four layouts and up to six simulation jobs, at a load of 2 to 26.
 
 | Unit | Size | Cells | Cell area (um^2) | WC setup / hold | BC setup / hold | DRC | State |
 |---|---|---|---|---|---|---|---|
 | ovf_trigger | test | 790 | 86 | 718.2 / 25.5 | 932.5 / 38.3 | 0 | clean with drive and load (this release, no slew or capacitance violation, 4.9 min in all, 0.92 GB at one thread) |
 | ovf_regs | test | 11,419 | 1,433 | 412.5 / 40.4 | 757.5 / 27.3 | 0 | clean with drive and load (this release, no slew or capacitance violation, 46.2 min in all, 3.46 GB at one thread) |
-| ovf_norm_requant | test | 15,788 | 2,313 | 225.9 / 35.0 | 537.3 / 29.8 | 0 | clean (release before the previous one) |
-| ovf_norm_stats | test | 22,646 | 3,881 | 65.4 / 34.6 | 402.0 / 3.0 | 0 | clean (release before the previous one) |
-| ovf_ingest | test | 27,195 | 4,146 | 210.4 / 71.4 | 470.0 / 26.8 | 0 | clean (release before the previous one, third attempt, 11.7 GB) |
+| ovf_norm_requant | test | 15,788 | 2,313 | 225.9 / 35.0 | 537.3 / 29.8 | 0 | clean with the old SDC (release before the previous one) |
+| ovf_norm_stats | test | 22,646 | 3,881 | 65.4 / 34.6 | 402.0 / 3.0 | 0 | clean with the old SDC (release before the previous one) |
+| ovf_ingest | test | 27,195 | 4,146 | 210.4 / 71.4 | 470.0 / 26.8 | 0 | clean with the old SDC (release before the previous one, third attempt, 11.7 GB) |
 | ovf_peak | test | 6,400 | 4,409 with 10 macros | 168.1 / 58.4 | 407.8 / 14.8 | 0 | clean with drive and load (this release, with its ten macro clock gates resized to ICGx4 by the flow; no slew or capacitance violation; 24.7 min in all, 4.50 GB at two threads); with the old SDC it had 170.1 ps of WC setup slack |
-| ovf_decimator | layout | 21,845 | 3,849 with 2 macros | 118.6 / 58.5 | 657.6 / 17.9 | 0 | clean (this release, fourth attempt, on this release's RTL with its skid buffers and split; 1,394 hold buffers after clock tree synthesis; detailed routing 31.5 min and 7.4 GB at two threads, after a first run on one thread ran out of a 6 GB limit at 75% of its first pass) |
-| ovf_dma | test | 11,200 | 2,261 | 319.2 / 47.1 | 737.9 / 20.9 | 0 | clean (previous release, second attempt, with the hold buffers it needs; detailed routing 2.5 h at three threads, 4.1 GB) |
-| ovf_state_mem | layout | 13,555 after global routing |  | 276.5 / 30.8 after global routing | 435.7 / 20.1 after global routing |  | fourth attempt, at a smaller layout size of two beams and 8 macros on a compact core: clean at both corners through global routing, then detailed routing ran out of a 5 GB limit at about 21% of its first pass on one thread (4.95 GB at 20%); the router's memory follows the core area (doc/implementation.rst, Router memory); the previous size of 16 macros was clean through global routing with 67.3 ps of WC setup on this release's RTL and ran out at 15% under the same limit; a run on two threads was stopped at its start to free memory for the other layouts |
-| ovf_rfi | test | 46,607 | 10,080 with 10 macros | 89.6 / 46.7 | 380.5 / -39.7 | 0 | miss after two attempts (this release, whole unit): the second routed with no DRC, slew or capacitance violation and met setup at both corners, but eight outputs (rfi_epoch, rfi_chan, nst_ready and others) missed hold at BC by up to 39.7 ps (TNS -718.4 ps) against the 380 ps port latency of the gated-macro units; the same routed layout re-timed at a port latency of 300 ps meets setup and hold at both corners (BC hold 18.3 ps), and 300 ps is now the unit's setting, not yet run through the flow; through global routing 31.6 min at four threads, detailed routing 34.5 min at four threads with a peak of 16.3 GB; the first attempt, at the default 60 ps, missed setup by 104 ps on nst_ready after clock tree synthesis with 3,624 hold buffers and was stopped |
-| ovf_cluster | layout | 55,842 | 8,241 | 27.5 / 57.8 | 682.0 / 24.9 | 0 | clean (this release, first attempt, whole unit; 5,631 hold buffers after clock tree synthesis; no slew or capacitance violation; through global routing 40.4 min at three threads, detailed routing 1 h 6 min at four threads with a peak of 19.4 GB, 1 h 23 min from global routing to the end) |
-| ovf_dd_engine | sub-blocks | 93,535 whole |  |  |  |  | laid out as the modules of its hierarchy (`make pnr-sub-ovf_dd_engine`); every module clean; the unit's own top module (about 9% of its cells, from the modules' syntheses) stays outside layout |
+| ovf_decimator | layout | 21,845 | 3,849 with 2 macros | 118.6 / 58.5 | 657.6 / 17.9 | 0 | clean with the old SDC (this release, fourth attempt, on this release's RTL with its skid buffers and split; 1,394 hold buffers after clock tree synthesis; detailed routing 31.5 min and 7.4 GB at two threads, after a first run on one thread ran out of a 6 GB limit at 75% of its first pass) |
+| ovf_dma | test | 10,861 | 2,239 | 264.1 / 45.5 | 690.3 / 17.2 | 0 | clean with drive and load (this release, with the full hold-buffer allowance of its configuration, 2,247 hold buffers after layout; no slew or capacitance violation; 37.4 min in all, run as the flow to global routing and then `make pnr-ovf_dma`, detailed routing 29.7 min and 3.50 GB at one thread) |
+| ovf_state_mem | layout | 13,555 after global routing |  | 276.5 / 30.8 after global routing | 435.7 / 20.1 after global routing |  | with the old SDC, fourth attempt, at a smaller layout size of two beams and 8 macros on a compact core: clean at both corners through global routing, then detailed routing ran out of a 5 GB limit at about 21% of its first pass on one thread (4.95 GB at 20%); the router's memory follows the core area (doc/implementation.rst, Router memory); the previous size of 16 macros was clean through global routing with 67.3 ps of WC setup on this release's RTL and ran out at 15% under the same limit; a run on two threads was stopped at its start to free memory for the other layouts |
+| ovf_rfi | test | 46,607 | 10,080 with 10 macros | 89.6 / 46.7 | 380.5 / -39.7 | 0 | miss with the old SDC after two attempts (this release, whole unit): the second routed with no DRC, slew or capacitance violation and met setup at both corners, but eight outputs (rfi_epoch, rfi_chan, nst_ready and others) missed hold at BC by up to 39.7 ps (TNS -718.4 ps) against the 380 ps port latency of the gated-macro units; the same routed layout re-timed at a port latency of 300 ps meets setup and hold at both corners (BC hold 18.3 ps), and 300 ps is now the unit's setting, not yet run through the flow; through global routing 31.6 min at four threads, detailed routing 34.5 min at four threads with a peak of 16.3 GB; the first attempt, at the default 60 ps, missed setup by 104 ps on nst_ready after clock tree synthesis with 3,624 hold buffers and was stopped |
+| ovf_cluster | layout | 55,842 | 8,241 | 27.5 / 57.8 | 682.0 / 24.9 | 0 | clean with the old SDC (this release, first attempt, whole unit; 5,631 hold buffers after clock tree synthesis; no slew or capacitance violation; through global routing 40.4 min at three threads, detailed routing 1 h 6 min at four threads with a peak of 19.4 GB, 1 h 23 min from global routing to the end) |
+| ovf_dd_engine | sub-blocks | 93,535 whole |  |  |  |  | laid out as the modules of its hierarchy (`make pnr-sub-ovf_dd_engine`); every module clean, ovf_dd_seq and ovf_dd_lane with the drive and load and the others with the old SDC; the unit's own top module (about 9% of its cells, from the modules' syntheses) stays outside layout |
 | ovf_dd_seq (module) | layout | 3,600 | 470 | 21.9 / 23.1 | 336.1 / 26.3 | 0 | clean with drive and load (this release, no slew or capacitance violation, 16.0 min, 1.54 GB at one thread); with the old SDC it had 18.7 ps of WC setup slack |
 | ovf_dd_lane (module, four instances) | layout | 2,479 | 393 | 358.3 / 21.9 | 746.6 / 19.8 | 0 | clean with drive and load (this release, no slew or capacitance violation, 14.8 min, 1.32 GB at one thread) |
-| ovf_dd_jobbuf (module) | layout | 11,859 | 1,883 | 300.7 / 51.5 | 722.3 / 37.3 | 0 | clean (this release, first attempt, 50.7 min, detailed routing 38.7 min and 4.48 GB at one thread) |
-| ovf_dd_plan (module) | layout | 4,506 | 6,057 with 16 macros | 32.3 / 131.7 | 326.9 / 27.5 | 0 | clean (this release, second attempt, with the 380 ps port latency of the gated-macro modules, a hold margin of 70 ps and the full hold-buffer allowance, 1,713 hold buffers, 21.8 min, 4.54 GB at two threads); the first attempt routed clean but missed BC hold by 26.1 ps on 163 outputs |
-| ovf_dd_trial_out (module) | layout | 20,885 | 2,818 | 183.8 / 65.5 | 479.7 / 39.6 | 0 | clean (this release, first attempt, resumed from the global routing of the previous release's tree, whose engine RTL and flow settings equal this release's; detailed routing 1 h 2 min and 6.53 GB at one thread) |
-| ovf_dd_bank_fifo (module) | layout | 17,349 | 2,395 | 42.0 / 60.9 | 349.9 / 41.0 | 0 | clean (this release, first attempt; 34.2 min in all, detailed routing 32.9 min and 6.08 GB at two threads) |
-| ovf_dd_issue (module) | layout | 19,432 | 2,323 | 26.3 / 60.2 | 335.7 / 26.7 | 0 | clean (this release, second attempt, with LVT cells beside RVT for this module, 735 LVT cells after layout; detailed routing 24.5 min and 6.19 GB at two threads); the first attempt, with RVT only, missed WC setup by 25.3 ps on the port-to-port path from lf_total to lf_pop, which the SDC charges with both port delays |
-| ovf_mf | sub-blocks | 143,539 whole |  |  |  |  | laid out as the modules of its hierarchy (`make pnr-sub-ovf_mf`), ovf_mf_tables at its own size; ovf_mf_stats, ovf_mf_box and ovf_mf_snr clean, ovf_mf_ram and ovf_mf_tables as in their rows; the unit's own top module (about 10% of its cells, from the modules' syntheses) stays outside layout |
-| ovf_mf_stats (module) | layout | 14,630 | 2,212 | 17.7 / 49.2 | 587.5 / 18.2 | 0 | clean (this release, 1 h 47 min, 4.86 GB at one thread) |
+| ovf_dd_jobbuf (module) | layout | 11,859 | 1,883 | 300.7 / 51.5 | 722.3 / 37.3 | 0 | clean with the old SDC (this release, first attempt, 50.7 min, detailed routing 38.7 min and 4.48 GB at one thread) |
+| ovf_dd_plan (module) | layout | 4,506 | 6,057 with 16 macros | 32.3 / 131.7 | 326.9 / 27.5 | 0 | clean with the old SDC (this release, second attempt, with the 380 ps port latency of the gated-macro modules, a hold margin of 70 ps and the full hold-buffer allowance, 1,713 hold buffers, 21.8 min, 4.54 GB at two threads); the first attempt routed clean but missed BC hold by 26.1 ps on 163 outputs |
+| ovf_dd_trial_out (module) | layout | 20,885 | 2,818 | 183.8 / 65.5 | 479.7 / 39.6 | 0 | clean with the old SDC (this release, first attempt, resumed from the global routing of the previous release's tree, whose engine RTL and flow settings equal this release's; detailed routing 1 h 2 min and 6.53 GB at one thread) |
+| ovf_dd_bank_fifo (module) | layout | 17,349 | 2,395 | 42.0 / 60.9 | 349.9 / 41.0 | 0 | clean with the old SDC (this release, first attempt; 34.2 min in all, detailed routing 32.9 min and 6.08 GB at two threads) |
+| ovf_dd_issue (module) | layout | 19,432 | 2,323 | 26.3 / 60.2 | 335.7 / 26.7 | 0 | clean with the old SDC (this release, second attempt, with LVT cells beside RVT for this module, 735 LVT cells after layout; detailed routing 24.5 min and 6.19 GB at two threads); the first attempt, with RVT only, missed WC setup by 25.3 ps on the port-to-port path from lf_total to lf_pop, which the SDC charges with both port delays |
+| ovf_mf | sub-blocks | 143,539 whole |  |  |  |  | laid out as the modules of its hierarchy (`make pnr-sub-ovf_mf`), ovf_mf_tables at its own size; ovf_mf_box and ovf_mf_snr clean with the drive and load, ovf_mf_stats clean with the old SDC, ovf_mf_ram and ovf_mf_tables as in their rows; the unit's own top module (about 10% of its cells, from the modules' syntheses) stays outside layout |
+| ovf_mf_stats (module) | layout | 14,630 | 2,212 | 17.7 / 49.2 | 587.5 / 18.2 | 0 | clean with the old SDC (this release, 1 h 47 min, 4.86 GB at one thread) |
 | ovf_mf_box (module) | layout | 2,796 | 412 | 274.9 / 29.9 | 702.6 / 21.6 | 0 | clean with drive and load (this release, no slew or capacitance violation, 11.1 min, 1.33 GB at one thread) |
 | ovf_mf_snr (module) | layout | 28,101 | 3,980 | 86.8 / 50.8 | 600.4 / 19.6 | 0 | clean with drive and load (this release, with LVT cells beside RVT for this module, 2,409 LVT cells after layout; worst WC path still from the input port sn_factors into width 6's first multiplier stage; no slew or capacitance violation; 43.0 min in all, detailed routing 25.7 min and 8.46 GB at two threads); with the old SDC it had 15.9 ps of WC setup slack |
-| ovf_mf_ram (module) | layout | 23,833 after global routing | 11,934 with 24 macros | 536.7 / 39.2 after global routing | 624.0 / 18.1 after global routing |  | second attempt, with the 380 ps port latency of the gated-macro modules: clean through global routing, then the router ran out of a 7 GB limit just past 10% of its first pass on one thread; the first attempt stopped in clock tree synthesis out of hold buffers at the default 60 ps |
-| ovf_mf_tables (module) | layout at N_DM 512 | 11,159 after global routing | 16,575 with 44 macros | 448.9 / 31.9 after global routing | 601.4 / 20.2 after global routing |  | second attempt, with the 380 ps port latency: clean through global routing, then the router ran out of a 7.5 GB limit after 20% of its first pass on one thread; a third run on two threads reached 90% of the first pass at 8.75 GB and was stopped to free memory for the other layouts; the first attempt stopped in clock tree synthesis |
+| ovf_mf_ram (module) | layout | 23,833 after global routing | 11,934 with 24 macros | 536.7 / 39.2 after global routing | 624.0 / 18.1 after global routing |  | with the old SDC, second attempt, with the 380 ps port latency of the gated-macro modules: clean through global routing, then the router ran out of a 7 GB limit just past 10% of its first pass on one thread; the first attempt stopped in clock tree synthesis out of hold buffers at the default 60 ps |
+| ovf_mf_tables (module) | layout at N_DM 512 | 11,159 after global routing | 16,575 with 44 macros | 448.9 / 31.9 after global routing | 601.4 / 20.2 after global routing |  | with the old SDC, second attempt, with the 380 ps port latency: clean through global routing, then the router ran out of a 7.5 GB limit after 20% of its first pass on one thread; a third run on two threads reached 90% of the first pass at 8.75 GB and was stopped to free memory for the other layouts; the first attempt stopped in clock tree synthesis |
 
 The router's peak memory was measured against its thread count on ovf_regs (9,263 cells), with the flow's detailed routing alone at NUM_CORES = 1, 2, 4 and 8 from one global-routing result: 3.55, 3.85, 4.34 (stopped in its second pass) and 5.47 GB, or 0.38 to 0.59 MB per cell (doc/implementation.rst, Router memory). ovf_mf_stats (13,696 cells) peaked at 4.86 GB on one thread in this release, 0.35 MB per cell. ovf_rfi (45,236 cells) and ovf_cluster (48,805 cells at its layout size) were therefore estimated at about 17 and 19 GB, and their detailed routing peaked at 16.3 and 19.4 GB on four threads in this release, with the machine to themselves. Both are laid out whole on four threads (`PNR_CORES_<unit>` in the Makefile) rather than as sub-blocks, because their own top modules hold 45% of ovf_rfi's cells with 9 of its 10 macros and 28% of ovf_cluster's (doc/implementation.rst, the comparison of each unit with its modules).
 
@@ -204,7 +204,7 @@ Each line gives an issue and its reason. Top-level scenarios that fail on a dete
 
     The flat run (`make synth`, 1 h 8 min) gives -197.58 ps, TNS -174,431 ps and a minimum period of 1,864.58 ps, with its worst path inside ovf_ingest's time accumulator (em_time to nx_time, 35 cells), which has 524 ps of slack in ovf_ingest's own synthesis. ABC maps the flat top as one network with one delay budget and recovers area on every path that is not its critical one, up to that budget, and OpenSTA then times those paths later than ABC estimated. On the previous release's netlists the ovf_mf path from the reciprocal square root to the sigma multiplier arrived at 1,258 ps over 28 cells in ovf_mf's own synthesis and at 1,938 ps over 41 weaker cells in the flat chip, and a copy of ovf_ingest with one single-stage 32 by 32 multiplier beside it dropped ovf_ingest's worst slack from +172 to -184 ps on paths the multiplier does not touch. The flat figure therefore follows the mapping more than the RTL. The RTL groups of the previous release's flat run (the stream input, the APB address decode, the RFI spectrum limit, the normalizer's reciprocal square root, ovf_mf's factor select and output FIFO) were put behind registers in this release, and its worst slack moved from -663.04 ps to -197.58 ps while its TNS grew from -73,603 ps to -174,431 ps. The failing endpoints of this run were not grouped by unit.
 11. `make pnr` does not pass. Of the 13 units, ovf_cluster, ovf_peak and ovf_decimator (this release), ovf_dma, ovf_trigger, ovf_regs, ovf_norm_requant, ovf_norm_stats and ovf_ingest (earlier releases, RTL unchanged since except as the layout table says) are laid out clean at WC and BC. Of the split units' modules, all seven of ovf_dd_engine and three of ovf_mf's five are clean. ovf_dd_issue is clean at its second attempt, with LVT cells beside RVT for its port-to-port path from lf_total to lf_pop, which the SDC charges with both port delays while in the engine it runs from register to register through the level FIFO. ovf_mf_snr is clean at its second attempt, with LVT cells beside RVT, after its first attempt missed WC setup by 19.7 ps on the input port sn_factors into width 7's first multiplier stage, whose 500 ps port budget leaves the multiplier too little of the cycle when the module is laid out alone. ovf_mf_ram and ovf_mf_tables stopped in clock tree synthesis at their first attempts and were clean through global routing at their second, with the 380 ps port latency, and their routers ran out of 7 and 7.5 GB limits in the first pass (a third run of ovf_mf_tables on two threads reached 90% of its first pass at 8.75 GB and was stopped to free memory). The detailed router keeps every finished worker of a batch until the batch is written back, so its memory follows the core area as well as the cells, and units whose cores macros fill need more than their cells suggest (doc/implementation.rst, Router memory). ovf_state_mem's fourth attempt, at two beams and 8 macros on a compact core, was clean at both corners through global routing and its router ran out of a 5 GB limit at about 21% of its first pass on one thread (a run on two threads was stopped at its start to free memory for the other layouts), so its best figure stays clean through global routing. Its port latency of 600 ps was chosen for the tree of 16 macros, and the two-beam tree reaches its sinks 355 to 446 ps (WC) and 196 to 274 ps (BC) from the port, so that value no longer stands for a neighbour on a tree like this one. ovf_decimator is clean on this release's RTL at its fourth attempt, with its router on two threads (7.4 GB), after a run on one thread had run out of a 6 GB limit. ovf_cluster and ovf_rfi were laid out whole, each with the machine to itself and its router on four threads (19.4 and 16.3 GB). ovf_cluster is clean at its first attempt. ovf_rfi is a miss after two attempts: at the default port latency of 60 ps its output nst_ready missed setup by 104 ps after clock tree synthesis, and at the 380 ps of the gated-macro units it routed with no DRC violation and met setup at both corners, but eight outputs missed hold at BC by up to 39.7 ps, because its flop tree, unlike theirs, is not delayed to its gated macros (149 to 215 ps at BC). The same routed layout re-timed at 300 ps meets setup and hold at both corners, and 300 ps is now the unit's setting, which a third run has to confirm (doc/implementation.rst, Constraints). Each module is timed against the SDC's port delays, so the paths between modules inside a unit are not timed at layout, and the glue of the split units' own top modules stays outside layout. ovf_mf_stats and ovf_dd_seq keep only 17.7 and 18.7 ps of WC setup slack. The layout figure stays a miss, with the best figure of each unit in the table above.
-12. Power is reported for ovf_peak from its clean layout and for the other units from their netlists at the test size before placement, because no other clean layout at the test size was at hand. ovf_cluster's clean layout is at two beams and is given beside the table. The layouts of ovf_decimator and of the split units' modules were not measured. Netlist figures have no wires and no clock tree, so they count the cells' switching and clock power low. The layouts give the cells 1.77 (ovf_peak) and 2.10 (ovf_cluster) times the power of the netlists of the same synthesis, mostly in the clock tree, against the factor of two that the chip-size estimate applies. The chip-size figures are estimates from the test-size dump and the macro and cell counts of `make synth`, not a simulation of the chip. In the dump's window only four records reach the DMA, and none passes its record RAM, so its power is that of a nearly idle host ring. ovf_mf takes 98% of its flops from the dump, and every other unit all of them.
+12. Power is reported for ovf_peak from its clean layout and for the other units from their netlists at the test size before placement, because no other clean layout at the test size was at hand. That layout of ovf_peak is its run with the old SDC, and its layout with the drive and load has not been measured for power. ovf_cluster's clean layout is at two beams and is given beside the table. The layouts of ovf_decimator and of the split units' modules were not measured. Netlist figures have no wires and no clock tree, so they count the cells' switching and clock power low. The layouts give the cells 1.77 (ovf_peak) and 2.10 (ovf_cluster) times the power of the netlists of the same synthesis, mostly in the clock tree, against the factor of two that the chip-size estimate applies. The chip-size figures are estimates from the test-size dump and the macro and cell counts of `make synth`, not a simulation of the chip. In the dump's window only four records reach the DMA, and none passes its record RAM, so its power is that of a nearly idle host ring. ovf_mf takes 98% of its flops from the dump, and every other unit all of them.
 13. The gate-level netlist rewrite of earlier releases read the pins of a cell from the first period of its statement, and every clock gate of the netlist carries an escaped hierarchical name with a period in it, so all 317 clock gates were left unconnected and every gated clock, macro clocks included, was dead in those simulations. Their four rounds reached no macro read, so they passed. The rewrite now reads the pins after the instance name and stops on any pin that a cell does not have, and the longer test of this release found the fault (before the fix the netlist gave 138,352 plan errors and no trial). The Icarus run checks reset only, because Icarus ran about one cycle per second on the netlist and had not finished the plan writes after 71 minutes. Verilator builds the five largest modules as libraries and sees a combinational loop across the wrappers of ovf_dd_engine and ovf_state_mem (eng_sm_rd_valid to sm_rd_stall), which it settles by iterating, because a wrapper hides that sm_rd_stall is a register. The gate-level test runs one resolution on the 31-sample plan at 1,200 cycles a round, so the other four resolutions, the RFI flags and DMA backpressure have not run as gates.
 14. Before placement the state memory meets 1,667 ps with 46 ps to spare in its own synthesis, on the input path from eng_sm_wr_addr to sm_rd_stall, which now starts at the engine's registered head row. ovf_rfi's buffer and flag RAMs now take their requests from registered copies, one per group of four macros, and return their data through a register stage, so the address net that drove 17 macros with a 1.18 ns slew is gone; no layout has checked the new stage. In ovf_dd_engine the widest nets after chip-size unit synthesis were the row FIFO's read pointer (2,421 loads behind 269 buffers, 10 deep), the issue queue's read pointer (1,327 to 1,678 loads) and the sm_rd_stall input (1,565 loads), before the registered head row; they were not measured again.
 15. The decimator's input-to-output path from nrq_epoch through nrq_ready to rtq_ready (68 ps of slack in the previous release) and its combinational dec_time are removed: its inputs enter skid buffers whose readies are flops, and dec_time is read through a flop, so the clusterer takes a point's time one cycle after its tag. The decimator was not synthesized again in this release.
@@ -223,5 +223,5 @@ Each line gives an issue and its reason. Top-level scenarios that fail on a dete
 28. The macro clock gates sit in the macro mapping of the RAM wrapper, which simulation uses only with `OVF_SRAM_MACROS`. `make test` runs that mapping in the macro cases of test_sram_sp alone, where the macro clock checker is bound. The unit tests of ovf_peak, ovf_norm, ovf_rfi, ovf_state_mem, ovf_dd_engine, ovf_mf, ovf_dma and ovf_ram_fifo passed in that mapping with the checker bound (with `-DOVF_SRAM_MACROS=1`, the macro models and the checker file added through `OVF_EXTRA_BUILD_ARGS` as absolute paths, the checker left out where the bench already lists it), and so did the top-level test_beam_sleep_and_wake, while test_pulses_full_rate failed as in issue 2, with a log equal line for line to that of the flop mapping (same triggers, records and cycles). Those runs are not part of CI. The gate-level test now runs the gated macro clocks on the netlist. Clock tree synthesis has run on them in the layouts of ovf_dd_plan, ovf_mf_ram and ovf_mf_tables, where it balances the flops against the gated macro branches and puts them 387 to 583 ps from the port at WC, so those modules are timed with a port latency of 380 ps, and in the layouts of ovf_peak and ovf_rfi, where it does not delay the flops to the gated macros (ovf_rfi's sinks sit 149 to 337 ps from the port at WC), so ovf_rfi now uses 300 ps (doc/implementation.rst, Constraints). No layout of a unit with gated macros has been taken through the whole chip's clock tree.
 29. The clusterer's estimate was redesigned, reviewed and built in this release, and is not in it. Each cluster kept, for every resolution, its best member and a footprint of trials over the runs of the members within 1/32 of that best, reported the coarsest resolution within a quarter of the peak whose members lay beside the peak's in time, and took the trial from the middle of that footprint. The trigger hold counted from the round at which the cluster first reached THRESH.TRIG (TRIG_HOLD 26, a bound of 64 spectra from the crossing), and the S/N was carried unsaturated at 36 bits and saturated only in trig_snr and the record. The RTL equalled the model in every crossing, trigger and record of the short scenarios, with no crossing left without its trigger in time, and an independent review of the rule from the requirements and the specification found fifteen faults, of which three were then fixed in the rule and six in its text, and the model tests written for them found a sixteenth (later triggered records of a wide low-DM pulse). On the model no variant of the rule, with or without the carried rounding of known issue 3, kept every short scenario that passes today passing: without the carry test_gaps_and_restart reported a pulse 5.7 trials off at x2, and with it test_dm0_burst_on_pulse and test_beam_sleep_and_wake missed as in issue 3. The rule also grew ovf_cluster from 66,072 to 288,919 cells at the chip size (+303 ps). R-5 and R-6 therefore stay open (issue 5).
 30. The same review found three faults in the rules of this release (FR-8, FR-10 and FR-13 in doc/design_review.rst). FR-8 and FR-10 are open and shown at the ports by strict expected failures in `dv/tests/top/test_top_review.py`, whose jobs, triggers and records equal the model's. In test_early_close_in_pulse eight narrow pulses in low-DM lanes fill beam 0's cluster table while a pulse of delay 110 still crosses THRESH.TRIG, so its cluster closes early and triggers at once, and the rest of the pulse opens a second cluster, which gives two triggers 17.2 rounds apart and two records. In test_input_stops_after_pulse the input stops 2 to 11 rounds after one pulse per beam, so no end marker advances the newest processed round, and none of the four pulses gets its record or the trigger that the model raises 15 to 18 rounds after the completing round when the input goes on. The third-invariant check counts those crossings as not yet due, so only this scenario sees the case. FR-13 is fixed in the specification: the 64-spectrum bound holds only while the input stays within full rate, so that CNT_STALL stays at zero (interface specification, section Latency), and every top-level latency check now requires CNT_STALL = 0 for its run. It is zero in every scenario, the sensitivity grids included since they run at full rate (known issue 1). Several short scenarios send faster than full rate with only one or two resolutions enabled, which the engine keeps up with. No scenario checks the behaviour above full rate (stall counted, no spectrum dropped).
-31. A clock gate in front of a macro drives the macro's clock pin alone, and the ICGx1 that the wrapper instantiates reached 514 ps of slew at nine macro clock pins of ovf_dd_plan's layout against the library's 320 ps limit. The layout flow now resizes every such gate to ICGx4 before clock tree synthesis (doc/implementation.rst, Flow settings), and `make pnr` fails a unit on any maximum slew or capacitance violation. The synthesized netlist and the gate-level test keep ICGx1. The layouts of ovf_peak, ovf_cluster and ovf_rfi in this release have no slew or capacitance violation (`make pnr-<unit>`). The layouts made before these checks were not checked for slew or capacitance, and of them ovf_dd_plan and ovf_decimator (clean) and ovf_mf_ram, ovf_mf_tables and ovf_state_mem (through global routing) have ICGx1 gates in front of their macros.
+31. A clock gate in front of a macro drives the macro's clock pin alone, and the ICGx1 that the wrapper instantiates reached 514 ps of slew at nine macro clock pins of ovf_dd_plan's layout against the library's 320 ps limit. The layout flow now resizes every such gate to ICGx4 before clock tree synthesis (doc/implementation.rst, Flow settings), and `make pnr` fails a unit on any maximum slew or capacitance violation. The synthesized netlist and the gate-level test keep ICGx1. The layouts of ovf_peak, ovf_cluster and ovf_rfi with the old SDC, and every layout with the drive and load in the table above, have no slew or capacitance violation (`make pnr-<unit>`). The layouts made before these checks were not checked for slew or capacitance, and of them ovf_dd_plan and ovf_decimator (clean) and ovf_mf_ram, ovf_mf_tables and ovf_state_mem (through global routing) have ICGx1 gates in front of their macros.
 32. The state memory is laid out with two beams, two lanes, four banks and write buffers of four entries. `make formal` proves it at those lanes and that depth (the flow, bank and slots tasks of the state_mem_layout job, unbounded), and test_state_mem_layout_size runs the seven memory tests at the full layout parameter set, with a write buffer filling to its four entries. The proofs keep two rows per bank and small widths, because at the layout's RAM depth the wrapper maps to fakeram7_2048x39 macros that the bank proof cannot look into. `make test` runs the layout size in the flop mapping of the RAM wrapper. The macro mapping passed once outside CI with the macro clock checkers bound and with the same figures.
