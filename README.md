@@ -20,14 +20,14 @@ Ovalle-FRB is a four-beam real-time fast-radio-burst search engine for the digit
 
 ## Features
 
-- Four beams of 1,024 channels at 16,384 spectra per second, 64-bit AXI4-Stream input through a registered input stage, rounds assembled by sequence number with late, duplicate, wrong-length, gap-fill, lost-beam and resynchronization handling, 64-bit sample-clock timestamps.
+- Four beams of 1,024 channels at 16,384 spectra per second, 64-bit AXI4-Stream input through a registered input stage, rounds assembled by sequence number with late, duplicate, wrong-length, gap-fill, lost-beam and resynchronization handling, rounds closed at full-rate pace when the input falls idle so that the pipeline runs on after a source stops, 64-bit sample-clock timestamps.
 - Per-channel running mean and variance with seeding and variance floors, z-score through a shared pipelined reciprocal square root, zero-DM subtraction and 4-bit requantization.
 - RFI excision: static channel masks, channel clip, spectrum clip against the zero-DM series' own statistics, spectral kurtosis over blocks of up to 16 spectra held in a delay buffer.
 - Five resolutions (x1 to x16), each requantized to the base noise level and searched over 1,024 of its own samples.
-- Plan-driven integer FDMT with four lanes shared by every beam and resolution, a level FIFO, rings of 2^k or 3 x 2^k words, a hazard scoreboard and per-stream warm-up. The plan compiler corrects the rounding of its children at every merge.
+- Plan-driven integer FDMT with four lanes shared by every beam and resolution, a level FIFO, rings of 2^k or 3 x 2^k words, a hazard scoreboard that also holds a LAG-0 ring read behind an in-flight write of its ring, and per-stream warm-up. The plan compiler corrects the rounding of its children at every merge.
 - State memory of 16 single-port banks with an invertible XOR address hash, per-bank write buffers with forwarding and a fixed read delay of 10 cycles. Macro address, data and enables pass through registered copies, one per group of four macros, and read data returns through a registered mux tree. Every SRAM macro of the block is clocked through a clock gate enabled by its own access, so an idle or sleeping macro sees no clock edge.
 - Matched filter with ten boxcar widths from 1 to 32, statistics from the value leaving a 31-deep history, held off for BOX_MAX steps after every candidate crossing so that a repeating burst keeps its S/N, per-trial noise seeds and per-width noise factors from the plan compiler. The best width is picked on the ten numerator-by-factor products, and only its product is multiplied by the reciprocal sigma.
-- Local maxima over DM that are not below their trial's S/N at the stream's previous step, each carrying the run of adjacent trials within 1/16 of its S/N, friends-of-friends clustering across resolutions in which a point whose box starts after a triggered cluster's peak opens a follower cluster with a trigger of its own, a trigger from the cluster peak after a hold, each event reported at its coarsest-resolution member within a quarter of the peak S/N, with the trial taken from the middle of the runs of that resolution within one sample and 1/32 of it (and the peak S/N), and 32-byte records written into a host ring with a separate issue pointer, in-order publication and a drain after errors.
+- Local maxima over DM that are not below their trial's S/N at the stream's previous step, each carrying the run of adjacent trials within 1/16 of its S/N, friends-of-friends clustering across resolutions, whose delay reach grows with the rounds since a cluster's last member, in which a point whose box starts after a triggered cluster's peak opens a follower cluster with a trigger of its own, a trigger from the cluster peak after a hold, each event reported at its coarsest-resolution member within a quarter of the peak S/N, with the trial taken from the middle of the runs of the estimate and of the points and earlier estimates beside it (and the peak S/N), and 32-byte records written into a host ring with a separate issue pointer, in-order publication and a drain after errors.
 - APB4 control with shadowed configuration taken at a round boundary through epoch markers, banked plan and mask windows, 20 saturating counters, eight interrupt sources, per-beam and per-resolution clock gating and SRAM sleep.
 
 ## Sizes
@@ -189,7 +189,7 @@ The state memory uses 36% of its macro bits, because 14-bit words sit in fakeram
 
 ## Known issues
 
-Each line gives an issue and its reason. Top-level scenarios that fail on a detection target are marked strict expected failures in `dv/tests/top/test_top.py`, and the review findings of known issue 30 in `dv/tests/top/test_top_review.py`, so that they stay in the suite without failing CI, and a scenario that starts to pass fails CI until its mark and its line here are removed. The mark of each short scenario excuses only its listed target misses, which are checked after every other check, so any other failed check, a crash, an assertion or the cycle watchdog still fails it. The marks of the two sensitivity grids excuse in the same way only their listed targets (known issues 1 and 8). A mark excuses a listed target whatever the number of pulses or crossings that miss it. The scenario figures below come from a run of every short top-level scenario on this release's RTL (`python3 -m pytest dv/tests/top -m "not long"`), whose records, triggers and trials equal the model's.
+Each line gives an issue and its reason. Top-level scenarios that fail on a detection target are marked strict expected failures in `dv/tests/top/test_top.py` and `dv/tests/top/test_top_rules.py`, and the review finding of known issue 30 in `dv/tests/top/test_top_review.py`, so that they stay in the suite without failing CI, and a scenario that starts to pass fails CI until its mark and its line here are removed. The mark of each short scenario excuses only its listed target misses, which are checked after every other check, so any other failed check, a crash, an assertion or the cycle watchdog still fails it. The marks of the two sensitivity grids excuse in the same way only their listed targets (known issues 1 and 8). A mark excuses a listed target whatever the number of pulses or crossings that miss it. The scenario figures below come from a run of every short top-level scenario on this release's RTL (`python3 -m pytest dv/tests/top -m "not long"`), whose records, triggers and trials equal the model's.
 
 1. The sensitivity grids miss on this release's RTL (`make test-long`, 502 s for the whole target, 5 passed and the two grids strict expected failures) through the estimate alone. They now send one round every 2,289 cycles, which is full rate at the test size, and CNT_STALL stays at zero. Earlier releases sent one every 1,800 cycles, above full rate, so the engine held the input back after about 200 rounds (CNT_STALL above 4.3 million) and their latency figures were counted from rounds sent late. The detection figures are the same at both rates. Narrow first, the mean is 0.920 and the lowest 0.777, with no pulse below 0.75, but 2 of 38 pulses are reported outside one trial or one sample and so have no matching trigger. Shuffled, the mean is 0.914 and the lowest 0.792, with no pulse below 0.75 and 2 off. Every pulse's trigger came within 20.9 spectra of the spectrum that completes it, and both grids also break the third invariant (known issue 8). No pulse is merged into an earlier pulse's cluster any more (follower clusters). Each grid's mark excuses only the pulses reported off in DM or time, with their missing triggers, and the crossings of known issue 8 whose trigger equals the model's but comes more than 64 spectra after them. A low mean or lowest ratio, a pulse reported in place without its trigger, any difference from the model in jobs, crossings, triggers, records or counters, a stalled input, a trigger more than 64 spectra after its cluster's peak, the watchdog or a dead simulator fails `make test-long`.
 2. test_pulses_full_rate: two of 16 pulses are reported 1.15 and 1.20 trials off in DM at x4 (the second also one sample early), and their triggers match no pulse. The first is a low-DM width-12 pulse whose x1 and x2 points were within one trial but whose x4 member is the estimate; the second is an estimate one step early on a diagonal ridge. No spectrum is dropped.
@@ -219,9 +219,15 @@ Each line gives an issue and its reason. Top-level scenarios that fail on a dete
 24. ovf_peak grew from about 615 to 2,402 cells at the test size for its window and the previous step's S/N, and its window now holds 25 trials (RUN_REACH 12), shifting every trial. The previous-S/N RAMs are not reset; the specification relies on every stream running a blanked step before its first live one.
 25. Targeted fault T27 of `dv/mutants/targeted.tsv` (ovf_mf_tables takes the factor bank of its output select one stage early) survives every matched-filter test and test_plan_change_in_flight. It changes nothing at the ports as long as the bank select never changes while a factor or seed read is in flight, which ovf_mf's drain before a new epoch provides, and ovf_mf_chk now asserts that rule (a planted fault that switches the bank mid-flight fires it). `make formal` (job mf_bank) proves that rule without a bound over ovf_mf at its layout size and at the test size, with the data path cut to free values. That the rule leaves the ports unchanged is argued from the RTL, not proved, and eqy on ovf_mf_tables alone cannot prove it, because the bank select is a free input there, so T27 is neither proved equivalent nor waived. The other 24 rows are killed. The RAM wrapper never picks fakeram7_64x256, because ten fakeram7_64x28 macros hold the same 64 words of up to 280 bits in a smaller footprint (1,860 against 1,892 um^2), so no memory of the design uses it. test_sram_macro_64x256 drives its instance in ovf_sram_macro directly, with both macro clock checkers bound. The targeted rows are not run in CI. Their COCOTB_TEST_FILTER matches every test whose name contains it, so a filter can select more than its named test. `xfail_strict = true` in pytest.ini makes every expected-failure mark strict.
 26. The follower clusters add records: two more in the narrow-first grid and three in the shuffled one on the model, and a bright burst with a long tail can give a second record (R-4).
-27. A wide pulse found at x4 can give several records, breaking one record per event: the second width-96 pulse of test_decimation_boundary gave four on the RTL before the previous release's clustering changes, because LINK_DELAY = 8 base samples spans only two x4 trials while its points lie 3 to 5 x4 trials apart along its ridge. It was not measured again on this release's RTL, whose accuracy check now takes the record that spans the pulse's delay.
+27. A wide pulse found at x4 can give several records, breaking one record per event, because LINK_DELAY = 8 base samples spans only two x4 trials while the points of a wide pulse lie 3 to 5 x4 trials apart along its ridge. The link's delay reach now grows with the rounds since a cluster's last member, which merges the later, wider boxes of one pulse at larger trials, and on the model the second width-96 pulse of test_decimation_boundary gives three records instead of four. It was not measured on the RTL, whose accuracy check takes the record that spans the pulse's delay.
 28. The macro clock gates sit in the macro mapping of the RAM wrapper, which simulation uses only with `OVF_SRAM_MACROS`. `make test` runs that mapping in the macro cases of test_sram_sp alone, where the macro clock checker is bound. The unit tests of ovf_peak, ovf_norm, ovf_rfi, ovf_state_mem, ovf_dd_engine, ovf_mf, ovf_dma and ovf_ram_fifo passed in that mapping with the checker bound (with `-DOVF_SRAM_MACROS=1`, the macro models and the checker file added through `OVF_EXTRA_BUILD_ARGS` as absolute paths, the checker left out where the bench already lists it), and so did the top-level test_beam_sleep_and_wake, while test_pulses_full_rate failed as in issue 2, with a log equal line for line to that of the flop mapping (same triggers, records and cycles). Those runs are not part of CI. The gate-level test now runs the gated macro clocks on the netlist. Clock tree synthesis has run on them in the layouts of ovf_dd_plan, ovf_mf_ram and ovf_mf_tables, where it balances the flops against the gated macro branches and puts them 387 to 583 ps from the port at WC, so those modules are timed with a port latency of 380 ps, and in the layouts of ovf_peak and ovf_rfi, where it does not delay the flops to the gated macros (ovf_rfi's sinks sit 149 to 337 ps from the port at WC), so ovf_rfi now uses 300 ps (doc/implementation.rst, Constraints). No layout of a unit with gated macros has been taken through the whole chip's clock tree.
 29. The clusterer's estimate was redesigned, reviewed and built in this release, and is not in it. Each cluster kept, for every resolution, its best member and a footprint of trials over the runs of the members within 1/32 of that best, reported the coarsest resolution within a quarter of the peak whose members lay beside the peak's in time, and took the trial from the middle of that footprint. The trigger hold counted from the round at which the cluster first reached THRESH.TRIG (TRIG_HOLD 26, a bound of 64 spectra from the crossing), and the S/N was carried unsaturated at 36 bits and saturated only in trig_snr and the record. The RTL equalled the model in every crossing, trigger and record of the short scenarios, with no crossing left without its trigger in time, and an independent review of the rule from the requirements and the specification found fifteen faults, of which three were then fixed in the rule and six in its text, and the model tests written for them found a sixteenth (later triggered records of a wide low-DM pulse). On the model no variant of the rule, with or without the carried rounding of known issue 3, kept every short scenario that passes today passing: without the carry test_gaps_and_restart reported a pulse 5.7 trials off at x2, and with it test_dm0_burst_on_pulse and test_beam_sleep_and_wake missed as in issue 3. The rule also grew ovf_cluster from 66,072 to 288,919 cells at the chip size (+303 ps). R-5 and R-6 therefore stay open (issue 5).
-30. The same review found three faults in the rules of this release (FR-8, FR-10 and FR-13 in doc/design_review.rst). FR-8 and FR-10 are open and shown at the ports by strict expected failures in `dv/tests/top/test_top_review.py`, whose jobs, triggers and records equal the model's. In test_early_close_in_pulse eight narrow pulses in low-DM lanes fill beam 0's cluster table while a pulse of delay 110 still crosses THRESH.TRIG, so its cluster closes early and triggers at once, and the rest of the pulse opens a second cluster, which gives two triggers 17.2 rounds apart and two records. In test_input_stops_after_pulse the input stops 2 to 11 rounds after one pulse per beam, so no end marker advances the newest processed round, and none of the four pulses gets its record or the trigger that the model raises 15 to 18 rounds after the completing round when the input goes on. The third-invariant check counts those crossings as not yet due, so only this scenario sees the case. FR-13 is fixed in the specification: the 64-spectrum bound holds only while the input stays within full rate, so that CNT_STALL stays at zero (interface specification, section Latency), and every top-level latency check now requires CNT_STALL = 0 for its run. It is zero in every scenario, the sensitivity grids included since they run at full rate (known issue 1). Several short scenarios send faster than full rate with only one or two resolutions enabled, which the engine keeps up with. No scenario checks the behaviour above full rate (stall counted, no spectrum dropped).
+30. The same review found three faults in the rules (FR-8, FR-10 and FR-13 in doc/design_review.rst). FR-10 (no trigger or record when the input stops after a pulse) is fixed by the idle close of the ingest, and FR-13 in the specification. FR-8 is open and shown at the ports by a strict expected failure in `dv/tests/top/test_top_review.py`, whose jobs, triggers and records equal the model's. In test_early_close_in_pulse eight narrow pulses in low-DM lanes fill beam 0's cluster table while a pulse of delay 110 still crosses THRESH.TRIG, so its cluster closes early and triggers at once, and the rest of the pulse opens a second cluster, which gives two triggers 17.2 rounds apart and two records. Every top-level latency check requires CNT_STALL = 0 for its run, and test_stall_counts_only_full_queue shows that the block counts stalls above full rate and no spectrum is dropped.
 31. A clock gate in front of a macro drives the macro's clock pin alone, and the ICGx1 that the wrapper instantiates reached 514 ps of slew at nine macro clock pins of ovf_dd_plan's layout against the library's 320 ps limit. The layout flow now resizes every such gate to ICGx4 before clock tree synthesis (doc/implementation.rst, Flow settings), and `make pnr` fails a unit on any maximum slew or capacitance violation. The synthesized netlist and the gate-level test keep ICGx1. The layouts of ovf_peak, ovf_cluster and ovf_rfi with the old SDC, and every layout with the drive and load in the table above, have no slew or capacitance violation (`make pnr-<unit>`). The layouts made before these checks were not checked for slew or capacitance, and of them ovf_dd_plan and ovf_decimator (clean) and ovf_mf_ram, ovf_mf_tables and ovf_state_mem (through global routing) have ICGx1 gates in front of their macros.
 32. The state memory is laid out with two beams, two lanes, four banks and write buffers of four entries. `make formal` proves it at those lanes and that depth (the flow, bank and slots tasks of the state_mem_layout job, unbounded), and test_state_mem_layout_size runs the seven memory tests at the full layout parameter set, with a write buffer filling to its four entries. The proofs keep two rows per bank and small widths, because at the layout's RAM depth the wrapper maps to fakeram7_2048x39 macros that the bank proof cannot look into. `make test` runs the layout size in the flop mapping of the RAM wrapper. The macro mapping passed once outside CI with the macro clock checkers bound and with the same figures.
+33. test_one_record_per_pulse (strict expected failure for accuracy alone): every isolated pulse now gives exactly one trigger and one record, but 7 of its 23 pulses of widths 5 to 9 at delays 4 to 40 are reported 1.1 to 3.6 trials off in DM, one also 2 samples early, as in known issues 2 and 4.
+34. test_wide_pulse_position (strict expected failure for position, accuracy and the third invariant): of four bright 32-sample pulses at trials 105 to 123, two are in place, and two are reported off with one trigger and one record each. The pulse at trial 123 is reported at trial 127 and 3 samples late, because its ridge reaches the top of the trial range, where the point's own trial is kept, and the pulse at trial 108 at trial 104 and 3 samples early on a diagonal ridge (ER-2). Ridge ends are no longer handed on from estimate to estimate, which mends the case of a ridge end carried over from side lobes 30 rounds earlier (test_cluster.cluster_rising_ridge and the model's ridge tests), but not these two. 7,310 of its 21,461 crossings of THRESH.TRIG, all equal to the model, get their trigger later than 64 spectra (up to 122.2), because each pulse crosses THRESH.TRIG at low trials about 80 rounds before it ends and the hold counts from the peak (R-5).
+35. The normalizer holds the ingest's output briefly at an epoch change, so a source running ahead of the ingest's pace at a commit can count a few cycles in CNT_STALL although the job queue is not full.
+36. The idle close counts owed closes in 9 bits. If closes stayed owed through several idle stretches with the output held throughout, the count could pass IDLE_FILL_MAX, which ovf_ingest_chk asserts against rather than saturating, because saturating would drop closes.
+37. When a beam or resolution is enabled again in the middle of an x2 to x16 sample, the first job's samples differ from the model, because the RTL's accumulators are clock gated while the model's are not. That job is blanked, so no output changes, and the specification does not state the samples of a blanked job. The scenario that showed it was aligned to x16 boundaries.
+38. The engine tells rings apart by their base, so its hold of a LAG-0 read relies on the rings of a stream not overlapping, which the plan format now states and the plan compiler ensures.
