@@ -30,7 +30,7 @@ localparam integer DMA_OUTSTANDING   = 4;
 localparam integer RECORD_FIFO_DEPTH = 32;
 localparam integer RSQRT_LATENCY     = 6;
 
-// Cycles of one round at full rate, 16,384 spectra per second at 600 MHz
+// Cycles of a round at full rate, 36,621 at the chip size
 localparam integer ROUND_CYCLES      = (36621 * N_BEAM * N_CHAN + 4095) / 4096;
 
 // ============================================================================

@@ -16,13 +16,13 @@ from ovf_top_bench import (LIGHT_ROUND_CYCLES, N_BEAM, ROUND_CYCLES,       # noq
                            TRIGGER_BOUND_ROUNDS, Bench, completing_round, config_for,
                            noise_rounds, pulse_matches, reg)
 from ovf_bfm_util import CLOCK_PS                                          # noqa: E402
-from ovf_build import build_dir_of, run_sim                                  # noqa: E402
-from ovf_top_build import BUILD_NAME, build_top_unless_built, scenario_pool, selected  # noqa: E402
+from ovf_top_build import build_top_unless_built, scenario_pool, selected    # noqa: E402
 from ovfmodel.consts import R                                               # noqa: E402
 from ovfmodel.detect import Record                                          # noqa: E402
 from ovfmodel.frontend import SEQ_MOD, TIME_MOD                             # noqa: E402
 from ovfmodel.plan import compile_plan                                      # noqa: E402
 from ovfmodel.stimulus import Pulse                                         # noqa: E402
+from test_top import assert_invariant, run_scenario                          # noqa: E402
 
 # Simulated cycles of each scenario, with its plan writes
 RUN_CYCLES = {
@@ -50,11 +50,6 @@ def log_time(dut, name, start):
 
 def written_records(bench):
     return [Record.from_words(words) for _, words, _ in bench.axi.bursts]
-
-
-def assert_no_breach(breaches):
-    assert not breaches, f"{len(breaches)} crossings of THRESH.TRIG without their trigger in " \
-                         f"time, first {breaches[0]}"
 
 
 def assert_input_rate(bench):
@@ -164,7 +159,7 @@ async def run_wrap(dut, step):
                         f"time at its round time, expected times {late_time}"
     breaches = await compare_with_model(bench)
     assert_input_rate(bench)
-    assert_no_breach(breaches)
+    assert_invariant(breaches)
 
 
 @cocotb.test(**watchdog("test_sequence_wrap_time"))
@@ -321,7 +316,7 @@ async def test_input_stops_at_end_of_scan(dut):
     breaches = await compare_with_model(bench)
     log_time(dut, "input stops at the end of a scan", start)
     assert_input_rate(bench)
-    assert_no_breach(breaches)
+    assert_invariant(breaches)
 
 
 # One pulse per beam ends 2 to 11 rounds before the last round sent, with the full-range
@@ -374,7 +369,7 @@ async def test_input_stops_after_pulse(dut):
     breaches = await compare_with_model(bench)
     log_time(dut, "input stops after a pulse", start)
     assert_input_rate(bench)
-    assert_no_breach(breaches)
+    assert_invariant(breaches)
 
 
 # ============================================================================
@@ -431,7 +426,7 @@ async def test_resume_after_idle_close(dut):
     log_time(dut, "resume after idle", start)
     assert counts["RESYNC"] == 1
     assert_input_rate(bench)
-    assert_no_breach(breaches)
+    assert_invariant(breaches)
 
 
 # ============================================================================
@@ -440,33 +435,13 @@ async def test_resume_after_idle_close(dut):
 INPUT_TESTS = list(RUN_CYCLES)
 
 
-def _run_scenario(testcase):
-    """Run one scenario in its own simulator process; return (failure, wall time)."""
-    run_dir = build_dir_of(BUILD_NAME) / "runs" / testcase
-    log = run_dir / "sim.log"
-    start = time.time()
-    try:
-        total, failed = run_sim("ovf_top", ["test_top_input"], BUILD_NAME, testcase=testcase,
-                                test_dir=HERE, run_dir=run_dir, log_file=log)
-        failure = None if total and not failed else \
-            f"{testcase}: {failed} of {total} cocotb tests failed"
-    except BaseException as error:      # the runner exits when the simulator dies
-        failure = f"{testcase}: simulator run ended with {error!r}"
-    wall = time.time() - start
-    if failure is None:
-        return None, wall
-    text = log.read_text(errors="replace") if log.exists() else ""
-    tail = "\n".join(text.splitlines()[-40:])
-    return AssertionError(f"{failure} after {wall:.0f} s, log {log}\n{tail}"), wall
-
-
 @pytest.fixture(scope="module")
 def input_runs(request):
     """Run the selected scenarios in parallel on the top build of test_top.py."""
     build_top_unless_built(request)
     order = sorted(selected(request, "testcase"), key=lambda name: -RUN_CYCLES[name])
     with scenario_pool() as pool:
-        yield {name: pool.submit(_run_scenario, name) for name in order}
+        yield {name: pool.submit(run_scenario, name, ["test_top_input"]) for name in order}
 
 
 @pytest.mark.parametrize("testcase", INPUT_TESTS)
