@@ -92,12 +92,12 @@ Every figure below names the make target or test that measured it. Targets are t
 | top-level simulation speed | 50,000 cycles per second (aim) | 19,400 cycles per CPU second at full rate in an earlier release's plain build (4,650 with the runner's defaults), not measured again; `make test` now runs a coverage build, 3% to 35% slower | test_top.test_sim_speed |
 | spectra dropped, four beams at full rate, random AW, W and B backpressure | none | none (input stall, late, bad-packet and gap counters zero) | test_top.test_pulses_full_rate |
 | host ring under random AW, W and B stalls with software service over APB | every record once in ring order, ring full honoured, at most four outstanding | seeds 1 and 2 pass in `make test`, seeds 3 to 6 in `make test-long` | test_top_host.test_host_ring_stress |
-| trigger latency after the spectrum completing the pulse at its widest box | 64 spectra | largest 21.7 spectra in test_repeat_pulse, 20.9 in test_pulses_full_rate, 20.8 in test_beams_without_plan, 20.7 in test_dm0_burst_on_pulse, 19.9 in test_beam_sleep_and_wake, 18.9 in test_gaps_and_restart, 18.7 in test_plan_change_in_flight and 17.6 in test_decimation_boundary (one pulse below THRESH.TRIG without a trigger, known issue 3); 20.9 spectra in both grids at full rate, where every trigger came within 19.9 spectra of its cluster's peak and 2 pulses of each grid had no matching trigger (known issue 1) | every top-level scenario with pulses; `make test-long` |
+| trigger latency after the spectrum completing the pulse at its widest box | 64 spectra | in the previous release's runs largest 21.7 spectra in test_repeat_pulse, 20.9 in test_pulses_full_rate, 20.8 in test_beams_without_plan, 20.7 in test_dm0_burst_on_pulse, 19.9 in test_beam_sleep_and_wake, 18.9 in test_gaps_and_restart, 18.7 in test_plan_change_in_flight and 17.6 in test_decimation_boundary (one pulse below THRESH.TRIG without a trigger, known issue 3); 20.9 spectra in both grids at full rate, where every trigger came within 19.9 spectra of its cluster's peak and 2 pulses of each grid had no matching trigger (known issue 1), the grids measured again on this release's final tree with the same figures; this release's short scenarios pass the same check | every top-level scenario with pulses; `make test-long` |
 | trigger after every S/N at or above THRESH.TRIG at the matched filter (third invariant) | within 64 spectra of the crossing's round | no breach in any short scenario, largest 48.3 spectra in test_repeat_pulse, 45.2 in test_beam_sleep_and_wake and 37.4 in test_beams_without_plan, 34.6 or less in the others, none in test_false_alarm_rate (41.7) or host-ring seeds 3 to 6; missed in both sensitivity grids at full rate, 223 of 31,688 crossings narrow first and 218 of 30,550 shuffled without a trigger within 64 spectra, the latest 76.9 spectra after its crossing (known issue 8) | every top-level scenario but test_sim_speed, in `make test` |
 | sensitivity, 38 pulses over DM, width and phase | mean at least 0.90 of the float64 optimum, none below 0.75 | narrow first: mean 0.920, lowest 0.777, none below 0.75, 2 pulses outside one trial or one sample and without a matching trigger; shuffled: mean 0.914, lowest 0.792, none below 0.75, 2 off and without a matching trigger (known issue 1) | test_top_detect.test_sensitivity_grid and test_sensitivity_grid_shuffled (`make test-long`) |
 | ratio to the exact-template matched filter (information, not a target) |  | mean 0.881 narrow first, 0.872 shuffled | test_top_detect.test_sensitivity_grid |
-| false events on pure noise | within a factor of two of about 100 expected | 134 against 100 at a threshold of 3.696 (28, 34 and 72 against 20, 27 and 53 by DM range, each within a factor of two); every one of 166 triggers within 20.3 spectra of its cluster's peak (previous release); no crossing of THRESH.TRIG without its trigger, largest 41.7 spectra after a crossing | test_top_detect.test_false_alarm_rate (`make test-long`) |
-| DM within one trial and time within one sample at the reported resolution | every pulse | missed in two short scenarios: 2 of 16 pulses in test_pulses_full_rate and 2 of 8 in test_repeat_pulse (known issues 2 and 4); every pulse within the bound in test_dm0_burst_on_pulse, test_gaps_and_restart, test_decimation_boundary, test_dma_ring_and_errors, test_beam_sleep_and_wake and test_plan_change_in_flight, which now judges three pulses after its plan swap | every top-level scenario with pulses |
+| false events on pure noise | within a factor of two of about 100 expected | 137 against 100 at a threshold of 3.692 (28, 36 and 73 against 19, 29 and 52 by DM range, each within a factor of two); every one of 168 triggers within 20.3 spectra of its cluster's peak; no crossing of THRESH.TRIG without its trigger | test_top_detect.test_false_alarm_rate (`make test-long`) |
+| DM within one trial and time within one sample at the reported resolution | every pulse | missed in four short scenarios: 2 of 16 pulses in test_pulses_full_rate, 2 of 8 in test_repeat_pulse, 7 of 23 in test_one_record_per_pulse and 2 of 4 in test_wide_pulse_position (known issues 2, 4, 33 and 34); every pulse within the bound in test_dm0_burst_on_pulse, test_gaps_and_restart, test_decimation_boundary, test_dma_ring_and_errors, test_beam_sleep_and_wake and test_plan_change_in_flight, which now judges three pulses after its plan swap | every top-level scenario with pulses |
 | trials equal to the model | every warm trial | equal in every scenario run | test_engine; top-level observation point |
 | plan path-delay error, largest and mean | reduce from 1.35 samples | 0.99 and 0.28 samples at the test size, 1.49 and 0.35 at the chip size | dv/model/tests/test_plan.py |
 | engine load from the compiled plan | within a round | 26,046 of 36,621 cycles (71%) at the chip size, 1,757 of 2,289 (77%) at the test size | plan compiler (doc/model.rst) |
@@ -105,27 +105,27 @@ Every figure below names the make target or test that measured it. Targets are t
 | formal proofs | pass, depth stated | 17 tasks pass: FIFO (4 depths), DMA ring and drop count, level FIFO count, the state memory's flow (2 lanes), bank and return slots (4 lanes), each unbounded at read delay 10, the same three state-memory tasks at the layout's 2 lanes and write buffers of 4, and the matched filter's table bank select, unbounded at two sizes with a reach cover; level FIFO order and hazard scoreboard bounded at 8 cycles (106 s in CI) | `make formal` |
 | mutants | every mutant killed or proved equivalent | 27 killed, 1 proved equivalent by eqy, 2 waived with reasons (dv/mutants/waivers.tsv), every row's test first passing on the unmutated tree, 359 s | `make mutants` |
 | targeted faults in logic added after the mutant draw (information, outside the drawn 30) |  | 25 rows run together on this release's final tree: 24 killed, among them T13 to T26, written in this release for the register stages, decode, RAM stages and macro clock gates of the previous one, with T19, T22 and T25 killed by unit checks added for them; T27 survives, equivalent at the ports by argument with the argument's rule asserted in ovf_mf_chk (known issue 25) | `scripts/run_mutants.py --table dv/mutants/targeted.tsv --all` |
-| unit timing at 1,667 ps, slow corner, chip size | no negative slack | every unit meets, tightest ovf_mf with 26 ps flat (328 ps with its hierarchy kept) and ovf_state_mem with 46 ps (table below); ovf_decimator, ovf_mf and ovf_cluster measured again on this release's final RTL | `make synth TOP=<unit> FILELIST=<its file list>` |
-| whole-chip synthesis | no negative slack | met with the hierarchy kept, on this release's final RTL: 967,297 cells with 3,835 macros, 11,861,864 um^2, worst slack +34.95 ps, TNS 0, minimum period 1,632.05 ps, worst path from u_dd_engine/g_lane[1].u_lane/wb_valid to u_dd_engine/ev_err_pend[8] over 34 cells, 1 h 23 min (peak 6.3 GB); flat, for information only (known issue 10): 956,078 cells, worst slack -197.58 ps inside ovf_ingest's time accumulator, TNS -174,431 ps, minimum period 1,864.58 ps | `make synth SYNTH_HIERARCHICAL=1`, `make synth` |
+| unit timing at 1,667 ps, slow corner, chip size | no negative slack | every unit meets, tightest ovf_mf with 26 ps flat (328 ps with its hierarchy kept) and ovf_state_mem with 46 ps (table below); ovf_cluster and ovf_dd_engine measured again on this release's final RTL with the port drive and load, ovf_ingest on its final RTL with the previous SDC | `make synth TOP=<unit> FILELIST=<its file list>` |
+| whole-chip synthesis | no negative slack | met with the hierarchy kept, on the previous release's final RTL (not run again on this release's, whose changed units ovf_ingest, ovf_dd_engine and ovf_cluster meet in their own syntheses, known issue 10): 967,297 cells with 3,835 macros, 11,861,864 um^2, worst slack +34.95 ps, TNS 0, minimum period 1,632.05 ps, worst path from u_dd_engine/g_lane[1].u_lane/wb_valid to u_dd_engine/ev_err_pend[8] over 34 cells, 1 h 23 min (peak 6.3 GB); flat, for information only (known issue 10): 956,078 cells, worst slack -197.58 ps inside ovf_ingest's time accumulator, TNS -174,431 ps, minimum period 1,864.58 ps | `make synth SYNTH_HIERARCHICAL=1`, `make synth` |
 | layout at the test size, or at a reduced size past 40,000 cells | every unit routed, clean | 9 of 13 units clean at WC and BC with 0 DRC (ovf_cluster, ovf_peak and ovf_decimator in this release, ovf_dma and ovf_trigger in the previous two, ovf_regs, ovf_norm_requant, ovf_norm_stats and ovf_ingest earlier, RTL unchanged since), and 10 modules of the two split units (ovf_dd_jobbuf, ovf_dd_plan, ovf_dd_issue, ovf_dd_bank_fifo, ovf_dd_trial_out and ovf_mf_snr in this release, ovf_mf_stats, ovf_mf_box, ovf_dd_seq and ovf_dd_lane in the previous one), so that every module of ovf_dd_engine is clean; ovf_rfi routed with 0 DRC and met setup, missing BC hold on eight outputs by up to 39.7 ps against its port latency; ovf_mf_ram, ovf_mf_tables and ovf_state_mem clean through global routing with their routers out of memory; the layout of ovf_dma is of the RTL before the macro clock gates (table below, known issue 11) | `make pnr-<unit>` |
 | power, WC, activity of test_pulses_full_rate from 0 to 2,700.5 us | reported | 174.674 mW for the 13 units at the test size, ovf_peak from its clean layout and the other units from their netlists before placement (table below); ovf_peak 18.310 to 3.562 mW and ovf_dma 18.323 to 2.188 mW with the macro clocks gated (netlists), and ovf_peak 4.147 mW on its layout; at the chip size an estimated 764 mW, of which 56 mW of macro clocks against 6.19 W without the gates (doc/implementation.rst, Power) | `make power` (`make power-activity`, `make power-<unit>`, `make power-summary`) |
-| gate-level test from X | control outputs known after reset, one top-level test on the netlist | passed on the test-size netlist of this release's final RTL (1,004,099 cells with 272 macros, synthesis 1 h 8 min). Started from X in Icarus, every control output (trig_valid, irq, pready, pslverr, s_axis_tready, m_axi_awvalid, m_axi_wvalid, m_axi_bready) was known from the first cycle of reset. The whole test then passed in Verilator on the two-state form of the same netlist: register reads and errors, 2,250 plan writes, commit, 116 rounds of spectra at 1,200 cycles a round with one pulse (delay 20, width 2, S/N 20), 250,177 ns of simulated time (about 150,000 cycles) in 783 s. 336 warm trial blocks at the engine's output, the trigger (beam 0, x1, trial 82, width 2) and its record equal the model's, in the same cycles as on the RTL, and 11 counters equal the model's (CNT_JOBS 116, CNT_POINTS 67, CNT_PLAN_ERR 0). Runs before this release left every clock gate of the netlist unconnected in simulation (known issue 13) | `make gls` (synthesis), `make gls-sim GLS_ARGS=--verilator`; on the RTL `make gls-rtl` (150,074 cycles in 13 s) |
+| gate-level test from X | control outputs known after reset, one top-level test on the netlist | not run on this release's RTL; passed on the test-size netlist of the previous release's final RTL (1,004,099 cells with 272 macros, synthesis 1 h 8 min). Started from X in Icarus, every control output (trig_valid, irq, pready, pslverr, s_axis_tready, m_axi_awvalid, m_axi_wvalid, m_axi_bready) was known from the first cycle of reset. The whole test then passed in Verilator on the two-state form of the same netlist: register reads and errors, 2,250 plan writes, commit, 116 rounds of spectra at 1,200 cycles a round with one pulse (delay 20, width 2, S/N 20), 250,177 ns of simulated time (about 150,000 cycles) in 783 s. 336 warm trial blocks at the engine's output, the trigger (beam 0, x1, trial 82, width 2) and its record equal the model's, in the same cycles as on the RTL, and 11 counters equal the model's (CNT_JOBS 116, CNT_POINTS 67, CNT_PLAN_ERR 0). Runs before this release left every clock gate of the netlist unconnected in simulation (known issue 13) | `make gls` (synthesis), `make gls-sim GLS_ARGS=--verilator`; on the RTL `make gls-rtl` (150,074 cycles in 13 s) |
 | macro memory at the chip size | reported | 278.4 Mbit in 3,809 fakeram macros, of which 3,321 fakeram7_2048x39 | `make synth` |
 
-Unit synthesis at the chip size gave the following (`make synth TOP=<unit> FILELIST=<its file list>`, before placement, slow corner, data pins only, macros included in the area). ovf_decimator, ovf_mf and ovf_cluster were synthesized on this release's final RTL, ovf_ingest (before the time accumulator took its carry as one adder's carry input), ovf_regs (before an access without a setup phase got its second wait state), ovf_norm_stats and ovf_rfi on this release's RTL before those last changes, and the other units on RTL whose logic equals the previous release's (ovf_peak's before its box-width decode moved into an include file). With the hierarchy kept (`SYNTH_HIERARCHICAL=1`), ovf_ingest has 530 ps, ovf_norm_stats 351 ps, ovf_rfi 108 ps, ovf_decimator 421 ps (20,840 cells), ovf_mf 328 ps (315,349 cells) and ovf_cluster 231 ps (68,490 cells). Flat, ovf_mf's worst path now runs inside the squarer of its statistics (26 ps over 33 cells), the path that the flat whole-chip run of the previous release also reported, and the clusterer's runs from its merge hit flags to the floor of its select stage (319 ps). With the hierarchy kept, the clusterer's worst path still starts at a registered view copy (231 ps over 30 cells, against -63.52 ps before the copies). The worst paths are now the epoch input into the seeding count of ovf_norm_stats, a stage inside the RFI stage's reciprocal square root (flat) and the write-window valid into the spectral-kurtosis RAM's macro pins (hierarchical). In ovf_dd_engine the issue queue's worst register path has 368 ps of slack over 24 gates (157 ps over 30 gates before its head window), and the unit's worst path (117 ps, 52 ps before the registered ring-write head) runs from the level FIFO's read index through the plan-error drop to the error event. In ovf_cluster no select or strobe decoded from the state drives the slots any more; the widest nets left are the beam view and the emission select read from the slots (235 to 313 loads). ovf_mf picks its best width on ten numerator-by-factor products and multiplies once by the reciprocal sigma, which took it from 347,021 cells (123 ps) to 328,579 (136 ps) and from 94 to 78 multiplier slices at the test size. Its previous worst path (113 ps), from the factor tables' copy select, one flop that drove the copy multiplexers of all ten widths, to width 0's first partial-product register, is gone with one registered select per width. ovf_peak holds the previous step's S/N of every stream and trial in two RAMs (10 macros at the chip size), and its window grew from 17 to 25 trials for the run of 12 trials on each side (4,728 cells and 427 ps before). ovf_cluster grew from 55,283 cells (286 ps) for the joining rules and the ridge ends of each slot. The other wide operators of the datapath were reviewed for the same kind of saving (doc/implementation.rst, Wide operators). Narrower products, folded squarers, a table-assisted reciprocal square root and a region check formed at plan write would keep the specified arithmetic and save about 9,200 cells at the chip size, 2,760 of them in ovf_norm_stats. None of them was made in this release.
+Unit synthesis at the chip size gave the following (`make synth TOP=<unit> FILELIST=<its file list>`, before placement, slow corner, data pins only, macros included in the area). ovf_cluster and ovf_dd_engine were synthesized on this release's final RTL with the port drive and load of the SDC, ovf_ingest on its final RTL with the previous SDC, ovf_decimator and ovf_mf on the previous release's final RTL, ovf_regs (before an access without a setup phase got its second wait state), ovf_norm_stats and ovf_rfi on this release's RTL before those last changes, and the other units on RTL whose logic equals the previous release's (ovf_peak's before its box-width decode moved into an include file). With the hierarchy kept (`SYNTH_HIERARCHICAL=1`), ovf_ingest has 530 ps, ovf_norm_stats 351 ps, ovf_rfi 108 ps, ovf_decimator 421 ps (20,840 cells), ovf_mf 328 ps (315,349 cells) and ovf_cluster 231 ps (68,490 cells). Flat, ovf_mf's worst path now runs inside the squarer of its statistics (26 ps over 33 cells), the path that the flat whole-chip run of the previous release also reported, and the clusterer's from a registered view copy to the merge stage's estimate register (237 ps over 30 cells, 319 ps before the link reach and the estimate's own run ends). With the hierarchy kept, the clusterer's worst path still starts at a registered view copy (231 ps over 30 cells, against -63.52 ps before the copies). The worst paths are now the epoch input into the seeding count of ovf_norm_stats, a stage inside the RFI stage's reciprocal square root (flat) and the write-window valid into the spectral-kurtosis RAM's macro pins (hierarchical). In ovf_dd_engine the issue queue's worst register path has 368 ps of slack over 24 gates (157 ps over 30 gates before its head window), and the unit's worst path (93 ps, 117 ps before the hold of LAG-0 ring reads) runs from the state memory's read data into a lane's write-back value. In ovf_cluster no select or strobe decoded from the state drives the slots any more; the widest nets left are the beam view and the emission select read from the slots (235 to 313 loads). ovf_mf picks its best width on ten numerator-by-factor products and multiplies once by the reciprocal sigma, which took it from 347,021 cells (123 ps) to 328,579 (136 ps) and from 94 to 78 multiplier slices at the test size. Its previous worst path (113 ps), from the factor tables' copy select, one flop that drove the copy multiplexers of all ten widths, to width 0's first partial-product register, is gone with one registered select per width. ovf_peak holds the previous step's S/N of every stream and trial in two RAMs (10 macros at the chip size), and its window grew from 17 to 25 trials for the run of 12 trials on each side (4,728 cells and 427 ps before). ovf_cluster grew from 55,283 cells (286 ps) for the joining rules and the ridge ends of each slot, and from 65,926 to 69,346 for the link reach and the estimate's own run ends. ovf_ingest's worst path (409 ps, 535 ps before the idle close on the same SDC) runs from the epoch input into the emitter's time multiplier. The other wide operators of the datapath were reviewed for the same kind of saving (doc/implementation.rst, Wide operators). Narrower products, folded squarers, a table-assisted reciprocal square root and a region check formed at plan write would keep the specified arithmetic and save about 9,200 cells at the chip size, 2,760 of them in ovf_norm_stats. None of them was made in this release.
 
 | Unit | Cells | Area (um^2) | Macros | Worst slack (ps) |
 |---|---|---|---|---|
-| ovf_ingest | 9,725 | 4,033 | 8 | 524 |
+| ovf_ingest | 9,785 | 4,049 | 8 | 409 |
 | ovf_norm_stats | 23,624 | 16,652 | 4 | 94 |
 | ovf_norm_requant | 10,519 | 4,100 | 8 | 281 |
 | ovf_rfi | 41,846 | 71,423 | 25 | 222 |
 | ovf_decimator | 20,995 | 9,670 | 2 | 277 |
-| ovf_dd_engine | 84,805 | 140,029 | 96 | 117 |
+| ovf_dd_engine | 92,150 | 140,915 | 96 | 93 |
 | ovf_state_mem | 331,805 | 10,990,266 | 3,264 | 46 |
 | ovf_mf | 328,618 | 570,245 | 408 | 26 |
 | ovf_peak | 5,779 | 34,393 | 10 | 389 |
-| ovf_cluster | 65,926 | 10,942 | 0 | 319 |
+| ovf_cluster | 69,346 | 11,690 | 0 | 237 |
 | ovf_trigger | 432 | 64 | 0 | 887 |
 | ovf_dma | 8,123 | 1,875 | 10 | 374 |
 | ovf_regs | 9,274 | 1,288 | 0 | 563 |
