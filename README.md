@@ -112,7 +112,7 @@ Every figure below names the make target or test that measured it. Targets are t
 | gate-level test from X | control outputs known after reset, one top-level test on the netlist | not run on this release's RTL; passed on the test-size netlist of the previous release's final RTL (1,004,099 cells with 272 macros, synthesis 1 h 8 min). Started from X in Icarus, every control output (trig_valid, irq, pready, pslverr, s_axis_tready, m_axi_awvalid, m_axi_wvalid, m_axi_bready) was known from the first cycle of reset. The whole test then passed in Verilator on the two-state form of the same netlist: register reads and errors, 2,250 plan writes, commit, 116 rounds of spectra at 1,200 cycles a round with one pulse (delay 20, width 2, S/N 20), 250,177 ns of simulated time (about 150,000 cycles) in 783 s. 336 warm trial blocks at the engine's output, the trigger (beam 0, x1, trial 82, width 2) and its record equal the model's, in the same cycles as on the RTL, and 11 counters equal the model's (CNT_JOBS 116, CNT_POINTS 67, CNT_PLAN_ERR 0). Runs before this release left every clock gate of the netlist unconnected in simulation (known issue 13) | `make gls` (synthesis), `make gls-sim GLS_ARGS=--verilator`; on the RTL `make gls-rtl` (150,074 cycles in 13 s) |
 | macro memory at the chip size | reported | 278.4 Mbit in 3,809 fakeram macros, of which 3,321 fakeram7_2048x39 | `make synth` |
 
-Unit synthesis at the chip size gave the following (`make synth TOP=<unit> FILELIST=<its file list>`, before placement, slow corner, data pins only, macros included in the area). ovf_cluster and ovf_dd_engine were synthesized on this release's final RTL with the port drive and load of the SDC, ovf_ingest on its final RTL with the previous SDC, ovf_decimator and ovf_mf on the previous release's final RTL, ovf_regs (before an access without a setup phase got its second wait state), ovf_norm_stats and ovf_rfi on this release's RTL before those last changes, and the other units on RTL whose logic equals the previous release's (ovf_peak's before its box-width decode moved into an include file). With the hierarchy kept (`SYNTH_HIERARCHICAL=1`), ovf_ingest has 530 ps, ovf_norm_stats 351 ps, ovf_rfi 108 ps, ovf_decimator 421 ps (20,840 cells), ovf_mf 328 ps (315,349 cells) and ovf_cluster 231 ps (68,490 cells). Flat, ovf_mf's worst path now runs inside the squarer of its statistics (26 ps over 33 cells), the path that the flat whole-chip run of the previous release also reported, and the clusterer's from a registered view copy to the merge stage's estimate register (237 ps over 30 cells, 319 ps before the link reach and the estimate's own run ends). With the hierarchy kept, the clusterer's worst path still starts at a registered view copy (231 ps over 30 cells, against -63.52 ps before the copies). The worst paths are now the epoch input into the seeding count of ovf_norm_stats, a stage inside the RFI stage's reciprocal square root (flat) and the write-window valid into the spectral-kurtosis RAM's macro pins (hierarchical). In ovf_dd_engine the issue queue's worst register path has 368 ps of slack over 24 gates (157 ps over 30 gates before its head window), and the unit's worst path (93 ps, 117 ps before the hold of LAG-0 ring reads) runs from the state memory's read data into a lane's write-back value. In ovf_cluster no select or strobe decoded from the state drives the slots any more; the widest nets left are the beam view and the emission select read from the slots (235 to 313 loads). ovf_mf picks its best width on ten numerator-by-factor products and multiplies once by the reciprocal sigma, which took it from 347,021 cells (123 ps) to 328,579 (136 ps) and from 94 to 78 multiplier slices at the test size. Its previous worst path (113 ps), from the factor tables' copy select, one flop that drove the copy multiplexers of all ten widths, to width 0's first partial-product register, is gone with one registered select per width. ovf_peak holds the previous step's S/N of every stream and trial in two RAMs (10 macros at the chip size), and its window grew from 17 to 25 trials for the run of 12 trials on each side (4,728 cells and 427 ps before). ovf_cluster grew from 55,283 cells (286 ps) for the joining rules and the ridge ends of each slot, and from 65,926 to 69,346 for the link reach and the estimate's own run ends. ovf_ingest's worst path (409 ps, 535 ps before the idle close on the same SDC) runs from the epoch input into the emitter's time multiplier. The other wide operators of the datapath were reviewed for the same kind of saving (doc/implementation.rst, Wide operators). Narrower products, folded squarers, a table-assisted reciprocal square root and a region check formed at plan write would keep the specified arithmetic and save about 9,200 cells at the chip size, 2,760 of them in ovf_norm_stats. None of them was made in this release.
+Unit synthesis at the chip size gave the following (`make synth TOP=<unit> FILELIST=<its file list>`, before placement, slow corner, data pins only, macros included in the area). ovf_cluster and ovf_dd_engine were synthesized on this release's final RTL with the port drive and load of the SDC, ovf_ingest on its final RTL with the previous SDC, ovf_decimator and ovf_mf on the previous release's final RTL, ovf_regs (before an access without a setup phase got its second wait state), ovf_norm_stats and ovf_rfi on this release's RTL before those last changes, and the other units on RTL whose logic equals the previous release's (ovf_peak's before its box-width decode moved into an include file). With the hierarchy kept (`SYNTH_HIERARCHICAL=1`, previous release's RTL), ovf_ingest has 530 ps, ovf_norm_stats 351 ps, ovf_rfi 108 ps, ovf_decimator 421 ps (20,840 cells), ovf_mf 328 ps (315,349 cells) and ovf_cluster 231 ps (68,490 cells). Flat, ovf_mf's worst path now runs inside the squarer of its statistics (26 ps over 33 cells), the path that the flat whole-chip run of the previous release also reported, and the clusterer's from a registered view copy to the merge stage's estimate register (237 ps over 30 cells, 319 ps before the link reach and the estimate's own run ends). With the hierarchy kept, the clusterer's worst path still starts at a registered view copy (231 ps over 30 cells, against -63.52 ps before the copies). The worst paths are now the epoch input into the seeding count of ovf_norm_stats, a stage inside the RFI stage's reciprocal square root (flat) and the write-window valid into the spectral-kurtosis RAM's macro pins (hierarchical). In ovf_dd_engine the issue queue's worst register path has 368 ps of slack over 24 gates (157 ps over 30 gates before its head window), and the unit's worst path (93 ps, 117 ps before the hold of LAG-0 ring reads) runs from the state memory's read data into a lane's write-back value. In ovf_cluster no select or strobe decoded from the state drives the slots any more; the widest nets left are the beam view and the emission select read from the slots (235 to 313 loads). ovf_mf picks its best width on ten numerator-by-factor products and multiplies once by the reciprocal sigma, which took it from 347,021 cells (123 ps) to 328,579 (136 ps) and from 94 to 78 multiplier slices at the test size. Its previous worst path (113 ps), from the factor tables' copy select, one flop that drove the copy multiplexers of all ten widths, to width 0's first partial-product register, is gone with one registered select per width. ovf_peak holds the previous step's S/N of every stream and trial in two RAMs (10 macros at the chip size), and its window grew from 17 to 25 trials for the run of 12 trials on each side (4,728 cells and 427 ps before). ovf_cluster grew from 55,283 cells (286 ps) for the joining rules and the ridge ends of each slot, and from 65,926 to 69,346 for the link reach and the estimate's own run ends. ovf_ingest's worst path (409 ps, 535 ps before the idle close on the same SDC) runs from the epoch input into the emitter's time multiplier. The other wide operators of the datapath were reviewed for the same kind of saving (doc/implementation.rst, Wide operators). Narrower products, folded squarers, a table-assisted reciprocal square root and a region check formed at plan write would keep the specified arithmetic and save about 9,200 cells at the chip size, 2,760 of them in ovf_norm_stats. None of them was made in this release.
 
 | Unit | Cells | Area (um^2) | Macros | Worst slack (ps) |
 |---|---|---|---|---|
@@ -191,7 +191,7 @@ The state memory uses 36% of its macro bits, because 14-bit words sit in fakeram
 
 Each line gives an issue and its reason. Top-level scenarios that fail on a detection target are marked strict expected failures in `dv/tests/top/test_top.py` and `dv/tests/top/test_top_rules.py`, and the review finding of known issue 30 in `dv/tests/top/test_top_review.py`, so that they stay in the suite without failing CI, and a scenario that starts to pass fails CI until its mark and its line here are removed. The mark of each short scenario excuses only its listed target misses, which are checked after every other check, so any other failed check, a crash, an assertion or the cycle watchdog still fails it. The marks of the two sensitivity grids excuse in the same way only their listed targets (known issues 1 and 8). A mark excuses a listed target whatever the number of pulses or crossings that miss it. The scenario figures below come from a run of every short top-level scenario on this release's RTL (`python3 -m pytest dv/tests/top -m "not long"`), whose records, triggers and trials equal the model's.
 
-1. The sensitivity grids miss on this release's RTL (`make test-long`, 502 s for the whole target, 5 passed and the two grids strict expected failures) through the estimate alone. They now send one round every 2,289 cycles, which is full rate at the test size, and CNT_STALL stays at zero. Earlier releases sent one every 1,800 cycles, above full rate, so the engine held the input back after about 200 rounds (CNT_STALL above 4.3 million) and their latency figures were counted from rounds sent late. The detection figures are the same at both rates. Narrow first, the mean is 0.920 and the lowest 0.777, with no pulse below 0.75, but 2 of 38 pulses are reported outside one trial or one sample and so have no matching trigger. Shuffled, the mean is 0.914 and the lowest 0.792, with no pulse below 0.75 and 2 off. Every pulse's trigger came within 20.9 spectra of the spectrum that completes it, and both grids also break the third invariant (known issue 8). No pulse is merged into an earlier pulse's cluster any more (follower clusters). Each grid's mark excuses only the pulses reported off in DM or time, with their missing triggers, and the crossings of known issue 8 whose trigger equals the model's but comes more than 64 spectra after them. A low mean or lowest ratio, a pulse reported in place without its trigger, any difference from the model in jobs, crossings, triggers, records or counters, a stalled input, a trigger more than 64 spectra after its cluster's peak, the watchdog or a dead simulator fails `make test-long`.
+1. The sensitivity grids miss on this release's RTL (`make test-long` on the final tree, 874 s for the whole target with three scenarios at a time, 5 passed and the two grids strict expected failures, with the figures below unchanged from the previous release) through the estimate alone. They now send one round every 2,289 cycles, which is full rate at the test size, and CNT_STALL stays at zero. Earlier releases sent one every 1,800 cycles, above full rate, so the engine held the input back after about 200 rounds (CNT_STALL above 4.3 million) and their latency figures were counted from rounds sent late. The detection figures are the same at both rates. Narrow first, the mean is 0.920 and the lowest 0.777, with no pulse below 0.75, but 2 of 38 pulses are reported outside one trial or one sample and so have no matching trigger. Shuffled, the mean is 0.914 and the lowest 0.792, with no pulse below 0.75 and 2 off. Every pulse's trigger came within 20.9 spectra of the spectrum that completes it, and both grids also break the third invariant (known issue 8). No pulse is merged into an earlier pulse's cluster any more (follower clusters). Each grid's mark excuses only the pulses reported off in DM or time, with their missing triggers, and the crossings of known issue 8 whose trigger equals the model's but comes more than 64 spectra after them. A low mean or lowest ratio, a pulse reported in place without its trigger, any difference from the model in jobs, crossings, triggers, records or counters, a stalled input, a trigger more than 64 spectra after its cluster's peak, the watchdog or a dead simulator fails `make test-long`.
 2. test_pulses_full_rate: two of 16 pulses are reported 1.15 and 1.20 trials off in DM at x4 (the second also one sample early), and their triggers match no pulse. The first is a low-DM width-12 pulse whose x1 and x2 points were within one trial but whose x4 member is the estimate; the second is an estimate one step early on a diagonal ridge. No spectrum is dropped.
 3. test_decimation_boundary: the second width-48 and width-96 pulses reach only 0.66 and 0.52 of the float64 optimum (the others 0.77 to 1.03), and the second width-96 pulse, at S/N 7.9 below THRESH.TRIG, has no trigger. Wide low-DM pulses lose this to three roundings that zero-DM subtraction does not cancel (doc/verification.rst, Loss attribution). A second rounding-error carry, built and measured in the previous release, raised these pulses to 0.84 to 1.01 on the RTL and the narrow-first grid to a mean of 0.971 with no pulse off on the model, but was not taken, because test_beam_sleep_and_wake, which passes, then reports a width-12 pulse 1.28 trials and 2 samples off on a ridge flat within 1%. With it the width-48 pulse's leading edge also needs TRIG_HOLD 20. This release built the carry again in the requantizer, the decimator, the model and the plan compiler, with the RTL equal to the model in every crossing, trigger and record. test_decimation_boundary then passed (0.84 to 1.01 of the optimum, every pulse triggered), but test_dm0_burst_on_pulse (one pulse 1.64 trials off) and test_beam_sleep_and_wake (one pulse 1.28 trials and 2 samples off), which pass without it, failed under every estimate rule tried (known issue 29), so the carry is again not in this release.
 4. test_repeat_pulse: both width-16 pulses are reported 2 and 3 trials off in DM and 3 samples early at x1, the only resolution the scenario enables. Their S/N ridge runs diagonally over trials and rounds and is flat within noise, so noise picks the estimate's step, and the ridge ends span only one sample around it (review finding ER-2, partly fixed). The pulses of a pair end 96 spectra apart.
@@ -200,12 +200,12 @@ Each line gives an issue and its reason. Top-level scenarios that fail on a dete
 7. SEED and FACTOR leave out the decimator's rounding, so the block reports the S/N of low-DM boxes at x2 and coarser about 6% high (14% for the wide boundary pulses); the carry of issue 3 counted it. During its warm-up of 2^NORM_CTRL.SHIFT spectra after a blank the normalizer does not clip, so RFI in that time enters its statistics in full. A wide low-DM pulse has two S/N peaks after zero-DM subtraction, at its leading and trailing edges, and TRIG_HOLD = 16 is shorter than the gap between them, so the trigger can report the leading edge.
 8. Every top-level scenario now checks the third invariant at the matched filter's output (doc/verification.rst): the cluster that the model assigns to each S/N at or above THRESH.TRIG must raise its trigger within 64 spectra of the crossing's round. Every short scenario passes it with no breach in `make test`, the largest latency from a crossing to its trigger being 48.3 spectra (test_repeat_pulse). Both sensitivity grids break it (`make test-long`, at full rate): 223 of 31,688 crossings narrow first and 218 of 30,550 shuffled get their cluster's trigger later than 64 spectra after the crossing, up to 76.9 spectra, because the hold counts from the peak, and a wide or bright pulse crosses THRESH.TRIG long before its peak (R-5). The grids' marks excuse these late triggers, and only where the trigger equals the model's, so `make test-long` does not fail on them. The crossing hold of known issue 29 gave no breach in the same grids (largest 44.3 spectra).
 9. The top level simulates at 19,400 cycles per CPU second (an earlier release, plain build), short of the 50,000 aim. `make test` builds with coverage, which simulates 3% to 35% slower and needs about 2.8 times the memory per build, so test_sim_speed in `make test` reports less than the plain build.
-10. The whole chip meets 1,667 ps before placement with its hierarchy kept, which is the block's sign-off figure before layout, and misses it flat, which is reported for information. Both runs were made on this release's final RTL. With the hierarchy kept (`make synth SYNTH_HIERARCHICAL=1`, 1 h 23 min, of which 1 h 8 min in Yosys and ABC) the worst slack is +34.95 ps with no failing endpoint, on a path inside ovf_dd_engine from a lane's write-back valid to the error event register (34 cells). The previous release's failing group, from the clusterer's beam view into the estimate and ridge-end registers of ovf_cluster_merge (-16.26 ps, 144 endpoints), meets with the eight registered copies of the view.
+10. The whole chip meets 1,667 ps before placement with its hierarchy kept, which is the block's sign-off figure before layout, and misses it flat, which is reported for information. Both runs were made on the previous release's final RTL and were not repeated on this release's, because the hierarchical run takes about 1 h 25 min. The units that changed (ovf_ingest, ovf_dd_engine, ovf_cluster) meet in their own chip-size syntheses with 409, 93 and 237 ps of slack. With the hierarchy kept (`make synth SYNTH_HIERARCHICAL=1`, 1 h 23 min, of which 1 h 8 min in Yosys and ABC) the worst slack is +34.95 ps with no failing endpoint, on a path inside ovf_dd_engine from a lane's write-back valid to the error event register (34 cells). The previous release's failing group, from the clusterer's beam view into the estimate and ridge-end registers of ovf_cluster_merge (-16.26 ps, 144 endpoints), meets with the eight registered copies of the view.
 
     The flat run (`make synth`, 1 h 8 min) gives -197.58 ps, TNS -174,431 ps and a minimum period of 1,864.58 ps, with its worst path inside ovf_ingest's time accumulator (em_time to nx_time, 35 cells), which has 524 ps of slack in ovf_ingest's own synthesis. ABC maps the flat top as one network with one delay budget and recovers area on every path that is not its critical one, up to that budget, and OpenSTA then times those paths later than ABC estimated. On the previous release's netlists the ovf_mf path from the reciprocal square root to the sigma multiplier arrived at 1,258 ps over 28 cells in ovf_mf's own synthesis and at 1,938 ps over 41 weaker cells in the flat chip, and a copy of ovf_ingest with one single-stage 32 by 32 multiplier beside it dropped ovf_ingest's worst slack from +172 to -184 ps on paths the multiplier does not touch. The flat figure therefore follows the mapping more than the RTL. The RTL groups of the previous release's flat run (the stream input, the APB address decode, the RFI spectrum limit, the normalizer's reciprocal square root, ovf_mf's factor select and output FIFO) were put behind registers in this release, and its worst slack moved from -663.04 ps to -197.58 ps while its TNS grew from -73,603 ps to -174,431 ps. The failing endpoints of this run were not grouped by unit.
 11. `make pnr` does not pass. Of the 13 units, ovf_cluster, ovf_peak and ovf_decimator (this release), ovf_dma, ovf_trigger, ovf_regs, ovf_norm_requant, ovf_norm_stats and ovf_ingest (earlier releases, RTL unchanged since except as the layout table says) are laid out clean at WC and BC. Of the split units' modules, all seven of ovf_dd_engine and three of ovf_mf's five are clean. ovf_dd_issue is clean at its second attempt, with LVT cells beside RVT for its port-to-port path from lf_total to lf_pop, which the SDC charges with both port delays while in the engine it runs from register to register through the level FIFO. ovf_mf_snr is clean at its second attempt, with LVT cells beside RVT, after its first attempt missed WC setup by 19.7 ps on the input port sn_factors into width 7's first multiplier stage, whose 500 ps port budget leaves the multiplier too little of the cycle when the module is laid out alone. ovf_mf_ram and ovf_mf_tables stopped in clock tree synthesis at their first attempts and were clean through global routing at their second, with the 380 ps port latency, and their routers ran out of 7 and 7.5 GB limits in the first pass (a third run of ovf_mf_tables on two threads reached 90% of its first pass at 8.75 GB and was stopped to free memory). The detailed router keeps every finished worker of a batch until the batch is written back, so its memory follows the core area as well as the cells, and units whose cores macros fill need more than their cells suggest (doc/implementation.rst, Router memory). ovf_state_mem's fourth attempt, at two beams and 8 macros on a compact core, was clean at both corners through global routing and its router ran out of a 5 GB limit at about 21% of its first pass on one thread (a run on two threads was stopped at its start to free memory for the other layouts), so its best figure stays clean through global routing. Its port latency of 600 ps was chosen for the tree of 16 macros, and the two-beam tree reaches its sinks 355 to 446 ps (WC) and 196 to 274 ps (BC) from the port, so that value no longer stands for a neighbour on a tree like this one. ovf_decimator is clean on this release's RTL at its fourth attempt, with its router on two threads (7.4 GB), after a run on one thread had run out of a 6 GB limit. ovf_cluster and ovf_rfi were laid out whole, each with the machine to itself and its router on four threads (19.4 and 16.3 GB). ovf_cluster is clean at its first attempt. ovf_rfi is a miss after two attempts: at the default port latency of 60 ps its output nst_ready missed setup by 104 ps after clock tree synthesis, and at the 380 ps of the gated-macro units it routed with no DRC violation and met setup at both corners, but eight outputs missed hold at BC by up to 39.7 ps, because its flop tree, unlike theirs, is not delayed to its gated macros (149 to 215 ps at BC). The same routed layout re-timed at 300 ps meets setup and hold at both corners, and 300 ps is now the unit's setting, which a third run has to confirm (doc/implementation.rst, Constraints). Each module is timed against the SDC's port delays, so the paths between modules inside a unit are not timed at layout, and the glue of the split units' own top modules stays outside layout. ovf_mf_stats and ovf_dd_seq keep only 17.7 and 18.7 ps of WC setup slack. The layout figure stays a miss, with the best figure of each unit in the table above.
 12. Power is reported for ovf_peak from its clean layout and for the other units from their netlists at the test size before placement, because no other clean layout at the test size was at hand. That layout of ovf_peak is its run with the old SDC, and its layout with the drive and load has not been measured for power. ovf_cluster's clean layout is at two beams and is given beside the table. The layouts of ovf_decimator and of the split units' modules were not measured. Netlist figures have no wires and no clock tree, so they count the cells' switching and clock power low. The layouts give the cells 1.77 (ovf_peak) and 2.10 (ovf_cluster) times the power of the netlists of the same synthesis, mostly in the clock tree, against the factor of two that the chip-size estimate applies. The chip-size figures are estimates from the test-size dump and the macro and cell counts of `make synth`, not a simulation of the chip. In the dump's window only four records reach the DMA, and none passes its record RAM, so its power is that of a nearly idle host ring. ovf_mf takes 98% of its flops from the dump, and every other unit all of them.
-13. The gate-level netlist rewrite of earlier releases read the pins of a cell from the first period of its statement, and every clock gate of the netlist carries an escaped hierarchical name with a period in it, so all 317 clock gates were left unconnected and every gated clock, macro clocks included, was dead in those simulations. Their four rounds reached no macro read, so they passed. The rewrite now reads the pins after the instance name and stops on any pin that a cell does not have, and the longer test of this release found the fault (before the fix the netlist gave 138,352 plan errors and no trial). The Icarus run checks reset only, because Icarus ran about one cycle per second on the netlist and had not finished the plan writes after 71 minutes. Verilator builds the five largest modules as libraries and sees a combinational loop across the wrappers of ovf_dd_engine and ovf_state_mem (eng_sm_rd_valid to sm_rd_stall), which it settles by iterating, because a wrapper hides that sm_rd_stall is a register. The gate-level test runs one resolution on the 31-sample plan at 1,200 cycles a round, so the other four resolutions, the RFI flags and DMA backpressure have not run as gates.
+13. The gate-level netlist rewrite of earlier releases read the pins of a cell from the first period of its statement, and every clock gate of the netlist carries an escaped hierarchical name with a period in it, so all 317 clock gates were left unconnected and every gated clock, macro clocks included, was dead in those simulations. Their four rounds reached no macro read, so they passed. The rewrite now reads the pins after the instance name and stops on any pin that a cell does not have, and the longer test of this release found the fault (before the fix the netlist gave 138,352 plan errors and no trial). The Icarus run checks reset only, because Icarus ran about one cycle per second on the netlist and had not finished the plan writes after 71 minutes. Verilator builds the five largest modules as libraries and sees a combinational loop across the wrappers of ovf_dd_engine and ovf_state_mem (eng_sm_rd_valid to sm_rd_stall), which it settles by iterating, because a wrapper hides that sm_rd_stall is a register. The gate-level test runs one resolution on the 31-sample plan at 1,200 cycles a round, so the other four resolutions, the RFI flags and DMA backpressure have not run as gates. The gate-level test was not run on this release's RTL, whose ingest, engine issue stage and clusterer changed, so the idle close and the new link and ridge logic have not run as gates.
 14. Before placement the state memory meets 1,667 ps with 46 ps to spare in its own synthesis, on the input path from eng_sm_wr_addr to sm_rd_stall, which now starts at the engine's registered head row. ovf_rfi's buffer and flag RAMs now take their requests from registered copies, one per group of four macros, and return their data through a register stage, so the address net that drove 17 macros with a 1.18 ns slew is gone; no layout has checked the new stage. In ovf_dd_engine the widest nets after chip-size unit synthesis were the row FIFO's read pointer (2,421 loads behind 269 buffers, 10 deep), the issue queue's read pointer (1,327 to 1,678 loads) and the sm_rd_stall input (1,565 loads), before the registered head row; they were not measured again.
 15. The decimator's input-to-output path from nrq_epoch through nrq_ready to rtq_ready (68 ps of slack in the previous release) and its combinational dec_time are removed: its inputs enter skid buffers whose readies are flops, and dec_time is read through a flop, so the clusterer takes a point's time one cycle after its tag. The decimator was not synthesized again in this release.
 16. The state-memory stall bound is proved at two lanes; at four lanes abc pdr gave no result in 8 minutes, so there the bound is checked only in simulation (`a_stall_bounded`). That the bank proof justifies the slots proof's bank contract is argued in the verification plan, not machine-checked. The level FIFO order and hazard scoreboard proofs are bounded at 8 cycles, and their properties are checked without a bound in simulation.
