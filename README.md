@@ -136,7 +136,7 @@ Layout gave the following (`make pnr-<unit>`, 1,667 ps, slack in ps, cell counts
 |---|---|---|---|---|---|---|---|
 | ovf_trigger | test | 790 | 86 | 718.2 / 25.5 | 932.5 / 38.3 | 0 | clean with drive and load (this release, no slew or capacitance violation, 4.9 min in all, 0.92 GB at one thread) |
 | ovf_regs | test | 11,419 | 1,433 | 412.5 / 40.4 | 757.5 / 27.3 | 0 | clean with drive and load (this release, no slew or capacitance violation, 46.2 min in all, 3.46 GB at one thread) |
-| ovf_norm_requant | test | 15,788 | 2,313 | 225.9 / 35.0 | 537.3 / 29.8 | 0 | clean with the old SDC (release before the previous one) |
+| ovf_norm_requant | test | 16,018 | 2,337 | 235.9 / 47.7 | 517.8 / 32.0 | 0 | clean with drive and load (this release, no slew or capacitance violation, 53.6 min in all, run as the flow to global routing and then `make pnr-ovf_norm_requant`, detailed routing 41.7 min and 5.30 GB at one thread) |
 | ovf_norm_stats | test | 22,646 | 3,881 | 65.4 / 34.6 | 402.0 / 3.0 | 0 | clean with the old SDC (release before the previous one) |
 | ovf_ingest | test | 27,195 | 4,146 | 210.4 / 71.4 | 470.0 / 26.8 | 0 | clean with the old SDC (release before the previous one, third attempt, 11.7 GB) |
 | ovf_peak | test | 6,400 | 4,409 with 10 macros | 168.1 / 58.4 | 407.8 / 14.8 | 0 | clean with drive and load (this release, with its ten macro clock gates resized to ICGx4 by the flow; no slew or capacitance violation; 24.7 min in all, 4.50 GB at two threads); with the old SDC it had 170.1 ps of WC setup slack |
