@@ -107,7 +107,7 @@ Every figure below names the make target or test that measured it. Targets are t
 | targeted faults in logic added after the mutant draw (information, outside the drawn 30) |  | 25 rows run together on this release's final tree: 24 killed, among them T13 to T26, written in this release for the register stages, decode, RAM stages and macro clock gates of the previous one, with T19, T22 and T25 killed by unit checks added for them; T27 survives, equivalent at the ports by argument with the argument's rule asserted in ovf_mf_chk (known issue 25) | `scripts/run_mutants.py --table dv/mutants/targeted.tsv --all` |
 | unit timing at 1,667 ps, slow corner, chip size | no negative slack | every unit meets, tightest ovf_mf with 26 ps flat (328 ps with its hierarchy kept) and ovf_state_mem with 46 ps (table below); ovf_decimator, ovf_mf and ovf_cluster measured again on this release's final RTL | `make synth TOP=<unit> FILELIST=<its file list>` |
 | whole-chip synthesis | no negative slack | met with the hierarchy kept, on this release's final RTL: 967,297 cells with 3,835 macros, 11,861,864 um^2, worst slack +34.95 ps, TNS 0, minimum period 1,632.05 ps, worst path from u_dd_engine/g_lane[1].u_lane/wb_valid to u_dd_engine/ev_err_pend[8] over 34 cells, 1 h 23 min (peak 6.3 GB); flat, for information only (known issue 10): 956,078 cells, worst slack -197.58 ps inside ovf_ingest's time accumulator, TNS -174,431 ps, minimum period 1,864.58 ps | `make synth SYNTH_HIERARCHICAL=1`, `make synth` |
-| layout at the test size, or at a reduced size past 40,000 cells | every unit routed, clean | with the port drive and load of this release, ovf_trigger, ovf_peak, ovf_regs, ovf_norm_requant and ovf_dma and the modules ovf_dd_seq, ovf_dd_lane, ovf_mf_box and ovf_mf_snr are clean at WC and BC with 0 DRC and no slew or capacitance violation; the other six units and eight modules were last laid out with the old SDC, which timed every input with an ideal edge and every output with no load, so they are not signed off against the present constraints, and of those layouts ovf_rfi missed BC hold and ovf_mf_ram, ovf_mf_tables and ovf_state_mem were clean only through global routing (table below, known issue 11) | `make pnr-<unit>` |
+| layout at the test size, or at a reduced size past 40,000 cells | every unit routed, clean | with the port drive and load of this release, ovf_trigger, ovf_peak, ovf_regs, ovf_norm_requant, ovf_norm_stats and ovf_dma and the modules ovf_dd_seq, ovf_dd_lane, ovf_mf_box and ovf_mf_snr are clean at WC and BC with 0 DRC and no slew or capacitance violation; the other five units and eight modules were last laid out with the old SDC, which timed every input with an ideal edge and every output with no load, so they are not signed off against the present constraints, and of those layouts ovf_rfi missed BC hold and ovf_mf_ram, ovf_mf_tables and ovf_state_mem were clean only through global routing (table below, known issue 11) | `make pnr-<unit>` |
 | power, WC, activity of test_pulses_full_rate from 0 to 2,700.5 us | reported | 174.674 mW for the 13 units at the test size, ovf_peak from its clean layout and the other units from their netlists before placement (table below); ovf_peak 18.310 to 3.562 mW and ovf_dma 18.323 to 2.188 mW with the macro clocks gated (netlists), and ovf_peak 4.147 mW on its layout; at the chip size an estimated 764 mW, of which 56 mW of macro clocks against 6.19 W without the gates (doc/implementation.rst, Power) | `make power` (`make power-activity`, `make power-<unit>`, `make power-summary`) |
 | gate-level test from X | control outputs known after reset, one top-level test on the netlist | passed on the test-size netlist of this release's final RTL (1,004,099 cells with 272 macros, synthesis 1 h 8 min). Started from X in Icarus, every control output (trig_valid, irq, pready, pslverr, s_axis_tready, m_axi_awvalid, m_axi_wvalid, m_axi_bready) was known from the first cycle of reset. The whole test then passed in Verilator on the two-state form of the same netlist: register reads and errors, 2,250 plan writes, commit, 116 rounds of spectra at 1,200 cycles a round with one pulse (delay 20, width 2, S/N 20), 250,177 ns of simulated time (about 150,000 cycles) in 783 s. 336 warm trial blocks at the engine's output, the trigger (beam 0, x1, trial 82, width 2) and its record equal the model's, in the same cycles as on the RTL, and 11 counters equal the model's (CNT_JOBS 116, CNT_POINTS 67, CNT_PLAN_ERR 0). Runs before this release left every clock gate of the netlist unconnected in simulation (known issue 13) | `make gls` (synthesis), `make gls-sim GLS_ARGS=--verilator`; on the RTL `make gls-rtl` (150,074 cycles in 13 s) |
 | macro memory at the chip size | reported | 278.4 Mbit in 3,809 fakeram macros, of which 3,321 fakeram7_2048x39 | `make synth` |
@@ -137,7 +137,7 @@ Layout gave the following (`make pnr-<unit>`, 1,667 ps, slack in ps, cell counts
 | ovf_trigger | test | 790 | 86 | 718.2 / 25.5 | 932.5 / 38.3 | 0 | clean with drive and load (this release, no slew or capacitance violation, 4.9 min in all, 0.92 GB at one thread) |
 | ovf_regs | test | 11,419 | 1,433 | 412.5 / 40.4 | 757.5 / 27.3 | 0 | clean with drive and load (this release, no slew or capacitance violation, 46.2 min in all, 3.46 GB at one thread) |
 | ovf_norm_requant | test | 16,018 | 2,337 | 235.9 / 47.7 | 517.8 / 32.0 | 0 | clean with drive and load (this release, no slew or capacitance violation, 53.6 min in all, run as the flow to global routing and then `make pnr-ovf_norm_requant`, detailed routing 41.7 min and 5.30 GB at one thread) |
-| ovf_norm_stats | test | 22,646 | 3,881 | 65.4 / 34.6 | 402.0 / 3.0 | 0 | clean with the old SDC (release before the previous one) |
+| ovf_norm_stats | test | 23,427 | 3,984 | 13.6 / 54.5 | 354.5 / 20.6 | 0 | clean with drive and load (this release, worst WC path from the input port ing_epoch into the seeding count, and 44.7 ps on the port-to-port path from ing_epoch to ing_ready; no slew or capacitance violation; 31.2 min in all, detailed routing 23.0 min and 8.70 GB at two threads); with the old SDC it had 65.4 ps of WC setup slack |
 | ovf_ingest | test | 27,195 | 4,146 | 210.4 / 71.4 | 470.0 / 26.8 | 0 | clean with the old SDC (release before the previous one, third attempt, 11.7 GB) |
 | ovf_peak | test | 6,400 | 4,409 with 10 macros | 168.1 / 58.4 | 407.8 / 14.8 | 0 | clean with drive and load (this release, with its ten macro clock gates resized to ICGx4 by the flow; no slew or capacitance violation; 24.7 min in all, 4.50 GB at two threads); with the old SDC it had 170.1 ps of WC setup slack |
 | ovf_decimator | layout | 21,845 | 3,849 with 2 macros | 118.6 / 58.5 | 657.6 / 17.9 | 0 | clean with the old SDC (this release, fourth attempt, on this release's RTL with its skid buffers and split; 1,394 hold buffers after clock tree synthesis; detailed routing 31.5 min and 7.4 GB at two threads, after a first run on one thread ran out of a 6 GB limit at 75% of its first pass) |
@@ -203,7 +203,7 @@ Each line gives an issue and its reason. Top-level scenarios that fail on a dete
 10. The whole chip meets 1,667 ps before placement with its hierarchy kept, which is the block's sign-off figure before layout, and misses it flat, which is reported for information. Both runs were made on this release's final RTL. With the hierarchy kept (`make synth SYNTH_HIERARCHICAL=1`, 1 h 23 min, of which 1 h 8 min in Yosys and ABC) the worst slack is +34.95 ps with no failing endpoint, on a path inside ovf_dd_engine from a lane's write-back valid to the error event register (34 cells). The previous release's failing group, from the clusterer's beam view into the estimate and ridge-end registers of ovf_cluster_merge (-16.26 ps, 144 endpoints), meets with the eight registered copies of the view.
 
     The flat run (`make synth`, 1 h 8 min) gives -197.58 ps, TNS -174,431 ps and a minimum period of 1,864.58 ps, with its worst path inside ovf_ingest's time accumulator (em_time to nx_time, 35 cells), which has 524 ps of slack in ovf_ingest's own synthesis. ABC maps the flat top as one network with one delay budget and recovers area on every path that is not its critical one, up to that budget, and OpenSTA then times those paths later than ABC estimated. On the previous release's netlists the ovf_mf path from the reciprocal square root to the sigma multiplier arrived at 1,258 ps over 28 cells in ovf_mf's own synthesis and at 1,938 ps over 41 weaker cells in the flat chip, and a copy of ovf_ingest with one single-stage 32 by 32 multiplier beside it dropped ovf_ingest's worst slack from +172 to -184 ps on paths the multiplier does not touch. The flat figure therefore follows the mapping more than the RTL. The RTL groups of the previous release's flat run (the stream input, the APB address decode, the RFI spectrum limit, the normalizer's reciprocal square root, ovf_mf's factor select and output FIFO) were put behind registers in this release, and its worst slack moved from -663.04 ps to -197.58 ps while its TNS grew from -73,603 ps to -174,431 ps. The failing endpoints of this run were not grouped by unit.
-11. `make pnr` does not pass. The SDC now drives every input but the clock from a BUFx2_ASAP7_75t_R and loads every output with 4 fF (implementation document, section Constraints), and only layouts made with it time the ports as the sign-off rules require. In this release ovf_trigger, ovf_peak, ovf_regs, ovf_norm_requant and ovf_dma, and the modules ovf_dd_seq, ovf_dd_lane, ovf_mf_box and ovf_mf_snr, were laid out with the drive and load, each at its first attempt, and each is clean at WC and BC with no DRC, slew or capacitance violation (`make pnr-<unit>`). ovf_mf_snr keeps 86.8 ps of WC setup slack on its input path from sn_factors into width 6's first multiplier stage, against 15.9 ps with the old SDC, and ovf_dd_seq keeps 21.9 ps. The other units and modules were not laid out again and keep their rows of the old SDC, which do not hold the present constraints. ovf_ingest, ovf_cluster and the module ovf_dd_issue were not run because their RTL was being changed during these runs. ovf_rfi and ovf_cluster each need the machine nearly to itself (16.3 and 19.4 GB). ovf_norm_stats, ovf_decimator, ovf_state_mem and the modules ovf_dd_jobbuf, ovf_dd_plan, ovf_dd_bank_fifo, ovf_dd_trial_out, ovf_mf_stats, ovf_mf_ram and ovf_mf_tables have no finished layout with the drive and load, for lack of time and of memory beside the simulations sharing the machine. ovf_dd_issue's port-to-port path from lf_total to lf_pop, which met by 26.3 ps with the old SDC, now also carries the driving cell's delay and the output load. The layout figure stays a miss, with the best figure of each unit in the table above.
+11. `make pnr` does not pass. The SDC now drives every input but the clock from a BUFx2_ASAP7_75t_R and loads every output with 4 fF (implementation document, section Constraints), and only layouts made with it time the ports as the sign-off rules require. In this release ovf_trigger, ovf_peak, ovf_regs, ovf_norm_requant, ovf_norm_stats and ovf_dma, and the modules ovf_dd_seq, ovf_dd_lane, ovf_mf_box and ovf_mf_snr, were laid out with the drive and load, each at its first attempt, and each is clean at WC and BC with no DRC, slew or capacitance violation (`make pnr-<unit>`). ovf_mf_snr keeps 86.8 ps of WC setup slack on its input path from sn_factors into width 6's first multiplier stage, against 15.9 ps with the old SDC, ovf_norm_stats keeps 13.6 ps on its input path from ing_epoch into the seeding count (65.4 ps with the old SDC), and ovf_dd_seq keeps 21.9 ps. The other units and modules were not laid out again and keep their rows of the old SDC, which do not hold the present constraints. ovf_ingest, ovf_cluster and the module ovf_dd_issue were not run because their RTL was being changed during these runs. ovf_rfi and ovf_cluster each need the machine nearly to itself (16.3 and 19.4 GB). ovf_decimator, ovf_state_mem and the modules ovf_dd_jobbuf, ovf_dd_plan, ovf_dd_bank_fifo, ovf_dd_trial_out, ovf_mf_stats, ovf_mf_ram and ovf_mf_tables have no finished layout with the drive and load, for lack of time and of memory beside the simulations sharing the machine. ovf_dd_issue's port-to-port path from lf_total to lf_pop, which met by 26.3 ps with the old SDC, now also carries the driving cell's delay and the output load. The layout figure stays a miss, with the best figure of each unit in the table above.
 
     With the old SDC, the rows of earlier releases were clean at WC and BC for ovf_dma, ovf_trigger, ovf_regs, ovf_norm_requant, ovf_norm_stats and ovf_ingest, and the rows of this release were clean for ovf_cluster, ovf_peak and ovf_decimator, for every module of ovf_dd_engine and for three of ovf_mf's five modules. ovf_dd_issue was clean at its second attempt, with LVT cells beside RVT for its port-to-port path from lf_total to lf_pop, which the SDC charges with both port delays while in the engine it runs from register to register through the level FIFO. ovf_mf_snr was clean at its second attempt, with LVT cells beside RVT, after its first attempt missed WC setup by 19.7 ps on the input port sn_factors into width 7's first multiplier stage, whose 500 ps port budget leaves the multiplier too little of the cycle when the module is laid out alone. ovf_mf_ram and ovf_mf_tables stopped in clock tree synthesis at their first attempts and were clean through global routing at their second, with the 380 ps port latency, and their routers ran out of 7 and 7.5 GB limits in the first pass (a third run of ovf_mf_tables on two threads reached 90% of its first pass at 8.75 GB and was stopped to free memory). The detailed router keeps every finished worker of a batch until the batch is written back, so its memory follows the core area as well as the cells, and units whose cores macros fill need more than their cells suggest (implementation document, section Router memory). ovf_state_mem's fourth attempt, at two beams and 8 macros on a compact core, was clean at both corners through global routing and its router ran out of a 5 GB limit at about 21% of its first pass on one thread (a run on two threads was stopped at its start to free memory for the other layouts), so its best figure stays clean through global routing. Its port latency of 600 ps was chosen for the tree of 16 macros, and the two-beam tree reaches its sinks 355 to 446 ps (WC) and 196 to 274 ps (BC) from the port, so that value no longer stands for a neighbour on a tree like this one. ovf_decimator was clean on this release's RTL at its fourth attempt, with its router on two threads (7.4 GB), after a run on one thread had run out of a 6 GB limit. ovf_cluster and ovf_rfi were laid out whole, each with the machine to itself and its router on four threads (19.4 and 16.3 GB). ovf_cluster was clean at its first attempt. ovf_rfi was a miss after two attempts: at the default port latency of 60 ps its output nst_ready missed setup by 104 ps after clock tree synthesis, and at the 380 ps of the gated-macro units it routed with no DRC violation and met setup at both corners, but eight outputs missed hold at BC by up to 39.7 ps, because its flop tree, unlike theirs, is not delayed to its gated macros (149 to 215 ps at BC). The same routed layout re-timed at 300 ps meets setup and hold at both corners, and 300 ps is now the unit's setting, which a third run has to confirm (implementation document, section Constraints). Each module is timed against the SDC's port delays, so the paths between modules inside a unit are not timed at layout, and the glue of the split units' own top modules stays outside layout. ovf_mf_stats kept only 17.7 ps of WC setup slack.
 12. Power is reported for ovf_peak from its clean layout and for the other units from their netlists at the test size before placement, because no other clean layout at the test size was at hand. That layout of ovf_peak is its run with the old SDC, and its layout with the drive and load has not been measured for power. ovf_cluster's clean layout is at two beams and is given beside the table. The layouts of ovf_decimator and of the split units' modules were not measured. Netlist figures have no wires and no clock tree, so they count the cells' switching and clock power low. The layouts give the cells 1.77 (ovf_peak) and 2.10 (ovf_cluster) times the power of the netlists of the same synthesis, mostly in the clock tree, against the factor of two that the chip-size estimate applies. The chip-size figures are estimates from the test-size dump and the macro and cell counts of `make synth`, not a simulation of the chip. In the dump's window only four records reach the DMA, and none passes its record RAM, so its power is that of a nearly idle host ring. ovf_mf takes 98% of its flops from the dump, and every other unit all of them.
