@@ -130,7 +130,7 @@ Unit synthesis at the chip size gave the following (`make synth TOP=<unit> FILEL
 | ovf_dma | 8,123 | 1,875 | 10 | 374 |
 | ovf_regs | 9,274 | 1,288 | 0 | 563 |
 
-Layout gave the following (`make pnr-<unit>`, 1,667 ps, slack in ps, cell counts after layout, or after synthesis where the layout did not finish), at the test size or at the unit's layout size of the table in the section on sizes. Each row gives the best attempt and the release whose run it is, and the last column its state. A row whose state says with drive and load was laid out in this release with the present SDC, which drives every input but the clock from a BUFx2_ASAP7_75t_R and loads every output with 4 fF (implementation document, section Constraints). Those runs shared the machine with up to two other layouts and six simulation jobs, at a load of 2 to 11 on eight cores, and each peak is that of the run's largest process. Every other row was laid out with the old SDC, which timed every input with an ideal edge and every output with no load, so it does not show that the unit meets the present constraints (known issue 11). Those runs shared the machine with whole-chip and unit syntheses, up to four layouts and up to six simulation jobs, at a load of 2 to 26.
+Layout gave the following (`make pnr-<unit>`, 1,667 ps, slack in ps, cell counts after layout, or after synthesis where the layout did not finish), at the test size or at the unit's layout size of the table in the section on sizes. Each row gives the best attempt and the release whose run it is, and the last column its state. A row whose state says with drive and load was laid out in this release with the present SDC, which drives every input but the clock from a BUFx2_ASAP7_75t_R and loads every output with 4 fF (implementation document, section Constraints). Those runs shared the machine with up to three other layouts and six simulation jobs, at a load of 2 to 11 on eight cores, and each peak is that of the run's largest process. Every other row was laid out with the old SDC, which timed every input with an ideal edge and every output with no load, so it does not show that the unit meets the present constraints (known issue 11). Those runs shared the machine with whole-chip and unit syntheses, up to four layouts and up to six simulation jobs, at a load of 2 to 26.
 
 | Unit | Size | Cells | Cell area (um^2) | WC setup / hold | BC setup / hold | DRC | State |
 |---|---|---|---|---|---|---|---|
