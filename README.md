@@ -87,8 +87,8 @@ Every figure below names the make target or test that measured it. Targets are t
 |---|---|---|---|
 | lint at both sizes | clean | clean | `make lint` |
 | elaboration | no unintended latch, loop, undriven or multiply driven net | 45 latches, all in clock gates, 0 problems | `make elab` |
-| tests | pass | 191 passed and 13 strict expected failures (three top-level scenarios, known issues 2 to 4, eight review-finding model tests, known issue 5, and two top-level review scenarios, known issue 30), 656 s on 8 cores in the CI run, coverage build | `make test` |
-| CI run time on 8 cores | about half an hour | 1,169 s, passed: tools 2, lint 30, test 656, elab 9, coverage 7 (merge only), formal 106, mutants 359, each test run once, on a fresh clone with an empty HOME, on a machine shared with one layout's detailed routing | `.ci/run` on a fresh clone |
+| tests | pass | 217 passed and 14 strict expected failures (three top-level scenarios, known issues 2 to 4, eight review-finding model tests, known issue 5, the top-level review scenario of known issue 30, and the two rule scenarios of known issues 33 and 34), 923 s on 8 cores in the CI run, coverage build | `make test` |
+| CI run time on 8 cores | about half an hour | 1,571 s, passed: tools 9, lint 30, test 923, elab 9, coverage 10 (merge only), formal 257, mutants 333, each test run once, on a fresh clone with an empty HOME, on a machine shared with two layouts' detailed routing and a `make test-long` run (known issue 21) | `.ci/run` on a fresh clone |
 | top-level simulation speed | 50,000 cycles per second (aim) | 19,400 cycles per CPU second at full rate in an earlier release's plain build (4,650 with the runner's defaults), not measured again; `make test` now runs a coverage build, 3% to 35% slower | test_top.test_sim_speed |
 | spectra dropped, four beams at full rate, random AW, W and B backpressure | none | none (input stall, late, bad-packet and gap counters zero) | test_top.test_pulses_full_rate |
 | host ring under random AW, W and B stalls with software service over APB | every record once in ring order, ring full honoured, at most four outstanding | seeds 1 and 2 pass in `make test`, seeds 3 to 6 in `make test-long` | test_top_host.test_host_ring_stress |
@@ -101,9 +101,9 @@ Every figure below names the make target or test that measured it. Targets are t
 | trials equal to the model | every warm trial | equal in every scenario run | test_engine; top-level observation point |
 | plan path-delay error, largest and mean | reduce from 1.35 samples | 0.99 and 0.28 samples at the test size, 1.49 and 0.35 at the chip size | dv/model/tests/test_plan.py |
 | engine load from the compiled plan | within a round | 26,046 of 36,621 cycles (71%) at the chip size, 1,757 of 2,289 (77%) at the test size | plan compiler (doc/model.rst) |
-| coverage of the RTL | 90% of lines and of branches, every cover point hit | 99.2% of lines (3,665 of 3,693), 94.3% of branches (12,057 of 12,790), 15 of 15 cover points, 20 exclusions with reasons, from the data of the `make test` run | `make coverage` after `make test` |
-| formal proofs | pass, depth stated | 17 tasks pass: FIFO (4 depths), DMA ring and drop count, level FIFO count, the state memory's flow (2 lanes), bank and return slots (4 lanes), each unbounded at read delay 10, the same three state-memory tasks at the layout's 2 lanes and write buffers of 4, and the matched filter's table bank select, unbounded at two sizes with a reach cover; level FIFO order and hazard scoreboard bounded at 8 cycles (106 s in CI) | `make formal` |
-| mutants | every mutant killed or proved equivalent | 27 killed, 1 proved equivalent by eqy, 2 waived with reasons (dv/mutants/waivers.tsv), every row's test first passing on the unmutated tree, 359 s | `make mutants` |
+| coverage of the RTL | 90% of lines and of branches, every cover point hit | 99.3% of lines (3,744 of 3,772), 94.4% of branches (12,279 of 13,006), 15 of 15 cover points, 20 exclusions with reasons, from the data of the `make test` run | `make coverage` after `make test` |
+| formal proofs | pass, depth stated | 17 tasks pass: FIFO (4 depths), DMA ring and drop count, level FIFO count, the state memory's flow (2 lanes), bank and return slots (4 lanes), each unbounded at read delay 10, the same three state-memory tasks at the layout's 2 lanes and write buffers of 4, and the matched filter's table bank select, unbounded at two sizes with a reach cover; level FIFO order and the issue stage's hazard scoreboard with its hold of LAG-0 ring reads bounded at 8 cycles (257 s in CI, 256 s of it the issue stage) | `make formal` |
+| mutants | every mutant killed or proved equivalent | 27 killed, 1 proved equivalent by eqy, 2 waived with reasons (dv/mutants/waivers.tsv), every row's test first passing on the unmutated tree, 333 s | `make mutants` |
 | targeted faults in logic added after the mutant draw (information, outside the drawn 30) |  | 25 rows run together on this release's final tree: 24 killed, among them T13 to T26, written in this release for the register stages, decode, RAM stages and macro clock gates of the previous one, with T19, T22 and T25 killed by unit checks added for them; T27 survives, equivalent at the ports by argument with the argument's rule asserted in ovf_mf_chk (known issue 25) | `scripts/run_mutants.py --table dv/mutants/targeted.tsv --all` |
 | unit timing at 1,667 ps, slow corner, chip size | no negative slack | every unit meets, tightest ovf_mf with 26 ps flat (328 ps with its hierarchy kept) and ovf_state_mem with 46 ps (table below); ovf_cluster and ovf_dd_engine measured again on this release's final RTL with the port drive and load, ovf_ingest on its final RTL with the previous SDC | `make synth TOP=<unit> FILELIST=<its file list>` |
 | whole-chip synthesis | no negative slack | met with the hierarchy kept, on the previous release's final RTL (not run again on this release's, whose changed units ovf_ingest, ovf_dd_engine and ovf_cluster meet in their own syntheses, known issue 10): 967,297 cells with 3,835 macros, 11,861,864 um^2, worst slack +34.95 ps, TNS 0, minimum period 1,632.05 ps, worst path from u_dd_engine/g_lane[1].u_lane/wb_valid to u_dd_engine/ev_err_pend[8] over 34 cells, 1 h 23 min (peak 6.3 GB); flat, for information only (known issue 10): 956,078 cells, worst slack -197.58 ps inside ovf_ingest's time accumulator, TNS -174,431 ps, minimum period 1,864.58 ps | `make synth SYNTH_HIERARCHICAL=1`, `make synth` |
@@ -215,7 +215,7 @@ Each line gives an issue and its reason. Top-level scenarios that fail on a dete
 18. The XOR hash spreads 2^k strides without conflict, but 3 x 2^k strides on all four lanes stall 11% to 15% of cycles in the state-memory test.
 19. The DMA's record FIFO (`ovf_ram_fifo`) moves at most one record every two cycles while records wait in its RAM, because a record costs a RAM write and a read. The AXI side takes one record every four cycles, so only the head drop (one record per cycle, ring full or DMA disabled) can fall behind arrivals; every record is still written or counted as dropped exactly once.
 20. The X check of test_reset_release cannot fire in Verilator, which is two-state; the gate-level test in Icarus checks the control outputs from X.
-21. `.ci/run` took 1,169 s on this release's tree, within the half-hour aim, on eight cores shared with one layout's detailed routing on four threads. The commits after that run change only the README, the documents and the layout configuration, which CI does not run. Earlier releases took up to 2,159 s on a machine shared with more jobs. It has been timed on eight cores only.
+21. `.ci/run` took 1,571 s on this release's tree, within the half-hour aim, on eight cores shared with two layouts' detailed routing and a `make test-long` run. The commits after that run change the README, the documents, a comment in ovf_params.vh and the scenario runner of test_top_input.py, whose six scenarios passed again on the final tree (126 s). Earlier releases took up to 2,159 s on a machine shared with more jobs. It has been timed on eight cores only.
 22. The checker of the RAM wrapper (`ovf_sram_sp_chk`) is armed from its second clock edge rather than the first reset, because `ovf_sram_sp` has no reset. Every bench asserts reset before the first edge.
 23. Each beam's cluster slots sit behind eight per-slot clock gates inside the beam's gate. The gate-level test runs them on the netlist with its one pulse (67 points, one trigger and one record, equal to the model's), and clock tree synthesis has run on them in ovf_cluster's clean layout of this release, where the tree reaches its sinks 208 to 492 ps from the clock port. That layout keeps the default port latency of 60 ps, so its inputs needed hold buffers (5,631 after clock tree synthesis), and its port timing stands for a neighbour whose tree is shorter than its own. The port paths were not timed against a neighbour on a tree like this one.
 24. ovf_peak grew from about 615 to 2,402 cells at the test size for its window and the previous step's S/N, and its window now holds 25 trials (RUN_REACH 12), shifting every trial. The previous-S/N RAMs are not reset; the specification relies on every stream running a blanked step before its first live one.
