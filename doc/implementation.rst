@@ -77,7 +77,7 @@ At its layout size the state memory holds 8 fakeram7_2048x39 macros, which are 1
 
 The clock gate wrapper instantiates ICGx1, the smallest gate, because clock tree synthesis buffers the fan-out of a gate that clocks flops. A gate in front of a macro drives the macro's clock pin alone (25 fF), and clock tree synthesis adds no buffer after it. In the layout of ovf_dd_plan nine such nets reached 514 ps of slew at WC against the library's limit of 320 ps. Before clock tree synthesis the flow therefore resizes every ICGx1 whose gated clock reaches macro pins only to ICGx4, which stays within the limit up to 92 fF, and the detailed placement after clock tree synthesis legalizes the wider cells. The netlist of synthesis and the gate-level test keep ICGx1, which has the same function.
 
-ovf_dd_issue is laid out with the LVT cells of the platform beside the RVT cells. Laid out alone, the module holds a combinational path from ``lf_total`` to ``lf_pop``, and the SDC charges it with both port delays, which leaves 617 ps for its logic. In the engine this path runs from register to register through the level FIFO. With RVT cells only, the repair at floorplan met the path by 0.4 ps on wire-load estimates, the port buffers inserted at placement then left it 39 ps short, and the repairs after clock tree synthesis and global routing found no move on its chain of OR gates. The routed layout missed by 25.3 ps. A setup margin of 60 ps for the repairs left the path at -31.0 ps after clock tree synthesis, and timing-driven placement is already the flow's default. With LVT cells available, synthesis maps 1,862 of the module's 19,526 cells to LVT, and the path has 0.7 ps of slack after global routing. The routed layout keeps 735 LVT cells of 19,432 and meets at both corners, with 26.3 ps of WC setup slack on that path. The LVT cells add leakage to this module only.
+ovf_dd_issue is laid out with the LVT cells of the platform beside the RVT cells. Laid out alone, the module holds a combinational path from ``lf_total`` to ``lf_pop``, and the SDC charges it with both port delays, which leaves 617 ps for its logic. In the engine this path runs from register to register through the level FIFO. With RVT cells only, the repair at floorplan met the path by 0.4 ps on wire-load estimates, the port buffers inserted at placement then left it 39 ps short, and the repairs after clock tree synthesis and global routing found no move on its chain of OR gates. The routed layout missed by 25.3 ps. A setup margin of 60 ps for the repairs left the path at -31.0 ps after clock tree synthesis, and timing-driven placement is already the flow's default. With LVT cells available the routed layout meets at both corners. On the present RTL, which holds a LAG-0 ring read behind the in-flight writes of its ring, and with the port drive and load, it has 23,195 cells and 22.0 ps of WC setup slack (``make pnr-ovf_dd_issue``). The LVT cells add leakage to this module only.
 
 ovf_mf_snr is laid out with LVT cells beside RVT for the same reason. It takes the factors of the ten widths at its ports and feeds them straight into the first partial-product stage of each width's product multiplier, so the 500 ps input delay and about 1.2 ns of multiplier logic share one cycle. In the matched filter the factors come from the registered read data of ovf_mf_tables through one copy multiplexer. With RVT cells only, the routed layout missed WC setup by 19.7 ps (TNS -33.7 ps) at two endpoints of width 7, both from ``sn_factors``, with 0 DRC violations and every register-to-register path met (53.5 ps).
 
