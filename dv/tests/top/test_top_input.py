@@ -22,7 +22,7 @@ from ovfmodel.detect import Record                                          # no
 from ovfmodel.frontend import SEQ_MOD, TIME_MOD                             # noqa: E402
 from ovfmodel.plan import compile_plan                                      # noqa: E402
 from ovfmodel.stimulus import Pulse                                         # noqa: E402
-from test_top import assert_invariant, run_scenario                          # noqa: E402
+from test_top import assert_invariant, log_time, run_scenario                # noqa: E402
 
 # Simulated cycles of each scenario, with its plan writes
 RUN_CYCLES = {
@@ -42,10 +42,6 @@ def watchdog(testcase):
     """Cycle watchdog: the scenario fails once it runs past twice its simulated length."""
     return {"timeout_time": 2 * RUN_CYCLES[testcase] * CLOCK_PS // 1_000_000,
             "timeout_unit": "us"}
-
-
-def log_time(dut, name, start):
-    dut._log.info("%s took %.1f s of wall time", name, time.time() - start)
 
 
 def written_records(bench):

@@ -25,7 +25,7 @@ from ovfmodel.detect import Record                                          # no
 from ovfmodel.plan import (DST_FIFO, DST_RING, DST_TRIAL, KIND_ADD,         # noqa: E402
                            compile_plan, decode_entry, encode_add)
 from ovfmodel.stimulus import Pulse                                         # noqa: E402
-from test_top import check_targets, run_scenario, top_param                 # noqa: E402
+from test_top import check_targets, log_time, run_scenario, top_param       # noqa: E402
 
 # Simulated cycles of each scenario, with its plan writes
 RUN_CYCLES = {
@@ -43,10 +43,6 @@ def watchdog(testcase):
 
 def written_records(bench):
     return [Record.from_words(words) for _, words, _ in bench.axi.bursts]
-
-
-def log_time(dut, name, start):
-    dut._log.info("%s took %.1f s of wall time", name, time.time() - start)
 
 
 async def model_checks(bench):
