@@ -4,7 +4,31 @@ Ovalle-FRB implementation
 
 .. sectnum::
 
-The block is laid out unit by unit with the stock OpenROAD flow on ASAP7, because the whole block is past the flow's practical size. Units under 40,000 cells are laid out at the test size (N_CHAN = 64, N_DM = 128, STREAM_WORDS = 6,144), larger units at a reduced size of their own parameters (``PNR_PARAMS_<unit>`` in the Makefile), because detailed routing needs about 0.4 MB per cell (section Router memory). Every unit is run from the same configuration (``syn/config.mk``) and the same SDC (``syn/constraint.sdc``) with its own file list. The chip size is synthesized and timed, but not laid out.
+The block is laid out unit by unit with the stock OpenROAD flow on ASAP7, because the whole block is past the flow's practical size. Every unit is run from the same configuration (``syn/config.mk``) and the same SDC (``syn/constraint.sdc``) with its own file list. The chip size is synthesized and timed with ``make synth``, but not laid out.
+
+Layout sizes
+============
+
+Units under 40,000 cells are laid out at the test size (N_CHAN = 64, N_DM = 128, STREAM_WORDS = 6,144). Larger units are laid out at a reduced size of their own parameters (``PNR_PARAMS_<unit>`` in the Makefile), because detailed routing needs about 0.4 MB per cell (section Router memory). Each reduced size keeps every pipeline stage and every kind of memory, and the plan compiler fits its plan in the STREAM_WORDS given.
+
+The table below gives each reduced size with the cells after synthesis at the test size and at the layout size (``make pnr-synth-<unit>``). The test-size figures of ovf_cluster and ovf_dd_engine and the layout-size figure of ovf_cluster were measured on older RTL, the first two before the registered slot strobes of ovf_cluster and the issue window of ovf_dd_issue, and the third before the link reach of ovf_cluster. The test-size figure of ovf_mf was measured before its best width was picked on the numerator-by-factor products.
+
+================================  ==================================================  ==========  ===========  ======
+Unit                              Layout parameters                                   Cells,      Cells,       Macros
+                                                                                      test size   layout size
+================================  ==================================================  ==========  ===========  ======
+ovf_decimator                     N_BEAM 4, N_CHAN 128, N_DM 128, STREAM_WORDS 6,144  48,248      19,958       2
+ovf_state_mem                     N_BEAM 2, N_CHAN 64, N_DM 64, STREAM_WORDS 1,536,   105,381     12,665       8
+                                  SM_LANES 2, SM_BANKS 4, SM_WBUF_DEPTH 4
+ovf_cluster                       N_BEAM 2, N_CHAN 64, N_DM 128, STREAM_WORDS 6,144   78,446      48,805       0
+ovf_dd_engine                     N_BEAM 2, N_CHAN 32, N_DM 64, STREAM_WORDS 1,536    200,054     93,535       16
+ovf_mf                            N_BEAM 2, N_CHAN 32, N_DM 32, STREAM_WORDS 512      368,042     143,539      24
+ovf_mf_tables (module of ovf_mf)  N_BEAM 2, N_CHAN 32, N_DM 512, STREAM_WORDS 512                 5,765        44
+================================  ==================================================  ==========  ===========  ======
+
+The decimator's N_CHAN is raised to 128 so that its sum RAMs are macros as in the chip. The state memory runs two beams, two lanes, four banks and a four-entry write buffer, because the detailed router's memory follows the core that its macro row needs (section Router memory). Smaller sets fail a parameter check of the RTL (ovf_cluster needs N_BEAM of at least 2, ovf_mf N_DM above 24, ovf_rfi N_CHAN of at least 64) or grow the unit, because memories then fall under 4,096 bits and become flop arrays (ovf_dd_engine below N_DM 64). ovf_rfi keeps the test size (45,479 cells on older RTL, before its RAM stages), because its spectral-kurtosis and statistics logic is about 33,000 cells at every size. ovf_mf_tables is laid out at N_DM = 512, because at the unit's layout size its tables fall under 4,096 bits and become flops (70,304 cells), while at N_DM = 512 every table is a macro as at the chip size.
+
+ovf_dd_engine and ovf_mf are past the machine's memory even at their smallest legal size, so each module of their hierarchy is laid out alone at the unit's layout parameters (section Sub-blocks).
 
 Constraints
 ===========
@@ -24,11 +48,13 @@ driving cell of every input but ``clk``   ``BUFx2_ASAP7_75t_R``  output stage of
 load on every output                      4 fF                   a few input pins of the neighbouring unit and wire
 ========================================  =====================  ====================================================
 
-The driving cell and the load are set in the SDC, because the flow adds them only to the constraints of its own synthesis mapping. Without them every input would be timed with an ideal edge and every output with no load.
+The driving cell and the load are set in the SDC, because the flow adds them only to the constraints of its own synthesis mapping. Without them every input would be timed with an ideal edge and every output with no load. Layouts made with an SDC that lacked them are marked "old SDC" in section Layout.
 
-The ports of a unit face flops of a neighbouring unit, and those flops sit behind a clock tree like this unit's own. The port delays are therefore given against a virtual clock ``clk_io`` of the same period, whose source latency stands for that tree. Source latency is used because network latency on a virtual clock is dropped once the flow propagates the clocks after clock tree synthesis. The trees of the units reach their flops between about 40 and 130 ps at the slow corner, and 60 ps lies between the fast-corner and slow-corner insertion delay of a small unit. ``OVF_IO_LATENCY`` moves the value for a unit whose tree differs much from it. ovf_state_mem uses 600 ps, because clock tree synthesis balances its flops against the clock pins of its macro row. Its tree reaches the sinks 668 to 847 ps from the port at the slow corner and 462 to 614 ps at the fast corner, and at 60 ps its inputs needed chains of hold buffers (4,171 in all). One value must serve both corners, and 600 ps lies below the slow-corner span and near the top of the fast-corner one. The port checks were repeated after clock tree synthesis with the latency moved from 450 to 700 ps, and port slack follows the latency one for one. A neighbouring flop anywhere on the slow-corner span leaves the inputs at least 55 ps of setup slack and the outputs at least 82 ps of hold slack. At the fast corner, a neighbouring flop on this tree's earliest sink would leave the inputs about 2 ps short of hold, so that case is not covered by the sign-off figures.
+The ports of a unit face flops of a neighbouring unit, and those flops sit behind a clock tree like this unit's own. The port delays are therefore given against a virtual clock ``clk_io`` of the same period, whose source latency stands for that tree. Source latency is used because network latency on a virtual clock is dropped once the flow propagates the clocks after clock tree synthesis. The trees of the units reach their flops between about 40 and 130 ps at the slow corner, and 60 ps lies between the fast-corner and slow-corner insertion delay of a small unit. ``OVF_IO_LATENCY`` moves the value for a unit whose tree differs much from it.
 
-ovf_mf_ram, ovf_mf_tables and ovf_dd_plan use 380 ps (``OVF_GATED_MACRO_UNITS`` in the configuration). Their macros are clocked through the macro clock gates, and clock tree synthesis balances the flops against the gated macro branches by delaying the whole flop tree at its root. The table below gives the latencies of their flops after clock tree synthesis and before hold repair. At 60 ps the inputs of ovf_mf_ram and ovf_mf_tables missed hold by up to 354 and 459 ps, and hold repair stopped at its buffer limit. A neighbouring unit on a tree like this one sees the same delay, and 380 ps lies below every slow-corner span and above every fast-corner span.
+ovf_state_mem uses 600 ps, because clock tree synthesis balances its flops against the clock pins of its macro row. The value was set on a layout of four beams and 16 macros, whose tree reached the sinks 668 to 847 ps from the port at the slow corner and 462 to 614 ps at the fast corner, and where 60 ps left the inputs needing 4,171 hold buffers. On that layout port slack followed the latency one for one from 450 to 700 ps, and a neighbouring flop anywhere on the slow-corner span left the inputs at least 55 ps of setup slack and the outputs at least 82 ps of hold slack. The present two-beam layout's tree reaches its sinks 355 to 446 ps (WC) and 196 to 274 ps (BC) from the port, so 600 ps does not stand for a neighbour on a tree like this one (README, known issues).
+
+ovf_mf_ram, ovf_mf_tables and ovf_dd_plan use 380 ps (``OVF_GATED_MACRO_UNITS`` in the configuration). Their macros are clocked through the macro clock gates, and clock tree synthesis balances the flops against the gated macro branches by delaying the whole flop tree at its root. The table below gives the latencies of their flops after clock tree synthesis and before hold repair. At 60 ps the inputs of ovf_mf_ram and ovf_mf_tables miss hold by up to 354 and 459 ps, more than hold repair can buffer. A neighbouring unit on a tree like this one sees the same delay, and 380 ps lies below every slow-corner span and above every fast-corner span.
 
 =============  ===================  ===================
 Module         Flops, slow corner   Flops, fast corner
@@ -38,7 +64,7 @@ ovf_mf_tables  484 to 583 ps        291 to 369 ps
 ovf_dd_plan    387 to 454 ps        232 to 285 ps
 =============  ===================  ===================
 
-ovf_rfi also clocks its ten macros through the gates, but clock tree synthesis does not delay its flop tree to them, and its routed layout reaches the sinks 149 to 337 ps from the port at the slow corner and 149 to 215 ps at the fast corner. At 60 ps its output ``nst_ready`` missed setup by 104 ps after clock tree synthesis, and hold repair took 3,624 buffers. At 380 ps the layout routed with no DRC violation and met setup at both corners, but its outputs missed hold at the fast corner by up to 39.7 ps. Re-timed with the same routed parasitics, the layout meets setup and hold at both corners from 260 to 300 ps, so the unit now uses 300 ps, which has not yet been run through the flow.
+ovf_rfi also clocks its ten macros through the gates, but clock tree synthesis does not delay its flop tree to them, and its routed layout reaches the sinks 149 to 337 ps from the port at the slow corner and 149 to 215 ps at the fast corner. At 60 ps its output ``nst_ready`` misses setup by 104 ps after clock tree synthesis and hold repair takes 3,624 buffers, and at 380 ps its outputs miss hold at the fast corner by up to 39.7 ps. Re-timed with the same routed parasitics, the layout meets setup and hold at both corners from 260 to 300 ps, so the unit uses 300 ps, which has not yet been run through the flow.
 
 Three timing exceptions are stated, each with its reason in the SDC:
 
@@ -73,22 +99,188 @@ threshold voltages        RVT, with LVT added on ovf_dd_issue and ovf_mf_snr
 macro clock gates         ICGx4 before clock tree synthesis (``syn/macro_clock_gates.tcl``)
 ========================  =============================================================
 
-At its layout size the state memory holds 8 fakeram7_2048x39 macros, which are 166.6 um high. Its core of about 216 um by 194 um (42,275 um^2) takes them in one row on its bottom edge and leaves a band of about 22 um for the cells above them (section Router memory). Banks 0 and 1 sit left of a channel of cells in the middle and banks 2 and 3 right of it, with the right group against the right edge of the core. Every macro stands upright or mirrored left to right, so that its clock, enable and address pins, which sit at the top of its pin edge, face the cells. At the earlier size of 16 macros, the macro placer had turned 12 of the 16 upside down to bring the read data pins up, which left their clock pins 165 um from the nearest cell row. A leaf buffer then drove four macros through those wires, with 909 ps of slew at the fast corner, and hold at 575 address pins failed by up to 255 ps. Hold repair stopped after 89 buffers with 231 ps still missing. Placed by hand, the row needed 451 hold buffers after clock tree synthesis and no setup repair.
+At its layout size the state memory holds 8 fakeram7_2048x39 macros, which are 166.6 um high. Its core of about 216 um by 194 um (42,275 um^2) takes them in one row on its bottom edge and leaves a band of about 22 um for the cells above them (section Router memory). Banks 0 and 1 sit left of a channel of cells in the middle and banks 2 and 3 right of it, with the right group against the right edge of the core. Every macro stands upright or mirrored left to right, so that its clock, enable and address pins, which sit at the top of its pin edge, face the cells. The row is placed by hand because the macro placer turns macros upside down to bring their read data pins up, which leaves their clock pins far from the nearest cell row and breaks hold at the address pins.
 
-The clock gate wrapper instantiates ICGx1, the smallest gate, because clock tree synthesis buffers the fan-out of a gate that clocks flops. A gate in front of a macro drives the macro's clock pin alone (25 fF), and clock tree synthesis adds no buffer after it. In the layout of ovf_dd_plan nine such nets reached 514 ps of slew at WC against the library's limit of 320 ps. Before clock tree synthesis the flow therefore resizes every ICGx1 whose gated clock reaches macro pins only to ICGx4, which stays within the limit up to 92 fF, and the detailed placement after clock tree synthesis legalizes the wider cells. The netlist of synthesis and the gate-level test keep ICGx1, which has the same function.
+The clock gate wrapper instantiates ICGx1, the smallest gate, because clock tree synthesis buffers the fan-out of a gate that clocks flops. A gate in front of a macro drives the macro's clock pin alone (25 fF), and clock tree synthesis adds no buffer after it, so an ICGx1 there reaches 514 ps of slew at WC against the library's limit of 320 ps. Before clock tree synthesis the flow therefore resizes every ICGx1 whose gated clock reaches macro pins only to ICGx4, which stays within the limit up to 92 fF, and the detailed placement after clock tree synthesis legalizes the wider cells. The netlist of synthesis and the gate-level test keep ICGx1, which has the same function. The old-SDC layouts of ovf_dd_plan, ovf_decimator, ovf_mf_ram, ovf_mf_tables and ovf_state_mem were made without this step and keep ICGx1 in front of their macros.
 
-ovf_dd_issue is laid out with the LVT cells of the platform beside the RVT cells. Laid out alone, the module holds a combinational path from ``lf_total`` to ``lf_pop``, and the SDC charges it with both port delays, which leaves 617 ps for its logic. In the engine this path runs from register to register through the level FIFO. With RVT cells only, the repair at floorplan met the path by 0.4 ps on wire-load estimates, the port buffers inserted at placement then left it 39 ps short, and the repairs after clock tree synthesis and global routing found no move on its chain of OR gates. The routed layout missed by 25.3 ps. A setup margin of 60 ps for the repairs left the path at -31.0 ps after clock tree synthesis, and timing-driven placement is already the flow's default. With LVT cells available the routed layout meets at both corners. On the present RTL, which holds a LAG-0 ring read behind the in-flight writes of its ring, and with the port drive and load, it has 23,195 cells and 22.0 ps of WC setup slack (``make pnr-ovf_dd_issue``). The LVT cells add leakage to this module only.
+ovf_dd_issue is laid out with the LVT cells of the platform beside the RVT cells. Laid out alone, the module holds a combinational path from ``lf_total`` to ``lf_pop``, and the SDC charges it with both port delays, which leaves 617 ps for its logic. In the engine this path runs from register to register through the level FIFO. With RVT cells only, the repairs after clock tree synthesis and global routing find no move on its chain of OR gates and the routed layout misses setup on it. With LVT cells available the routed layout meets at both corners. The LVT cells add leakage to this module only.
 
-ovf_mf_snr is laid out with LVT cells beside RVT for the same reason. It takes the factors of the ten widths at its ports and feeds them straight into the first partial-product stage of each width's product multiplier, so the 500 ps input delay and about 1.2 ns of multiplier logic share one cycle. In the matched filter the factors come from the registered read data of ovf_mf_tables through one copy multiplexer. With RVT cells only, the routed layout missed WC setup by 19.7 ps (TNS -33.7 ps) at two endpoints of width 7, both from ``sn_factors``, with 0 DRC violations and every register-to-register path met (53.5 ps).
+ovf_mf_snr is laid out with LVT cells beside RVT for the same reason. It takes the factors of the ten widths at its ports and feeds them straight into the first partial-product stage of each width's product multiplier, so the 500 ps input delay and about 1.2 ns of multiplier logic share one cycle. In the matched filter the factors come from the registered read data of ovf_mf_tables through one copy multiplexer. With RVT cells only, its routed layout with the old SDC missed WC setup by 19.7 ps (TNS -33.7 ps) at two endpoints of width 7, both from ``sn_factors``, with every register-to-register path met.
 
-ovf_dd_plan repairs hold with a margin of 70 ps. At the margin of 20 ps its layout routed with no DRC violation and met setup at both corners, but 163 of its outputs (``fetch_data``, ``hdr_level_end``, ``hdr_warmup`` and ``hdr_loaded``) missed hold at BC by up to 26.1 ps, after the repair following global routing had left them 20.2 ps above zero. The outputs therefore lost about 45 ps between global and detailed routing, where earlier layouts lost up to 5 ps, which the default margin of 20 ps covers. At 70 ps the repair after clock tree synthesis needs more buffers than the default allowance, so the module is also listed in ``OVF_HOLD_BUFFER_UNITS``.
+ovf_dd_plan repairs hold with a margin of 70 ps. At the margin of 20 ps its layout routes with no DRC violation and meets setup at both corners, but 163 of its outputs (``fetch_data``, ``hdr_level_end``, ``hdr_warmup`` and ``hdr_loaded``) lose about 45 ps of hold between global and detailed routing and miss hold at BC by up to 26.1 ps. Other units lose up to 5 ps there, which the default margin covers. At 70 ps the repair after clock tree synthesis needs more buffers than the default allowance, so the module is also listed in ``OVF_HOLD_BUFFER_UNITS``.
 
 The fakeram Liberty gives every macro input a hold time of 50 ps at both corners, and that figure is kept. The flow calls ``repair_timing`` without a buffer limit of its own, so hold repair stops once it has inserted buffers for 20% of the instances. On ovf_dma the data pins of the ten record RAMs need more than that, and so does ovf_dd_plan with its larger hold margin. For the units in ``OVF_HOLD_BUFFER_UNITS`` the configuration therefore sets ``OVF_MAX_BUFFER_PERCENT``, and ``syn/repair_buffers.tcl``, sourced through the flow's ``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL`` hooks, passes it to every timing repair of those two steps as ``-max_buffer_percent``.
+
+Synthesis
+=========
+
+Unit synthesis
+--------------
+
+Each unit is synthesized at the chip size with ``make synth TOP=<unit> FILELIST=<its file list>`` and timed before placement at the slow corner on data pins only. The table below gives the results, with the macros included in the area. The RTL column states whether the run was on the present RTL of the unit, and the SDC column whether it had the port drive and load.
+
+================  =======  ===========  ======  ===========  ======================================  ================
+Unit              Cells    Area (um^2)  Macros  Worst slack  RTL                                     SDC
+                                                (ps)
+================  =======  ===========  ======  ===========  ======================================  ================
+ovf_ingest        9,785    4,049        8       409          present                                 without drive
+                                                                                                     and load
+ovf_norm_stats    23,624   16,652       4       94           present                                 without drive
+                                                                                                     and load
+ovf_norm_requant  10,519   4,100        8       281          present                                 without drive
+                                                                                                     and load
+ovf_rfi           41,846   71,423       25      222          present                                 without drive
+                                                                                                     and load
+ovf_decimator     20,995   9,670        2       277          present                                 without drive
+                                                                                                     and load
+ovf_dd_engine     92,150   140,915      96      93           present                                 present
+ovf_state_mem     331,805  10,990,266   3,264   46           present                                 without drive
+                                                                                                     and load
+ovf_mf            328,618  570,245      408     26           present                                 without drive
+                                                                                                     and load
+ovf_peak          5,779    34,393       10      389          present logic, before the box-width     without drive
+                                                             decode moved into an include file       and load
+ovf_cluster       69,346   11,690       0       237          present                                 present
+ovf_trigger       432      64           0       887          present                                 without drive
+                                                                                                     and load
+ovf_dma           8,123    1,875        10      374          present                                 without drive
+                                                                                                     and load
+ovf_regs          9,274    1,288        0       563          older, before an access without a       without drive
+                                                             setup phase got its second wait state   and load
+================  =======  ===========  ======  ===========  ======================================  ================
+
+The worst paths are the following. ovf_mf's runs inside the squarer of its statistics (26 ps over 33 cells), and the state memory's on the input path from ``eng_sm_wr_addr`` to ``sm_rd_stall``, which starts at the engine's registered head row (46 ps). In ovf_dd_engine the unit's worst path (93 ps) runs from the state memory's read data into a lane's write-back value, and the issue queue's worst register path has 368 ps of slack over 24 gates. The clusterer's runs from a registered view copy to the merge stage's estimate register (237 ps over 30 cells), and no select or strobe decoded from its state drives the slots. Its widest nets are the beam view and the emission select read from the slots (235 to 313 loads). ovf_ingest's runs from the epoch input into the emitter's time multiplier (409 ps), ovf_norm_stats's from the epoch input into the seeding count, and ovf_rfi's through a stage inside its reciprocal square root.
+
+ovf_mf picks its best width on the ten numerator-by-factor products and multiplies only the winner by the reciprocal sigma, which leaves 78 multiplier slices at the test size. ovf_peak holds the previous step's S/N of every stream and trial in two RAMs (10 macros at the chip size), and its window holds 25 trials for the run of 12 trials on each side. The other wide operators of the datapath were reviewed for area (section Wide operators).
+
+Whole chip
+----------
+
+The whole chip was synthesized at the chip size on older RTL, before the idle close of ovf_ingest, the hold of LAG-0 ring reads in ovf_dd_issue and the link reach and ridge rules of ovf_cluster. The three units meet on the present RTL in their own syntheses (table above). The table below gives both runs.
+
+========================  =============================================  ==============================================
+Figure                    With the hierarchy kept                        Flat
+                          (``make synth SYNTH_HIERARCHICAL=1``)          (``make synth``)
+========================  =============================================  ==============================================
+cells                     967,297 with 3,835 macros                      956,078
+area                      11,861,864 um^2
+worst slack               +34.95 ps, no failing endpoint                 -197.58 ps
+total negative slack      0                                              -174,431 ps
+minimum period            1,632.05 ps                                    1,864.58 ps
+worst path                ``u_dd_engine/g_lane[1].u_lane/wb_valid`` to   inside ovf_ingest's time accumulator
+                          ``u_dd_engine/ev_err_pend[8]``, 34 cells       (``em_time`` to ``nx_time``), 35 cells
+run time                  1 h 23 min, of which 1 h 8 min in Yosys and    1 h 8 min
+                          ABC, peak 6.3 GB
+========================  =============================================  ==============================================
+
+The run with the hierarchy kept is the block's sign-off figure before layout. In it ovf_ingest has 530 ps of slack, ovf_norm_stats 351 ps, ovf_rfi 108 ps, ovf_decimator 421 ps (20,840 cells), ovf_mf 328 ps (315,349 cells) and ovf_cluster 231 ps (68,490 cells), the clusterer's worst path starting at a registered view copy (231 ps over 30 cells) and the RFI stage's at the write-window valid into the spectral-kurtosis RAM's macro pins.
+
+The flat run is reported for information. Its worst path lies inside ovf_ingest's time accumulator, which has 524 ps of slack in ovf_ingest's own synthesis on the same RTL. ABC maps the flat top as one network with one delay budget and recovers area on every path that is not its critical one, up to that budget, and OpenSTA then times those paths later than ABC estimated, so the flat figure follows the mapping more than the RTL. The failing endpoints of the flat run were not grouped by unit.
+
+Macro memory
+------------
+
+At the chip size the block holds 278.4 Mbit in 3,809 fakeram macros, of which 3,321 are fakeram7_2048x39. The state memory uses 36% of its macro bits, because its 14-bit words sit in fakeram7_2048x39 macros, the only deep macro of the nine ASAP7 fakeram7 macros. The 64-word and 256-word macros that waste fewer bits would need 103,680 or 25,920 instances instead of 3,264, each with its halo. Packing two words into one row would make every write a read-modify-write, because the macros have no write mask. A 2048x14 macro at the platform's 0.042 um^2 per bit would take 1,204 um^2 instead of 3,354 um^2, saving 7.0 of the 11.0 mm^2 of state-memory macros (64%). The fakeram Liberty files give every macro the same 128.9 uW of leakage whatever its size, so the model puts the state memory at 420.7 mW in either case. A real array, whose leakage follows its bit count, would save the same 64%.
+
+Layout
+======
+
+``make pnr-<unit>`` lays out one unit at its size of section Layout sizes, and ``make pnr-sub-<unit>`` the modules of a split unit. The table below gives the best layout of each unit and module, with the slack in ps at 1,667 ps and the cell count after layout, or after global routing where detailed routing did not finish. The SDC column says whether the layout was made with the present SDC or with the old SDC, which timed every input with an ideal edge and every output with no load, so an old-SDC row does not sign the unit off. The layouts with the present SDC and those of ovf_peak, ovf_rfi and ovf_cluster with the old SDC were checked for slew and capacitance and have no violation. The other old-SDC layouts were not checked for them.
+
+======================  ==========  ===========  ==============  ================  ================  ===  =======  ======================
+Unit                    Size        Cells        Cell area       WC setup / hold   BC setup / hold   DRC  SDC      State
+                                                 (um^2)
+======================  ==========  ===========  ==============  ================  ================  ===  =======  ======================
+ovf_trigger             test        790          86              718.2 / 25.5      932.5 / 38.3      0    present  clean
+ovf_regs                test        11,419       1,433           412.5 / 40.4      757.5 / 27.3      0    present  clean
+ovf_norm_requant        test        16,018       2,337           235.9 / 47.7      517.8 / 32.0      0    present  clean
+ovf_norm_stats          test        23,427       3,984           13.6 / 54.5       354.5 / 20.6      0    present  clean
+ovf_peak                test        6,400        4,409 with 10   168.1 / 58.4      407.8 / 14.8      0    present  clean
+                                                 macros
+ovf_dma                 test        10,861       2,239           264.1 / 45.5      690.3 / 17.2      0    present  clean
+ovf_ingest              test        27,195       4,146           210.4 / 71.4      470.0 / 26.8      0    old      clean, older RTL
+ovf_decimator           layout      21,845       3,849 with 2    118.6 / 58.5      657.6 / 17.9      0    old      clean
+                                                 macros
+ovf_state_mem           layout      13,555                       276.5 / 30.8      435.7 / 20.1           old      clean through global
+                                                                                                                   routing
+ovf_rfi                 test        46,607       10,080 with 10  89.6 / 46.7       380.5 / -39.7     0    old      miss (BC hold)
+                                                 macros
+ovf_cluster             layout      55,842       8,241           27.5 / 57.8       682.0 / 24.9      0    old      clean, older RTL
+ovf_dd_seq              layout      3,600        470             21.9 / 23.1       336.1 / 26.3      0    present  clean
+ovf_dd_lane             layout      2,479        393             358.3 / 21.9      746.6 / 19.8      0    present  clean
+ovf_dd_jobbuf           layout      11,859       1,883           300.7 / 51.5      722.3 / 37.3      0    old      clean
+ovf_dd_plan             layout      4,506        6,057 with 16   32.3 / 131.7      326.9 / 27.5      0    old      clean
+                                                 macros
+ovf_dd_trial_out        layout      20,885       2,818           183.8 / 65.5      479.7 / 39.6      0    old      clean
+ovf_dd_bank_fifo        layout      17,349       2,395           42.0 / 60.9       349.9 / 41.0      0    old      clean
+ovf_dd_issue            layout      23,195       2,748           22.0 / 51.1       325.1 / 27.2      0    present  clean
+ovf_mf_stats            layout      14,630       2,212           17.7 / 49.2       587.5 / 18.2      0    old      clean
+ovf_mf_box              layout      2,796        412             274.9 / 29.9      702.6 / 21.6      0    present  clean
+ovf_mf_snr              layout      28,101       3,980           86.8 / 50.8       600.4 / 19.6      0    present  clean
+ovf_mf_ram              layout      23,833       11,934 with 24  536.7 / 39.2      624.0 / 18.1           old      clean through global
+                                                 macros                                                            routing
+ovf_mf_tables           N_DM 512    11,159       16,575 with 44  448.9 / 31.9      601.4 / 20.2           old      clean through global
+                                                 macros                                                            routing
+======================  ==========  ===========  ==============  ================  ================  ===  =======  ======================
+
+The notes below give the run of each row. The runs with the present SDC shared the machine with up to three other layouts and six simulation jobs, at a load of 2 to 11 on eight cores, and the old-SDC runs shared it with whole-chip and unit syntheses, up to four layouts and up to six simulation jobs, at a load of 2 to 26. Each peak is that of the run's largest process.
+
+================  ==============================================================================================
+Unit              Run
+================  ==============================================================================================
+ovf_trigger       4.9 min in all, 0.92 GB at one thread
+ovf_regs          46.2 min in all, 3.46 GB at one thread
+ovf_norm_requant  53.6 min in all, run as the flow to global routing and then ``make pnr-ovf_norm_requant``,
+                  detailed routing 41.7 min and 5.30 GB at one thread
+ovf_norm_stats    worst WC path from the input port ``ing_epoch`` into the seeding count, and 44.7 ps on the
+                  port-to-port path from ``ing_epoch`` to ``ing_ready``. 31.2 min in all, detailed routing
+                  23.0 min and 8.70 GB at two threads
+ovf_peak          ten macro clock gates resized to ICGx4 by the flow. 24.7 min in all, 4.50 GB at two threads
+ovf_dma           full hold-buffer allowance, 2,247 hold buffers after layout. 37.4 min in all, run as the flow
+                  to global routing and then ``make pnr-ovf_dma``, detailed routing 29.7 min and 3.50 GB at one
+                  thread
+ovf_ingest        RTL before the registered input stage and the idle close, 11.7 GB
+ovf_decimator     1,394 hold buffers after clock tree synthesis. Detailed routing 31.5 min and 7.4 GB at two
+                  threads
+ovf_state_mem     two beams and 8 macros on a compact core, clean at both corners through global routing.
+                  Detailed routing ran out of a 5 GB limit at about 21% of its first pass on one thread
+                  (4.95 GB at 20%)
+ovf_rfi           whole unit at a port latency of 380 ps. Routed with no DRC, slew or capacitance violation
+                  and met setup at both corners, but eight outputs (``rfi_epoch``, ``rfi_chan``, ``nst_ready``
+                  and others) miss hold at BC by up to 39.7 ps (TNS -718.4 ps). The same routed layout
+                  re-timed at 300 ps, the unit's present setting, meets setup and hold at both corners (BC
+                  hold 18.3 ps). Through global routing 31.6 min at four threads, detailed routing 34.5 min
+                  at four threads with a peak of 16.3 GB
+ovf_cluster       whole unit, RTL before the link reach. 5,631 hold buffers after clock tree synthesis.
+                  Through global routing 40.4 min at three threads, detailed routing 1 h 6 min at four
+                  threads with a peak of 19.4 GB, 1 h 23 min from global routing to the end
+ovf_dd_seq        16.0 min, 1.54 GB at one thread
+ovf_dd_lane       four instances, laid out once. 14.8 min, 1.32 GB at one thread
+ovf_dd_jobbuf     50.7 min, detailed routing 38.7 min and 4.48 GB at one thread
+ovf_dd_plan       port latency 380 ps, hold margin 70 ps and the full hold-buffer allowance, 1,713 hold
+                  buffers. 21.8 min, 4.54 GB at two threads
+ovf_dd_trial_out  resumed from the global routing of a tree whose engine RTL and flow settings equal the
+                  present ones. Detailed routing 1 h 2 min and 6.53 GB at one thread
+ovf_dd_bank_fifo  34.2 min in all, detailed routing 32.9 min and 6.08 GB at two threads
+ovf_dd_issue      LVT cells beside RVT. 43.6 min in all, 7.45 GB at two threads
+ovf_mf_stats      1 h 47 min, 4.86 GB at one thread
+ovf_mf_box        11.1 min, 1.33 GB at one thread
+ovf_mf_snr        LVT cells beside RVT, 2,409 LVT cells after layout, worst WC path from the input port
+                  ``sn_factors`` into width 6's first multiplier stage. 43.0 min in all, detailed routing
+                  25.7 min and 8.46 GB at two threads
+ovf_mf_ram        port latency 380 ps, clean through global routing. The router ran out of a 7 GB limit just
+                  past 10% of its first pass on one thread
+ovf_mf_tables     port latency 380 ps, clean through global routing. The router ran out of a 7.5 GB limit
+                  after 20% of its first pass on one thread, and a run on two threads reached 90% of its
+                  first pass at 8.75 GB and was stopped to free memory for the other layouts
+================  ==============================================================================================
+
+Each module of a split unit is timed against the SDC's port delays, so the paths between modules inside a unit are not timed at layout, and the glue of the split units' own top modules stays outside layout.
 
 Router memory
 =============
 
-The detailed router holds most of the memory of a layout, and its peak grows with the cells of the unit and with the thread count. It was measured on ovf_regs (9,263 cells after synthesis, 12,070 instances when routed) by running detailed routing alone, from one global-routing result, at each thread count. The table below gives the peak after the router's first and second passes. On ovf_trigger, routed to the end, the whole run peaked in its second pass. The machine was shared at a load of 18 to 28, so the wall times are of runs short of CPU.
+The detailed router holds most of the memory of a layout, and its peak grows with the cells of the unit and with the thread count. It was measured on ovf_regs (9,263 cells after synthesis, 12,070 instances when routed) by running detailed routing alone, from one global-routing result, at each thread count. The table below gives the peak after the router's first and second passes. The four-thread run was stopped during its second pass to free memory for other jobs, so its second figure is the peak up to that point. The machine was shared at a load of 18 to 28, so the wall times are of runs short of CPU.
 
 =======  ======================  ======================  ==============  ================
 Threads  Peak after first pass   Peak after second pass  Per cell        First pass (wall)
@@ -99,13 +291,11 @@ Threads  Peak after first pass   Peak after second pass  Per cell        First p
 8        4,872 MB                5,472 MB                0.59 MB         18 min
 =======  ======================  ======================  ==============  ================
 
-The per-cell figure divides the highest peak by the cells after synthesis. Each thread past the first adds about 0.3 GB on this unit. The figure held on a larger module, ovf_mf_stats (13,696 cells), whose whole layout peaked at 4,860 MB on one thread (0.35 MB per cell), on ovf_dd_jobbuf (12,238 cells, 4,475 MB on one thread, 0.37 MB per cell) and on ovf_dd_trial_out (21,042 cells, 6,528 MB on one thread, 0.31 MB per cell). On small modules a fixed part dominates, so ovf_dd_seq (3,092 cells) peaked at 1,959 MB on two threads (0.63 MB per cell). Macros add to it, so ovf_dd_plan (1,968 cells and 16 macros on a core of 14,592 um^2) peaked at 4,536 MB on two threads. The four-thread run was stopped during its second pass to free memory for other jobs, so its second figure is the peak up to that point. ovf_rfi (45,236 cells) and ovf_cluster (48,805 cells at its layout size) were therefore estimated at about 17 and 19 GB. ovf_cluster's detailed routing peaked at 19.4 GB on four threads (0.40 MB per cell), 17.4 GB at the end of its first pass, so the extra threads cost little beside the workers held for write-back. Both units run the router on four threads (``PNR_CORES_<unit>`` in the Makefile), and each needs the machine nearly to itself. They are laid out whole rather than as sub-blocks, because their own top modules hold much of their logic (section Sub-blocks).
+The per-cell figure divides the highest peak by the cells after synthesis. Each thread past the first adds about 0.3 GB on this unit. The figure holds on larger modules: ovf_mf_stats (13,696 cells) peaked at 4,860 MB on one thread (0.35 MB per cell), ovf_dd_jobbuf (12,238 cells) at 4,475 MB (0.37 MB per cell) and ovf_dd_trial_out (21,042 cells) at 6,528 MB (0.31 MB per cell). On small modules a fixed part dominates, so ovf_dd_seq (3,092 cells) peaked at 1,959 MB on two threads (0.63 MB per cell). Macros add to it, so ovf_dd_plan (1,968 cells and 16 macros on a core of 14,592 um^2) peaked at 4,536 MB on two threads. ovf_rfi (45,236 cells) and ovf_cluster (48,805 cells at its layout size) were therefore estimated at about 17 and 19 GB, and their detailed routing peaked at 16.3 and 19.4 GB on four threads. ovf_cluster held 17.4 GB at the end of its first pass (0.40 MB per cell at its peak), so the extra threads cost little beside the workers held for write-back. Both units run the router on four threads (``PNR_CORES_<unit>`` in the Makefile), and each needs the machine nearly to itself. They are laid out whole rather than as sub-blocks, because their own top modules hold much of their logic (section Sub-blocks).
 
 The router's memory also follows the core area, because it works in tiles. Its first pass cuts the core into workers of 7 by 7 gcells (about 4 um square on ASAP7) and runs them in four checkerboard groups, in batches of up to 1,024 workers. A batch is written back only once every worker in it has finished, and each finished worker stays in memory until then. A batch therefore holds about a quarter of the design's routing, or 1,024 workers where a group holds more, and a core that macros fill still pays for every empty tile. ``detailed_route -verbose 2`` prints the box of every worker, which ties the growth to the tiles. On ovf_state_mem the router grew by about 2.3 to 4.0 MB for each finished worker over the macro row and the band of cells above it, and by about 12 MB on average for the workers between 10% and 20% of the two-beam layout's first pass, which cover its channel of cells.
 
-ovf_state_mem showed this at its earlier layout size, with four beams and 16 fakeram7_2048x39 macros on a core of 102,754 um^2 (6,670 workers). Its global routing had no overflow, each of its 1,472 macro pins had an access point, no routing blockage was added over the macros (their own obstructions cover M1 to M4), and no net had unusual guides. The longest guides (183 um) carry read data along the 2 um strip below the row. The earlier runs, which ran out at 10.3 GB (one thread) and 8.2 GB (two threads), grew in the same way from the start of the first pass.
-
-The unit is now laid out with two beams and a write buffer of four entries (``PNR_PARAMS_ovf_state_mem``), which keeps the macro type, both lanes, the four banks and every stage. Its 8 macros sit on a core of 68% utilization and aspect ratio 0.9. The table below compares the two layout sizes on one router thread under a 5 GB address-space limit. The four-beam figures come from detailed routing run alone from the global-routing result, the two-beam figures from ``make pnr-ovf_state_mem``.
+The state memory shows this at two parameter sets. With four beams and 16 fakeram7_2048x39 macros on a core of 102,754 um^2 (6,670 workers), its global routing had no overflow, each of its 1,472 macro pins had an access point, no routing blockage was added over the macros (their own obstructions cover M1 to M4), and no net had unusual guides. The longest guides (183 um) carry read data along the 2 um strip below the row. Its router ran out at 10.3 GB on one thread and 8.2 GB on two, growing in the same way from the start of the first pass. The layout size of two beams and a write buffer of four entries (``PNR_PARAMS_ovf_state_mem``) keeps the macro type, both lanes, the four banks and every stage, with 8 macros on a core of 68% utilization and aspect ratio 0.9. The table below compares the two sets on one router thread under a 5 GB address-space limit. The four-beam figures come from detailed routing run alone from the global-routing result, the two-beam figures from ``make pnr-ovf_state_mem``.
 
 =============================  ==================  ==================
 Figure                         Four beams          Two beams
@@ -123,16 +313,16 @@ limit reached                  at 15% (worker      at about 21%
 
 Both layouts are clean at both corners through global routing. The router of the two-beam layout still needs more than 5 GB on one thread, which is in line with 0.38 MB per cell, so the unit has not been routed.
 
-ovf_decimator on this release's RTL (21,845 cells after global routing, 2 macros, core 9,053 um^2, about 625 workers) was clean at both corners through global routing and ran its router on one thread under a 6 GB address-space limit (``make pnr-ovf_decimator``). The first pass held 1.95 GB at 10%, 4.14 GB at 20%, 5.01 GB at 30% and 40%, and 5.58 GB at 60% and 70% with 1,706 violations, and it ran out of the limit at about 75%. Its memory grew fastest over the first group (the first quarter of the workers) and slowly after it, as the batches that follow reuse most of it. The unit therefore needs more than 6 GB on one thread (over 0.28 MB per cell) and has not been routed on this RTL.
+ovf_decimator (21,845 cells after global routing, 2 macros, core 9,053 um^2, about 625 workers) needs more than 6 GB on one thread (over 0.28 MB per cell). Under a 6 GB address-space limit its first pass held 1.95 GB at 10%, 4.14 GB at 20%, 5.01 GB at 30% and 40%, and 5.58 GB at 60% and 70% with 1,706 violations, and it ran out at about 75%. Its memory grew fastest over the first group (the first quarter of the workers) and slowly after it, as the batches that follow reuse most of it. On two threads it routed at a peak of 7.4 GB.
 
-The matched filter's macro modules show the same. ovf_mf_tables (5,765 cells after synthesis, 44 macros, 11,159 instances after global routing) held 937 MB after track assignment. In the first pass of detailed routing it then grew by about 1.5 GB a minute, to 7.3 GB at 30% and 8.2 GB at 50% on two threads (353 violations), and on one thread it ran out of a 7.5 GB address-space limit after 20% (peak 7.14 GB). A third run on two threads reached 90% of the first pass with 1,062 violations at 8.75 GB (peak 9.36 GB) and was stopped to free memory. A run without the router's maze log grew at the same rate. ovf_mf_ram (16,621 cells, 24 macros, 23,833 instances after global routing, core 28,404 um^2) held 1,183 MB after track assignment and 3,519 MB at 10% of the first pass, and ran out of a 7 GB address-space limit soon after on one thread (peak 6,656 MB). Neither module has been routed.
+The matched filter's macro modules show the same. ovf_mf_tables (5,765 cells after synthesis, 44 macros, 11,159 instances after global routing) held 937 MB after track assignment. In the first pass of detailed routing it then grew by about 1.5 GB a minute, to 7.3 GB at 30% and 8.2 GB at 50% on two threads (353 violations), and on one thread it ran out of a 7.5 GB address-space limit after 20% (peak 7.14 GB). A run on two threads reached 90% of the first pass with 1,062 violations at 8.75 GB (peak 9.36 GB) and was stopped to free memory. A run without the router's maze log grew at the same rate. ovf_mf_ram (16,621 cells, 24 macros, 23,833 instances after global routing, core 28,404 um^2) held 1,183 MB after track assignment and 3,519 MB at 10% of the first pass, and ran out of a 7 GB address-space limit soon after on one thread (peak 6,656 MB). Neither module has been routed.
 
 Sub-blocks
 ==========
 
 ovf_dd_engine and ovf_mf are past the router's memory on this machine at every parameter set that the RTL accepts. They are laid out as the modules of their own hierarchy instead, each module alone with the unit's file list, layout parameters, configuration and SDC. ``make pnr-sub-<unit>`` lays out the modules of one unit, and ``make pnr`` lays out the modules in place of the unit. A module instantiated more than once (the four engine lanes) is laid out once. Each module runs the router on two threads, or on one where two threads needed more memory than the machine had beside its other jobs (``PNR_CORES_<module>`` in the Makefile).
 
-The modules are listed below with their cells after synthesis at the unit's layout parameters (``make pnr-synth-<module>``).
+The modules are listed below with their cells after synthesis at the unit's layout parameters (``make pnr-synth-<module>``). The count of ovf_dd_issue was measured on older RTL, before the hold of LAG-0 ring reads. The unit's own top module holds about 9% of the cells of ovf_dd_engine and about 10% of those of ovf_mf, from the modules' syntheses.
 
 =============  =================================  =========  ======  ======  =======
 Unit           Module                             Instances  Cells   Macros  Threads
@@ -155,7 +345,7 @@ ovf_mf_tables is laid out at N_DM = 512 (``PNR_PARAMS_ovf_mf_tables``) and its r
 
 Every module's ports are timed with the port delays of the SDC, as a unit's are. The logic of the unit's own top module between these modules (its job and row FIFOs and glue registers) is not laid out.
 
-ovf_rfi and ovf_cluster are laid out whole, because a split along their hierarchy would leave much of their logic outside layout. The table below compares the synthesis of each unit with those of the modules it could be split into, at the unit's layout parameters. For ovf_rfi these are ovf_rfi_sk and ovf_rfi_spec, which sit in ovf_rfi_front, and for ovf_cluster the two instances of ovf_cluster_slots, ovf_cluster_order, ovf_cluster_merge and ovf_cluster_emit. The scan pick in ovf_cluster (an ovf_oldest) holds no flop and is counted with the top module.
+ovf_rfi and ovf_cluster are laid out whole, because a split along their hierarchy would leave much of their logic outside layout. The table below compares the synthesis of each unit with those of the modules it could be split into, at the unit's layout parameters, on older RTL (ovf_rfi before its RAM stages, ovf_cluster before its view copies and link reach). For ovf_rfi these modules are ovf_rfi_sk and ovf_rfi_spec, which sit in ovf_rfi_front, and for ovf_cluster the two instances of ovf_cluster_slots, ovf_cluster_order, ovf_cluster_merge and ovf_cluster_emit. The scan pick in ovf_cluster (an ovf_oldest) holds no flop and is counted with the top module.
 
 ===========  ======  ================  =============  ==============  ==============
 Unit         Cells   Cells in modules  Cells outside  Flops outside   Macros outside
@@ -169,7 +359,7 @@ The part of ovf_rfi outside its modules contains the sample buffer (9 macros), t
 Wide operators
 ==============
 
-Every multiplier, reciprocal, adder tree and wide compare of the datapath units was reviewed for area that a common factor, a monotone transform, a shared operand or a narrower width would save while every value of the interface specification (section Processing) stays the same bit for bit. The matched filter already uses the common factor of its widths. It picks the best width on the ten products num_w x F_w and applies the reciprocal sigma, which is positive and common to the widths of a trial, once to the winner (microarchitecture document, section Matched filter). None of the other findings is built in this release.
+Every multiplier, reciprocal, adder tree and wide compare of the datapath units was reviewed for area that a common factor, a monotone transform, a shared operand or a narrower width would save while every value of the interface specification (section Processing) stays the same bit for bit. The matched filter already uses the common factor of its widths. It picks the best width on the ten products num_w x F_w and applies the reciprocal sigma, which is positive and common to the widths of a trial, once to the winner (microarchitecture document, section Matched filter). None of the other findings is built.
 
 The table below gives each operator with its width and its count at the chip size, the cells that the change would save and whether it keeps the specified arithmetic exactly. The savings are estimates. For the reciprocal square root, the squarers, the clip limits, the region check, the numerators and the adder tree, the present and the proposed form were each synthesized alone with registered inputs and outputs, with the flow's Yosys and ABC mapping onto the ASAP7 slow-corner cells at 1,667 ps, and the saving is the difference. For the spectrum statistics, the zero-DM mean and the round order only the present operators were synthesized, and the cells of the replacement are estimated. The bounds were checked exhaustively with the specification's arithmetic, over every normalized M for the reciprocal square root, over every 24-bit variance for the sigma of the normalizer, and over every 32-bit variance that the relative error of the reciprocal (3.5 x 10^-4) lets reach the bound for the sigma of the spectrum clip and of the matched filter.
 
@@ -251,6 +441,48 @@ Synthesis flattens each unit, so ``read_saif`` finds only its ports. Register ou
 
 A module laid out alone, as a sub-block of a split unit, reads each of its instances inside its unit (for example ``ovf_top/u_dd_engine/g_lane[2]/u_lane``), listed in ``POWER_INSTANCES_<module>``, and every instance gets a report of its own. A layout at a reduced size holds fewer flops and macros than its instance in the test-size dump, or more where a parameter grew (ovf_decimator at N_CHAN = 128), and only the part that both have takes its activity from the dump. The summary therefore gives for every row the share of drivers, flops and macro outputs annotated from the dump, and the macros' share of the row's power.
 
+Results
+-------
+
+The table below gives the power of every unit at the slow corner (``make power``), from the dump of test_pulses_full_rate from 0 to 2,700.5 us (``make power-activity``, 473 s of simulation and 14.8 min with the build, largest process 0.76 GB). The dump and the netlists were made on older RTL, before the idle close of ovf_ingest, the hold of LAG-0 ring reads in ovf_dd_issue and the link reach of ovf_cluster. ovf_peak is measured on its clean old-SDC layout at the test size, with routed parasitics and its clock tree (``make power-ovf_peak`` with ``POWER_PNR_HOME`` at that layout). Every other row comes from the unit's netlist synthesized at the test size (``make power-synth-<unit>``), before placement, with pin loads only and an ideal clock, so its switching power is low and it has no clock tree power. Those rows were measured on another run of the same dump, whose macro clock edges equal this one's. The drivers column gives the share of cell outputs and input ports that take their activity from the dump, the rest being propagated by report_power, and the flops column the share of flops annotated.
+
+==========================  =======  ========  =========  =======  =======  =======  =============  =============
+Unit                        Source   Internal  Switching  Leakage  Total    Macros'  Drivers        Flops
+                                     (mW)      (mW)       (mW)     (mW)     share    from the dump  from the dump
+==========================  =======  ========  =========  =======  =======  =======  =============  =============
+ovf_ingest                  netlist  3.041     0.009      0.064    3.115    0%       22%            100%
+ovf_norm_stats              netlist  2.345     0.215      0.309    2.869    21.6%    14%            100%
+ovf_norm_requant            netlist  1.484     0.040      0.039    1.562    0%       17%            100%
+ovf_rfi                     netlist  3.783     0.046      1.391    5.220    31.8%    15%            100%
+ovf_decimator               netlist  5.827     0.251      0.130    6.208    0%       20%            100%
+ovf_dd_engine               netlist  36.740    4.864      4.593    46.197   30.6%    19%            100%
+ovf_state_mem               netlist  13.239    1.232      8.422    22.893   62.5%    13%            100%
+ovf_mf                      netlist  55.043    2.337      19.550   76.929   30.8%    25%            98%
+ovf_peak                    layout   2.502     0.340      1.305    4.147    65.0%    23%            100%
+ovf_cluster                 netlist  2.130     0.021      0.176    2.328    0%       22%            100%
+ovf_trigger                 netlist  0.060     0.000      0.001    0.061    0%       57%            100%
+ovf_dma                     netlist  0.878     0.000      1.310    2.188    58.9%    27%            100%
+ovf_regs                    netlist  0.938     0.000      0.018    0.957    0%       25%            100%
+the block at the test size           128.010   9.355      37.308   174.674  33.5%
+==========================  =======  ========  =========  =======  =======  =======  =============  =============
+
+In the dump's window only four records reach the DMA, and none passes its record RAM, so the DMA's power is that of a nearly idle host ring. The glue of ``ovf_top`` outside the units is not counted. The layouts of ovf_decimator and of the split units' modules were not measured.
+
+ovf_peak (test size) and ovf_cluster (layout size, two beams, RTL before the link reach) were also measured on their clean old-SDC layouts, on which ovf_peak's ten macro clock gates are resized to ICGx4, and on the netlists of the same syntheses with the same dump (``make power-<unit>`` with ``POWER_PNR_HOME``, and then ``POWER_SYN_HOME``, set to the layout's work folder). The table below gives the groups of ``report_power`` at WC in mW. ovf_cluster's rows are not in the table above, which is at the test size.
+
+==============  ===============  ==============  ==================  =================
+Group           ovf_peak         ovf_peak        ovf_cluster         ovf_cluster
+                netlist          layout          netlist             layout
+==============  ===============  ==============  ==================  =================
+Sequential      0.684            0.667           1.899               1.844
+Combinational   0.129            0.157           0.089               0.113
+Clock           0.008            0.627           0.014               2.245
+Macro           2.696            2.696           0                   0
+Total           3.516            4.147           2.002               4.202
+==============  ===============  ==============  ==================  =================
+
+The layouts give the cells 1.77 times (ovf_peak) and 2.10 times (ovf_cluster) the power of their netlists, and the clock tree, which a netlist does not have, makes up nearly all of the difference. The clusterer's ratio lies above the factor of two that the chip estimate applies to netlist rows. Its tree drives 8,243 flops. The ten ICGx4 gates of ovf_peak draw 8 uW together. The macros' power is the same on both, because a macro's clock edges follow its annotated enable and not the tree.
+
 Macro clocks
 ------------
 
@@ -271,7 +503,7 @@ ovf_dma         10      0                0
 all             272     14.398           0.053
 ==============  ======  ===============  =========
 
-In the dump's window only four records reach the DMA, and they pass through the head flops of its record FIFO without touching its RAM.
+The block's 272 macros see 14.4 clock edges per cycle, 5.3% of the edges of a free clock. In the dump's window only four records reach the DMA, and they pass through the head flops of its record FIFO without touching its RAM.
 
 The chip size was not simulated, so its macro clock power is estimated from the macro counts of ``make synth`` (3,835 macros) and the access rates of the dump. Because the test runs at the chip's sample rate per cycle, each RAM wrapper is taken to make as many accesses per cycle at the chip size as at the test size. Each state memory word fits one fakeram7_2048x39 macro at both sizes, so an access clocks one macro, and the state memory keeps the 3.72 edges per cycle of the dump. The other units' edges are scaled by their ratio of chip to test macros, which counts a deeper RAM as clocking more macros per access and so gives an upper bound. ovf_ingest, ovf_norm_requant and ovf_decimator hold no macro at the test size, so each of their wrappers is charged its access rate in the dump times all its macros at the chip size, again an upper bound. The table below gives the result.
 
@@ -293,22 +525,7 @@ all               3,835   34.5             55.7 mW               6,188.5 mW
 
 If the state memory's edges were also scaled by its macro count, as for the other units, it would take 190 edges per cycle (306 mW), which is the bound for a state memory whose accesses at the chip size clocked a proportionally larger share of its macros.
 
-The whole block at the chip size is estimated in the same way, because it has been neither laid out nor simulated. The cells' power of each unit at the test size (the row's total less its macros) is scaled by its ratio of chip to test cells from the two syntheses. A row from a netlist is also doubled, because the layouts of ovf_peak, ovf_dma and ovf_trigger in the previous release gave 1.4 to 2.0 times the power that their netlists give here for their cells, with wires and a clock tree. A row from a clean layout already holds both and is not doubled. Every macro adds its Liberty leakage of 128.9 uW and the clock power of the table above, and the other pins of the macros are left out. This gives about 214 mW in cells, 494 mW of macro leakage and 56 mW of macro clocks, 764 mW in all, against about 6.9 W with free macro clocks. The cells' share follows the cell counts rather than any simulated activity at the chip size, so it is a coarse figure, and it is the macro leakage (65%) that dominates once the clocks are gated.
-
-In this release ovf_peak (test size) and ovf_cluster (layout size, two beams) were measured on their clean layouts, on which ovf_peak's ten macro clock gates are resized to ICGx4, and on the netlists of the same syntheses with the same dump (``make power-<unit>`` with ``POWER_PNR_HOME``, and then ``POWER_SYN_HOME``, set to the layout's work folder). The table below gives the groups of ``report_power`` at WC in mW.
-
-==============  ===============  ==============  ==================  =================
-Group           ovf_peak         ovf_peak        ovf_cluster         ovf_cluster
-                netlist          layout          netlist             layout
-==============  ===============  ==============  ==================  =================
-Sequential      0.684            0.667           1.899               1.844
-Combinational   0.129            0.157           0.089               0.113
-Clock           0.008            0.627           0.014               2.245
-Macro           2.696            2.696           0                   0
-Total           3.516            4.147           2.002               4.202
-==============  ===============  ==============  ==================  =================
-
-The layouts give the cells 1.77 times (ovf_peak) and 2.10 times (ovf_cluster) the power of their netlists, and the clock tree, which a netlist does not have, makes up nearly all of the difference. The clusterer's ratio lies above the factor of two that the chip estimate applies to netlist rows. Its tree drives 8,243 flops. The ten ICGx4 gates of ovf_peak draw 8 uW together. The macros' power is the same on both, because a macro's clock edges follow its annotated enable and not the tree.
+The whole block at the chip size is estimated in the same way, because it has been neither laid out nor simulated. The cells' power of each unit at the test size (the row's total less its macros) is scaled by its ratio of chip to test cells from the two syntheses. A row from a netlist is also doubled, because layouts of ovf_peak, ovf_dma and ovf_trigger on older RTL gave 1.4 to 2.0 times the power that their netlists give here for their cells, with wires and a clock tree. A row from a clean layout already holds both and is not doubled. Every macro adds its Liberty leakage of 128.9 uW and the clock power of the table above, and the other pins of the macros are left out. This gives about 214 mW in cells, 494 mW of macro leakage and 56 mW of macro clocks, 764 mW in all, against about 6.9 W with free macro clocks. The cells' share follows the cell counts rather than any simulated activity at the chip size, so it is a coarse figure, and it is the macro leakage (65%) that dominates once the clocks are gated.
 
 Gate-level test
 ===============
@@ -332,13 +549,17 @@ Synthesis keeps the engine and the matched filter as modules, and the flow split
 
 ``make gls-sim`` runs the same test on a netlist that has already been synthesized (``GLS_NETLIST``). Icarus runs about one cycle per second on the test-size netlist on a loaded machine, too slow for the whole test. With ``GLS_ARGS=--verilator`` Icarus therefore stops after the check at reset, and Verilator runs the whole test from random initial state on a two-state form of the same netlist with the macro models. In that form each combinational cell output is a continuous assignment of the cell's gate network and each flop or latch table a process on a register of its own, and a bench compares them with the platform's models on 0 and 1 before the run. Flops have no delay, because Verilator evaluates gated clocks before it updates any flop. Verilator is two-state, so the check of unknown control outputs holds trivially there, and the X check at reset stays with Icarus.
 
-Verilator needs about 6 kB for every statement of the two-state netlist, which puts the test-size top near 7 GB in one run. With one module instance per cell, as in an earlier form of the netlist, Verilator also slowed down quadratically in the instances of a module and did not finish ovf_dd_engine, so no cell instance is left. ``scripts/run_gls.py`` writes every module of the netlist to a file of its own, named after its hierarchical name, and Verilates each module of more than 100,000 statements, its submodules included, alone into a library (``--lib-create``), two at a time once the libraries below it are built. Each run holds only the module, its smaller submodules and the wrappers of its library submodules. The top is built last against the wrappers and linked with the libraries. A library whose sources, options and tool versions are unchanged since the last run is kept, and a cell-model bench that passed is not run again on the same files. Lines of more than 20,000 characters are broken after their commas, because Verilator refuses a line of more than 40,000 preprocessor tokens. The C++ is compiled at ``-O0``, which took 81 s of CPU on ovf_dma (8,113 cells) against 371 s at the default ``-Os``. The whole test then simulates 176 cycles per second, and a faster compile was not tried.
+Verilator needs about 6 kB for every statement of the two-state netlist, which puts the test-size top near 7 GB in one run, and it slows down quadratically in the cell instances of a module, so the two-state netlist holds no cell instance. ``scripts/run_gls.py`` writes every module of the netlist to a file of its own, named after its hierarchical name, and Verilates each module of more than 100,000 statements, its submodules included, alone into a library (``--lib-create``), two at a time once the libraries below it are built. Each run holds only the module, its smaller submodules and the wrappers of its library submodules. The top is built last against the wrappers and linked with the libraries. A library whose sources, options and tool versions are unchanged since the last run is kept, and a cell-model bench that passed is not run again on the same files. Lines of more than 20,000 characters are broken after their commas, because Verilator refuses a line of more than 40,000 preprocessor tokens. The C++ is compiled at ``-O0``, which took 81 s of CPU on ovf_dma (8,113 cells) against 371 s at the default ``-Os``. The whole test then simulates 176 cycles per second, and a faster compile was not tried.
 
-The table below gives the runs of the whole test. The netlist is that of the test size with the hierarchy kept (1,004,099 cells with 272 macros), and its run took 25.5 minutes for the whole target on the shared machine, with four of its five libraries built again and an X check at reset in Icarus that passed.
+Results
+-------
 
-=====================================  ========  =======  ==========  ==================================================================================
-Target                                 Design    Cycles   Simulation  Result
-=====================================  ========  =======  ==========  ==================================================================================
-``make gls-rtl``                       RTL       150,074  13 s        passed: 336 warm trial blocks, 1 trigger, 1 record and the counters equal
-``make gls-sim GLS_ARGS=--verilator``  netlist   150,074  851 s       passed: the same comparisons, with the trigger and the record in the RTL's cycles
-=====================================  ========  =======  ==========  ==================================================================================
+The gate-level test passed on the test-size netlist of older RTL, before the idle close of ovf_ingest, the hold of LAG-0 ring reads in ovf_dd_issue and the link reach of ovf_cluster. The netlist keeps the hierarchy and has 1,004,099 cells with 272 macros, and its synthesis took 1 h 8 min. Started from X in Icarus, every control output was known from the first cycle of reset. The whole test then passed in Verilator on the two-state form of the same netlist, with register reads and errors, 2,250 plan writes, the commit and 116 rounds of spectra at 1,200 cycles a round. The 336 warm trial blocks at the engine's output, the trigger (beam 0, x1, trial 82, width 2) and its record equal the model's, in the same cycles as on the RTL, and 11 counters equal the model's (CNT_JOBS 116, CNT_POINTS 67, CNT_PLAN_ERR 0). A run of the whole target, with four of its five libraries built again, took 25.5 minutes on the shared machine. The table below gives the runs of the whole test.
+
+=====================================  ========  ===============  ==========  ==================================================================================
+Target                                 Design    Cycles           Simulation  Result
+=====================================  ========  ===============  ==========  ==================================================================================
+``make gls-rtl``                       RTL       150,074          13 s        passed: 336 warm trial blocks, 1 trigger, 1 record and the counters equal
+``make gls-sim GLS_ARGS=--verilator``  netlist   about 150,000    783 s       passed: the same comparisons, with the trigger and the record in the RTL's cycles
+                                                 (250,177 ns)
+=====================================  ========  ===============  ==========  ==================================================================================

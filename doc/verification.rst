@@ -56,7 +56,7 @@ Top-level tests
 
 Every scenario is one cocotb test and one pytest entry. The first entry builds ``ovf_top`` once, and the selected scenarios then run as parallel simulator processes from that build, longest first, each in its own folder under ``build/top/runs``. ``OVF_TOP_JOBS`` sets the number of processes (by default the number of cores, at most eight), and ``OVF_BUILD_ROOT`` moves the build folder, so that two runs with different roots never share a build. Only the signals of ``ovf_top`` itself are public to VPI, through a Verilator control file written by the build helper, because the runner's default of making every signal public slows the model almost fourfold. Each scenario carries a cycle watchdog of twice its simulated length. A scenario that searches commits the deployed register values of the interface specification (section Deployed values) with its own beams, resolutions and thresholds, and loads SEED and FACTOR compiled for the deployed gain.
 
-The table below gives each scenario with its traffic, its simulated length and its wall time. Every scenario with pulses checks each pulse it can find for a trigger within 64 rounds and for the reported point (the record, or the trigger where the cluster has not closed) within one trial in DM and one sample in time at the reported resolution. Where the plan's trials are closer than one sample of delay (the 31-sample plan of the shorter scenarios has 0.24 samples per trial), one sample of delay at the reported resolution stands for the trial, because no plan resolves DM more finely than that. The wall times were measured with four or five scenarios in parallel on a machine whose load stayed between 50 and 70, where each process got about 12% of a core, so they are about eight times what an idle machine gives. They were measured on earlier RTL, the grid rows before the run-centre estimate and every other row before the deployed register values and the carried rounding, and were not measured again. The longest scenario of ``make test`` (``test_pulses_full_rate``, 2.8 million cycles) needs about 190 s of CPU time with the reference model included, and ``test_sensitivity_grid`` (10.8 million cycles) about 700 s, which is why it stays in ``make test-long``.
+The table below gives each scenario with its traffic, its simulated length and its wall time. Every scenario with pulses checks each pulse it can find for a trigger within 64 rounds and for the reported point (the record, or the trigger where the cluster has not closed) within one trial in DM and one sample in time at the reported resolution. Where the plan's trials are closer than one sample of delay (the 31-sample plan of the shorter scenarios has 0.24 samples per trial), one sample of delay at the reported resolution stands for the trial, because no plan resolves DM more finely than that. The wall times are for scale only. Those of the scenarios from test_register_reset_and_access to test_pulses_full_rate and of the grids were measured on older RTL with four or five scenarios in parallel on a machine whose load stayed between 50 and 70, where each process got about 12% of a core, so they are about eight times what an idle machine gives. The others were measured at a load of 7 to 25. The longest scenario of ``make test`` (``test_pulses_full_rate``, 2.8 million cycles) needs about 190 s of CPU time with the reference model included, and ``test_sensitivity_grid`` (10.8 million cycles) about 700 s, which is why it stays in ``make test-long``.
 
 =================================  ===================================================================  ======  ==========
 Test                               Traffic                                                              Rounds  Wall time
@@ -96,12 +96,12 @@ test_sensitivity_grid_shuffled     the same pulses in a shuffled order (long)   
 test_false_alarm_rate              pure noise at the threshold for 100 expected events (long)           1,200   1,600 s
 =================================  ===================================================================  ======  ==========
 
-The DMA scenario earlier saw at most two bursts outstanding, because its records closed one at a time, thousands of cycles apart, while the slave returned each response within 150 cycles. With responses held for 4,000 to 8,000 cycles, groups of four records and a ring of four entries, the top reaches four bursts outstanding and issues no fifth, so the stimulus and not the RTL had limited it. Its time in the table was measured alone, at a load near 25.
+The DMA scenario holds responses for 4,000 to 8,000 cycles and closes its records in groups of four into a ring of four entries, because records that close one at a time, thousands of cycles apart, never meet more than two bursts outstanding. With it the top reaches four bursts outstanding and issues no fifth. Its time in the table was measured alone, at a load near 25.
 
 Sensitivity grid
 ----------------
 
-``test_top_detect.py`` scores the sensitivity target on a grid of pulses. The grid holds 32 pulses at delays of 6, 30, 64 and 110 base samples, widths of 1, 3, 8 and 16 base samples and arrival phases of 0 and 0.5 of a sample, all at S/N 20. Two bright wide pulses (width 32, delays 40 and 90, S/N 40) and four low-DM wide pulses (widths 16 and 32, delays 12 to 32, S/N 20) are added. The pulses are dealt to the four beams in turn, and each pulse reaches the top of the band 64 rounds after the previous pulse of its beam has ended. Resolutions x1 to x8 are searched at full rate, one round every 2,289 cycles. At 1,800 cycles per round, as in earlier releases, the engine fell behind after about 200 rounds and held the input back (CNT_STALL above 4.3 million), so those runs were outside the input-rate condition of the latency bound and their latency figures overstated it, since each round's latency is counted from the cycle at which it was sent. At full rate CNT_STALL stays at zero in both grids. ``test_sensitivity_grid`` sends the pulses narrowest first. ``test_sensitivity_grid_shuffled`` sends them in an order drawn once with seed 7, so that wide and bright pulses also come before narrow ones on a beam.
+``test_top_detect.py`` scores the sensitivity target on a grid of pulses. The grid holds 32 pulses at delays of 6, 30, 64 and 110 base samples, widths of 1, 3, 8 and 16 base samples and arrival phases of 0 and 0.5 of a sample, all at S/N 20. Two bright wide pulses (width 32, delays 40 and 90, S/N 40) and four low-DM wide pulses (widths 16 and 32, delays 12 to 32, S/N 20) are added. The pulses are dealt to the four beams in turn, and each pulse reaches the top of the band 64 rounds after the previous pulse of its beam has ended. Resolutions x1 to x8 are searched at full rate, one round every 2,289 cycles. At full rate CNT_STALL stays at zero in both grids. ``test_sensitivity_grid`` sends the pulses narrowest first. ``test_sensitivity_grid_shuffled`` sends them in an order drawn once with seed 7, so that wide and bright pulses also come before narrow ones on a beam.
 
 The amplitude of each pulse is set so that the float64 search of the model, run on the pulse alone without noise, finds exactly its nominal S/N. This search is the sensitivity reference of the model document (exact normalization, zero-DM subtraction, nearest-sample delays, the ten boxcars over their exact noise sigma, x1 to x8). At equal amplitude it finds 0.82 to 0.995 of the exact-template S/N, the lowest for one-sample pulses split over two samples. The reference of each pulse is the same search on the noisy input that the block receives. A pulse scores the highest S/N among the records of its beam that end from 48 rounds before the pulse to 48 rounds plus its width after it, and its ratio is that S/N over the reference. The target is a mean ratio of at least 0.90 with no pulse below 0.75. The ratio to the exact-template S/N is logged for information.
 
@@ -124,28 +124,22 @@ The number of crossings and the largest latency from a crossing's round to its t
 
 The bound holds only within the input-rate condition of the interface specification (section Latency), so every latency check also requires CNT_STALL = 0 for its run. ``check_pulses``, ``crossing_failures`` and ``check_trigger_latency`` each read CNT_STALL over APB when they run and log it with their figures. ``check_crossings`` and ``check_trigger_latency`` fail at once when it is not zero. The scenarios of ``test_top.py`` that call ``crossing_failures`` judge it as the target "input rate" after every other check, so an expected-failure mark excuses a stall only where ``KNOWN_MISSES`` names that target. The review and host-ring scenarios fail on it beside their own latency checks. A count read before the last round was sent fails the check, because it does not cover the run. A reset in traffic clears the counter together with the model, so ``test_reset_in_traffic`` is judged on the run after its reset.
 
-Several scenarios send rounds faster than full rate with fewer resolutions enabled. One round every 1,200 cycles at x1 alone is sent by ``test_dm0_burst_on_pulse``, ``test_dma_ring_and_errors``, ``test_repeat_pulse``, ``test_beams_without_plan``, ``test_reset_in_traffic``, both review scenarios and every host-ring seed. ``test_false_alarm_rate`` sends one every 1,600 cycles at x1 and x2. The engine keeps up with such a run only if CNT_STALL stays at zero, which held in every one of them.
+Several scenarios send rounds faster than full rate with fewer resolutions enabled. One round every 1,200 cycles at x1 alone is sent by ``test_dm0_burst_on_pulse``, ``test_dma_ring_and_errors``, ``test_repeat_pulse``, ``test_beams_without_plan``, ``test_reset_in_traffic``, ``test_early_close_in_pulse`` and every host-ring seed. ``test_false_alarm_rate`` sends one every 1,600 cycles at x1 and x2. The engine keeps up with such a run only if CNT_STALL stays at zero, which held in every one of them.
 
-The table below gives the figures of the grid runs. The first two rows were measured on the RTL that reported each point's own trial, and the next two on the RTL with the run-centre estimate, all with the matched-filter and normalizer settings at their reset values. The next two come from the reference model with the run-centre estimate, the deployed register values and the matched filter's S/N from the largest product. The next two were measured on the RTL two releases ago (``make test-long``), which adds the peak finder's test over time and gives the same figures. The next two were measured on the previous release's RTL, with the sixteenth run floor, the ridge ends and the follower clusters, and again on this release's RTL with the same figures. Every row up to these was measured at 1,800 cycles a round, with the input held back, so its latency is counted from rounds that were sent late. The last two rows come from this release's runs at full rate (``make test-long``), which give the same detection figures with CNT_STALL at zero. Model figures stand for the RTL's because the block's records equal the model's in every grid run, but the latency needs the RTL.
+The table below gives the figures of the grid runs on the present RTL at full rate (``make test-long`` on the present tree, 874 s for the whole target with three scenarios at a time). The block's records, triggers and counters equal the model's in both grids.
 
 =========================  ============  =====  ======  ==========  ===  ==========  =======  ==============================
 Configuration              Order         Mean   Lowest  Below 0.75  Off  No trigger  Latency  Source
 =========================  ============  =====  ======  ==========  ===  ==========  =======  ==============================
-own trial, reset values    narrow first  0.901  0.347   1 of 38     3    3           35.5     test_sensitivity_grid
-own trial, reset values    shuffled      0.850  0.000   3 of 38     6    6           35.5     test_sensitivity_grid_shuffled
-run centre, reset values   narrow first  0.901  0.347   1 of 38     3    3           35.5     test_sensitivity_grid
-run centre, reset values   shuffled      0.850  0.000   3 of 38     6    6           35.5     test_sensitivity_grid_shuffled
-run centre, deployed       narrow first  0.920  0.777   0 of 38     3    3           \-       model
-run centre, deployed       shuffled      0.864  0.000   3 of 38     7    7           \-       model
-time test                  narrow first  0.920  0.777   0 of 38     3    3           35.5     test_sensitivity_grid
-time test                  shuffled      0.864  0.000   3 of 38     7    7           35.5     test_sensitivity_grid_shuffled
-ridge ends, followers      narrow first  0.920  0.777   0 of 38     2    2           35.5     test_sensitivity_grid
-ridge ends, followers      shuffled      0.914  0.792   0 of 38     2    2           35.5     test_sensitivity_grid_shuffled
 full rate                  narrow first  0.920  0.777   0 of 38     2    2           20.9     test_sensitivity_grid
 full rate                  shuffled      0.914  0.792   0 of 38     2    2           20.9     test_sensitivity_grid_shuffled
 =========================  ============  =====  ======  ==========  ===  ==========  =======  ==============================
 
-Before the follower clusters, pulses of a beam that followed a bright or wide pulse within about 32 samples of the coarse resolution that found it were merged into its cluster and got no record or trigger of their own. The widest box of that resolution holds the earlier pulse for 32 of its samples (256 rounds at x8), so points kept crossing THRESH.CAND over a widening DM span and linked within LINK_T. The shuffled order puts a delay-30 and a delay-6 pulse of beam 2 behind the delay-90 bright pulse, and the low-DM pulse of delay 16 on beam 1 behind the delay-40 bright pulse. A triggered cluster now takes a point only when the point's box starts by the peak round plus the delay difference, and a late point opens a follower cluster that the triggered one cannot absorb, so every such pulse has its own record and trigger. The follower clusters add two records in the narrow-first order and three in the shuffled order on the model.
+Every trigger of both grids came within 19.9 spectra of its cluster's peak. Both grids break the third invariant for 223 of 31,688 crossings (narrow first) and 218 of 30,550 (shuffled), the latest 76.9 spectra after its crossing, because the hold counts from the peak (R-5). The exact-template ratio is 0.881 narrow first and 0.872 shuffled.
+
+The latency from the completing round to the matching trigger was measured in the short scenarios on older RTL, before the idle close, the hold of LAG-0 ring reads and the link reach. The largest values were 21.7 spectra in test_repeat_pulse, 20.9 in test_pulses_full_rate, 20.8 in test_beams_without_plan, 20.7 in test_dm0_burst_on_pulse, 19.9 in test_beam_sleep_and_wake, 18.9 in test_gaps_and_restart, 18.7 in test_plan_change_in_flight and 17.6 in test_decimation_boundary. On the same RTL the largest latency from a crossing to its trigger was 48.3 spectra in test_repeat_pulse, 45.2 in test_beam_sleep_and_wake, 37.4 in test_beams_without_plan and 34.6 or less in the others, and 41.7 in test_false_alarm_rate. The short scenarios pass the same checks on the present RTL, apart from the targets that their marks excuse (section Checks).
+
+A triggered cluster takes a point only when the point's box starts by the peak round plus the delay difference, and a later point opens a follower cluster that the triggered one cannot absorb. A pulse that follows a bright or wide pulse on its beam therefore gets its own record and trigger, although the widest box of the coarse resolution that found the first pulse holds it for 32 of its samples (256 rounds at x8). The shuffled order tests this, because it puts a delay-30 and a delay-6 pulse of beam 2 behind the delay-90 bright pulse, and the low-DM pulse of delay 16 on beam 1 behind the delay-40 bright pulse.
 
 The pulses still counted under Off are estimate positions on a ridge that runs diagonally over trials and rounds. On such a ridge the S/N of neighbouring steps is equal within about 1%, so noise picks the estimate's step, and the ridge ends cover only the steps within one sample of it.
 
@@ -198,7 +192,7 @@ Review findings at the ports
 
 In ``test_early_close_in_pulse`` beam 0 carries a pulse of delay 110, width 4 and S/N 25 ending at round 260, whose cluster is the first of the beam. Eight narrow pulses of S/N 12 at delays 4, 22, 40 and 58 end 4 rounds before it and 14 rounds after it, and each opens a cluster of its own. The last of them finds the table full and closes the pulse's cluster early, while the rest of the pulse still crosses THRESH.TRIG. Every cluster of the pulse lies above 70 base trials and every other cluster below, and the check requires one trigger and one record above that line.
 
-The entry is a strict expected failure that is excused only when the finding's check fails. A difference from the model, a scenario that does not set up its case (no early close of the pulse's cluster), CNT_STALL other than zero, a breach of the third invariant, the watchdog or a dead simulator fail the entry. The table below gives the result on this release's RTL, from ``python3 -m pytest dv/tests/top/test_top_review.py`` with ``OVF_TOP_JOBS=2`` on a build without coverage, at a machine load of about 14. In ``make test`` (coverage build, ``TEST_JOBS=2``, ``OVF_TOP_JOBS=2``, load about 13) they gave the same results in 60 s and 54 s side by side, which added 62.5 s to the run.
+The entry is a strict expected failure that is excused only when the finding's check fails. A difference from the model, a scenario that does not set up its case (no early close of the pulse's cluster), CNT_STALL other than zero, a breach of the third invariant, the watchdog or a dead simulator fail the entry. The table below gives the result from ``python3 -m pytest dv/tests/top/test_top_review.py`` with ``OVF_TOP_JOBS=2`` on a build without coverage, at a machine load of about 14.
 
 ============================  ======  =======  ==========  ==========================================================
 Test                          Rounds  Cycles   Wall time   Result
@@ -247,29 +241,7 @@ test_resume_after_idle_close       100 rounds at x1 and x2, 22.5 round times of 
                                    ahead of the open round, which the forward step fills
 =================================  ========================================================================================
 
-The table below gives the results on this release's RTL, which does not yet close the open round on idle input, from ``python3 -m pytest dv/tests/top/test_top_input.py`` with ``OVF_TOP_JOBS=2`` on a build without coverage. Every scenario fails there.
-
-=================================  ======  =======  =========  ====================================================================
-Test                               Rounds  Cycles   Wall time  Result
-=================================  ======  =======  =========  ====================================================================
-test_sequence_wrap_time            220     365,950  28 s       every trigger after the wrap stamped as if SEQ had not wrapped, the
-                                                               first 0x0010000100000770 against 0x0000000100000770 for SEQ 119
-test_forward_step_across_wrap      220     356,394  28 s       as above, the first trigger after the step 0x0010000100000770
-test_stall_counts_only_full_queue  672     217,036  18 s       CNT_STALL 70,970 of 73,704 cycles held with four beams and 21,142
-                                                               of 22,058 with beam 0 alone, where 0 is expected. With every
-                                                               resolution CNT_STALL 47,128 of 47,702 cycles held, and jobs,
-                                                               CNT_JOBS (124), CNT_ROUNDS (672) and CNT_SPECTRA equal to the model
-test_input_stops_at_end_of_scan    214     437,860  25 s       no trigger and no record for any of the four pulses after 175,108
-                                                               idle cycles, where the model closes 69 rounds, raises the four
-                                                               triggers 2 to 14 idle closes after the stop and writes their
-                                                               records at idle closes 58 and 62
-test_input_stops_after_pulse       252     422,308  27 s       no trigger and no record for any of the four pulses after 111,016
-                                                               idle cycles, where the model closes 41 rounds, raises the four
-                                                               triggers at idle closes 4 to 16 and writes their records at idle
-                                                               closes 24 and 36
-test_resume_after_idle_close       150     236,307  21 s       STATUS.LOST 0x0 after the first stretch of idle input, where the
-                                                               model closes 15 rounds and marks every beam lost
-=================================  ======  =======  =========  ====================================================================
+All six scenarios pass on the present RTL, in 126 s for the six from ``python3 -m pytest dv/tests/top/test_top_input.py``.
 
 Rules at the ports
 ------------------
@@ -304,11 +276,11 @@ test_wide_pulse_position    position, accuracy, invariant  the estimate on a dia
 
 ``test_ring_read_after_write`` checks that a ring read sees every ring write of earlier operations of its beam and step (interface specification, sections Dedispersion and Concurrent requests). The plan of largest delay 31 runs at x1 in three stretches of 150 rounds, each started by a plan swap. Each plan is the compiler's plan with four ADDs of one level (1, 2 or 4) rewritten, so that their delayed operand reads with LAG 0 the ring that an earlier ADD of the same level writes in the same step, 12, 4, 2 and 1 entries before them. No other field changes, so the plan keeps every rule of the plan format and writes no word twice in a step. The model runs such a plan entry by entry, exactly as the plan format defines it. The trial bus is compared with the model for 30 rounds of each stretch once its streams are warm, and CNT_PLAN_ERR must stay at zero. THRESH.CAND is 3.0, so that many points and records carry the rewritten trials. The log gives, for every rewritten ADD, the trials that depend on it and how many of them differ from the model.
 
-``test_one_record_per_pulse`` checks that an isolated pulse gives one record and one trigger (requirements, peak finder and clustering). It runs the full-range plan at x1 with THRESH and CLUSTER_CTRL at their reset values. Each beam carries pulses of S/N 11 to 20, widths 5 to 9 and delays 4 to 40 that end 200 rounds apart, and the beams are staggered by 50 rounds, 23 pulses in all. A pulse that splits into two triggered records is rare. On the model before the present link rule about 4,300 pulses of widths 5 to 9 over the full delay range, with several seeds and register sets, gave none, and about 4,200 pulses of delays 4 to 40 gave two. Each beam's input is therefore taken from one beam of a run of the generator with its own seed, beams 0 to 2 from seed 202 and beam 3 from seed 307, which hold those two pulses (delays 10.2 and 10.5, widths 6.0 and 6.6, S/N 16.0 and 17.2). Beams are processed apart, so each beam behaves as in its source run. Its own rule (one record per event) takes the triggers and the records of the pulse's beam within 95 rounds of its last round, wherever they are reported in DM and time, and requires exactly one of each. Records below THRESH.TRIG are not counted, because at the ports a noise event near THRESH.CAND cannot be told from a weak part of the pulse. That every one of them lies within one trial and one sample of the pulse is the accuracy target.
+``test_one_record_per_pulse`` checks that an isolated pulse gives one record and one trigger (requirements, peak finder and clustering). It runs the full-range plan at x1 with THRESH and CLUSTER_CTRL at their reset values. Each beam carries pulses of S/N 11 to 20, widths 5 to 9 and delays 4 to 40 that end 200 rounds apart, and the beams are staggered by 50 rounds, 23 pulses in all. A pulse that splits into two triggered records is rare. Under the link rule without its delay reach, about 4,300 pulses of widths 5 to 9 over the full delay range on the model, with several seeds and register sets, gave none, and about 4,200 pulses of delays 4 to 40 gave two. Each beam's input is therefore taken from one beam of a run of the generator with its own seed, beams 0 to 2 from seed 202 and beam 3 from seed 307, which hold those two pulses (delays 10.2 and 10.5, widths 6.0 and 6.6, S/N 16.0 and 17.2). Beams are processed apart, so each beam behaves as in its source run. Its own rule (one record per event) takes the triggers and the records of the pulse's beam within 95 rounds of its last round, wherever they are reported in DM and time, and requires exactly one of each. Records below THRESH.TRIG are not counted, because at the ports a noise event near THRESH.CAND cannot be told from a weak part of the pulse. That every one of them lies within one trial and one sample of the pulse is the accuracy target.
 
 ``test_wide_pulse_position`` checks the position of bright wide pulses (requirements, arrival time to one sample and DM to one trial). It runs the full-range plan at x1 with NORM_CTRL and CLUSTER_CTRL at their reset values, THRESH.CAND 6.0 and THRESH.TRIG 10.0. After 380 rounds of noise of mean 100 and sigma 10, each beam carries one pulse of 32 samples laid on the path delays of trials 105, 116, 123 and 108, with 2.1 to 2.3 sigma per sample, ending at rounds 380, 420, 460 and 500. The block reports them at S/N 59.6 to 69.9. Its own rule (position) requires that each pulse give exactly one trigger and one record at or above THRESH.TRIG within 100 rounds of its end, both within one trial of the trial that carries it and one sample of its end.
 
-The table below gives the results on this release's RTL, from ``python3 -m pytest dv/tests/top/test_top_rules.py`` with ``OVF_TOP_JOBS=2`` on a build without coverage, at a machine load of about 7. Targets that are not named were met.
+The table below gives the results on the present RTL, from ``python3 -m pytest dv/tests/top/test_top_rules.py`` with ``OVF_TOP_JOBS=2`` on a build without coverage, at a machine load of about 7. Targets that are not named were met.
 
 ==========================  ======  =========  ==========  ==========================================================
 Test                        Rounds  Cycles     Wall time   Result
@@ -342,7 +314,7 @@ test_wide_pulse_position    660     896,895    52 s        expected failure, pos
 Simulation speed
 ----------------
 
-The speed of the top level is given below in simulated cycles per CPU second of the simulator process, for the traffic of ``test_sim_speed`` (a full-range plan at every resolution, spectra at the full rate of one round per 2,289 cycles). CPU time is used because wall time on a shared machine varies several-fold. The first four builds were timed by a probe of the same traffic, and the last one by ``test_sim_speed`` itself.
+The speed of the top level is given below in simulated cycles per CPU second of the simulator process, for the traffic of ``test_sim_speed`` (a full-range plan at every resolution, spectra at the full rate of one round per 2,289 cycles). CPU time is used because wall time on a shared machine varies several-fold. The builds were timed on older RTL, the first four by a probe of the same traffic and the last one by ``test_sim_speed`` itself, and have not been timed again.
 
 ==========================================================  ===========  ===========
 Build                                                       Full rate    Idle
@@ -351,10 +323,10 @@ cocotb runner default (every signal public, ``--timing``)   4,650        5,670
 as above without ``--assert``                               5,040        5,430
 public signals of ``ovf_top`` only                          17,200       19,800
 as above, C++ at ``-O2`` instead of ``-Os``                 17,800       20,300
-as above, ``test_sim_speed`` on the current RTL             19,400       20,400
+as above, ``test_sim_speed``                                19,400       20,400
 ==========================================================  ===========  ===========
 
-These builds held no bound checker. The top build now compiles every checker of ``dv/sva`` (``OVF_TOP_CHECKERS=0`` leaves them out for timing), and its speed with them was not measured separately. Leaving out ``--assert`` changed nothing in those builds, and leaving out ``--timing`` changes nothing because Verilator finds no timing construct in the design and builds without its timing support. With the job, trigger and AXI monitors running the speed drops by about 17%, and with the trial monitor as well, which wakes Python on most edges while trials flow, it drops to 8,100 cycles per CPU second, so scenarios watch the trial bus only in a window. ``perf`` on a build with ``--prof-cfuncs`` (``OVF_EXTRA_BUILD_ARGS=--prof-cfuncs``) puts 81% of the process in the Verilator model, 15% in Python and NumPy and the rest in the C library. Within the model, the state memory (``ovf_state_bank``, ``ovf_state_mem`` and the RAM models of ``ovf_sram_sp``) takes 26%, the evaluation loop's own body 24%, and no other unit more than 3%. Verilator runs every block that depends combinationally on a top-level input (through ``clk`` and the clock gates) on each of the four to five evaluations per cycle, which is why blocks of the RAM models and the state memory show up in its input region. ``--threads`` is not used, because the scenarios already run as parallel processes. The aim of 50,000 cycles per second needs the model itself about three times faster.
+These builds held no bound checker. The top build compiles every checker of ``dv/sva`` (``OVF_TOP_CHECKERS=0`` leaves them out for timing), and its speed with them was not measured separately. Leaving out ``--assert`` changed nothing in those builds, and leaving out ``--timing`` changes nothing because Verilator finds no timing construct in the design and builds without its timing support. With the job, trigger and AXI monitors running the speed drops by about 17%, and with the trial monitor as well, which wakes Python on most edges while trials flow, it drops to 8,100 cycles per CPU second, so scenarios watch the trial bus only in a window. ``perf`` on a build with ``--prof-cfuncs`` (``OVF_EXTRA_BUILD_ARGS=--prof-cfuncs``) puts 81% of the process in the Verilator model, 15% in Python and NumPy and the rest in the C library. Within the model, the state memory (``ovf_state_bank``, ``ovf_state_mem`` and the RAM models of ``ovf_sram_sp``) takes 26%, the evaluation loop's own body 24%, and no other unit more than 3%. Verilator runs every block that depends combinationally on a top-level input (through ``clk`` and the clock gates) on each of the four to five evaluations per cycle, which is why blocks of the RAM models and the state memory show up in its input region. ``--threads`` is not used, because the scenarios already run as parallel processes. The aim of 50,000 cycles per second needs the model itself about three times faster.
 
 Checks
 ======
@@ -377,21 +349,23 @@ estimate rule review findings ER-1 to ER-7                 test_estimate_review.
 rsqrt error bound                                          test_frontend.py test_rsqrt_error_bound               passing
 every spectrum enters dedispersion once per resolution     Bench.check_jobs (descriptors and samples), all       passing in every
                                                            traffic tests                                         scenario
-the integer transform equals the model's                   Bench.check_trials in a window of warm steps          passing on earlier
-                                                                                                                 RTL (144 blocks at
-                                                                                                                 full rate)
+the integer transform equals the model's                   Bench.check_trials in a window of warm steps          passing (381 warm
+                                                                                                                 trial blocks in
+                                                                                                                 the ring read
+                                                                                                                 scenario)
 a trigger follows each crossing within its bound           Bench.check_triggers and check_pulses, and            triggers equal
                                                            check_trigger_latency in test_sensitivity_grid,       the model's in
                                                            test_sensitivity_grid_shuffled and                    every scenario.
-                                                           test_false_alarm_rate                                 On this release's
-                                                                                                                 RTL, latency after
+                                                           test_false_alarm_rate                                 Latency after
                                                                                                                  the peak at most
                                                                                                                  19.9 spectra (both
                                                                                                                  grids) and 20.3
                                                                                                                  (noise)
-four beams at full rate, random DMA backpressure,          test_pulses_full_rate                                 expected failure,
-no spectrum dropped                                                                                              see the README's
-                                                                                                                 known issues
+four beams at full rate, random DMA backpressure,          test_pulses_full_rate                                 passing (the
+no spectrum dropped                                                                                              scenario is an
+                                                                                                                 expected failure
+                                                                                                                 for trigger and
+                                                                                                                 accuracy only)
 trigger within 64 spectra of the completing spectrum       Bench.check_pulses in every scenario with pulses      expected failure
                                                                                                                  in the scenarios
                                                                                                                  of the README's
@@ -406,9 +380,8 @@ sensitivity grid, mean 90% and floor 75% of the optimum    test_sensitivity_grid
 bright wide and low-DM wide pulses at 75%                  test_sensitivity_grid,                                expected failure,
                                                            test_sensitivity_grid_shuffled                        see the README's
                                                                                                                  known issues
-false events on Gaussian noise within a factor of two      test_false_alarm_rate                                 passing, 134 events
-                                                                                                                 against 100 on this
-                                                                                                                 release's RTL
+false events on Gaussian noise within a factor of two      test_false_alarm_rate                                 passing, 137 events
+                                                                                                                 against 100
                                                                                                                  expected
 pulse straddling a decimation boundary                     test_decimation_boundary                              expected failure,
                                                                                                                  see the README's
@@ -447,11 +420,11 @@ APB setup phase in the last reset cycle, access in the     test_regs.py test_set
 first cycle after it, back-to-back transfers
 access phase without a setup phase: two wait states,       test_regs.py test_access_without_setup                passing
 one effect, PSLVERR as usual
-round time SEQ x SPP + TIME_EPOCH across the 48-bit         test_top_input.py test_sequence_wrap_time and         failing
+round time SEQ x SPP + TIME_EPOCH across the 48-bit         test_top_input.py test_sequence_wrap_time and         passing
 sequence wrap, filled rounds of a forward step included    test_forward_step_across_wrap
-CNT_STALL only for a full job queue, not for pacing; a     test_top_input.py                                     failing
+CNT_STALL only for a full job queue, not for pacing; a     test_top_input.py                                     passing
 full queue stalls and drops nothing                        test_stall_counts_only_full_queue
-idle close of the open round when the input stops, its     test_top_input.py test_input_stops_after_pulse,       failing
+idle close of the open round when the input stops, its     test_top_input.py test_input_stops_after_pulse,       passing
 triggers and records, resumption behind and ahead          test_input_stops_at_end_of_scan and
                                                            test_resume_after_idle_close; test_frontend.py
                                                            (model)
@@ -488,13 +461,14 @@ DR-5   test_sensitivity_grid and test_sensitivity_grid_shuffled,   expected fail
        bright wide pulses                                          known issues
 DR-6   test_sensitivity_grid and test_sensitivity_grid_shuffled,   expected failure in both grid
        low-DM wide pulses, test_false_alarm_rate by DM range       orders, see the README's known
-                                                                   issues. Every DM range within a
-                                                                   factor of two on earlier RTL
+                                                                   issues. Every DM range of
+                                                                   test_false_alarm_rate within a
+                                                                   factor of two
 DR-7   test_dma_ring_and_errors                                    passing, four outstanding reached
 DR-8   test_commit_rules                                           passing
 DR-9   test_commit_rules                                           passing
-DR-10  wall time of each top test                                  measured on earlier RTL
-                                                                   (section 2)
+DR-10  wall time of each top test                                  measured, mostly on older RTL
+                                                                   (section Top-level tests)
 DR-11  synthesis report                                            outside this plan
 DR-12  test_every_trial_crosses                                    passing
 DR-13  test_pulses_full_rate, longest TREADY stall logged          expected failure, see the README's
@@ -508,8 +482,8 @@ SR-5   test_commit_rules, threshold commit without swap            passing
 SR-6   unit test of the DMA                                        outside this plan
 FR-8   test_top_review.py test_early_close_in_pulse                expected failure, see the README's
                                                                    known issues
-FR-10  test_top_input.py test_input_stops_after_pulse and          failing until the ingest closes
-       test_input_stops_at_end_of_scan                             the open round on idle input
+FR-10  test_top_input.py test_input_stops_after_pulse and          passing
+       test_input_stops_at_end_of_scan
 FR-13  CNT_STALL = 0 required by Bench.check_pulses,               passing, zero in every scenario,
        crossing_failures and check_trigger_latency in every        the sensitivity grids included
        top-level scenario with a latency check                     (make test, make test-long)
@@ -518,17 +492,17 @@ FR-13  CNT_STALL = 0 required by Bench.check_pulses,               passing, zero
 Findings of the model runs
 ==========================
 
-The runs of this section were made before the matched filter's S/N change of an earlier release and were not repeated since. The grid figures are given under Trigger latency and the state of every target in the Checks table. The plan tests (``test_plan.py``, ``make test``) give a largest path delay error of 0.99 samples and a mean of 0.28 samples at the test size.
+The model runs of this section were made on the matched filter before it picked its best width on the numerator-by-factor products, and have not been repeated. The grid figures are given under Trigger latency and the state of every target in the Checks table. The plan tests (``test_plan.py``, ``make test``) give a largest path delay error of 0.99 samples and a mean of 0.28 samples at the test size.
 
 Sensitivity
 -----------
 
-The losses of the weakest grid pulses and of the straddling pulses of ``test_decimation_boundary`` are attributed to the stages of the chain below. With the block arithmetic before the carry (``loss_table.py``), these thirteen pulses reach a mean of 0.836 of the float64 optimum and a lowest of 0.55, the boundary pulses of widths 2 and 4 a mean of 1.007 and those of widths 48 and 96 a mean of 0.674. The wide pulses at low DM lose most, to the roundings that zero-DM subtraction does not cancel.
+The losses of the weakest grid pulses and of the straddling pulses of ``test_decimation_boundary`` are attributed to the stages of the chain below. With the block arithmetic (``loss_table.py``), these thirteen pulses reach a mean of 0.836 of the float64 optimum and a lowest of 0.55, the boundary pulses of widths 2 and 4 a mean of 1.007 and those of widths 48 and 96 a mean of 0.674. The wide pulses at low DM lose most, to the roundings that zero-DM subtraction does not cancel.
 
 Loss attribution
 ----------------
 
-``dv/tests/top/loss_table.py`` runs the eight pulses of ``test_decimation_boundary`` and the five weakest pulses of the sensitivity grid with template scaling (``grid_scenario(scaling="template")``) through the search chain of ``ovfmodel.loss``. With every stage at its block arithmetic, which includes the carry and the Q7.8 zero-DM mean, the chain equals the model's matched filter bit for bit (``test_loss.py``). A setting replaces stages by their exact float counterparts: the generator's mean and sigma in the normalizer, no RFI excision, the exact zero-DM mean, no rounding or clamp in the requantizer and in the decimator, nearest-sample delays, and in the matched filter the true trial mean and variance, a float reciprocal and float factors, or the true spread of every box. True statistics are measured on 8,192 rounds of noise through the same chain. A ratio is the best live S/N within the optimum's window over the float64 optimum. The table below gives the means with NORM_CTRL.SHIFT = 8 and a gain of 1.5 (``loss_table.py NORM_CTRL=0x608``), measured before the carry. "Only" rows keep one stage at its block arithmetic and make the others exact.
+``dv/tests/top/loss_table.py`` runs the eight pulses of ``test_decimation_boundary`` and the five weakest pulses of the sensitivity grid with template scaling (``grid_scenario(scaling="template")``) through the search chain of ``ovfmodel.loss``. With every stage at its block arithmetic the chain equals the model's matched filter bit for bit (``test_loss.py``). A setting replaces stages by their exact float counterparts: the generator's mean and sigma in the normalizer, no RFI excision, the exact zero-DM mean, no rounding or clamp in the requantizer and in the decimator, nearest-sample delays, and in the matched filter the true trial mean and variance, a float reciprocal and float factors, or the true spread of every box. True statistics are measured on 8,192 rounds of noise through the same chain. A ratio is the best live S/N within the optimum's window over the float64 optimum. The table below gives the means with NORM_CTRL.SHIFT = 8 and a gain of 1.5 (``loss_table.py NORM_CTRL=0x608``). "Only" rows keep one stage at its block arithmetic and make the others exact.
 
 =====================  ===========  ===========  ===========  =====  ======
 Setting                Boundary,    Boundary,    Grid, five   Mean   Lowest
@@ -556,23 +530,16 @@ only matched filter    1.005        0.758        0.891        0.885  0.69
 
 With every stage exact the chain reaches the optimum, which checks the substitutes. The narrow pulses lose nothing that the table resolves. The wide pulses at low DM lose to three roundings: the Q7.4 zero-DM mean, the 4-bit requantizer and the decimator's requantizer each cost 17 to 21% of the wide boundary pulses' S/N in an otherwise exact chain, the normalizer 8% and the path delays nothing. Zero-DM subtraction cancels most of the Gaussian noise of a wide box at low DM but none of these roundings, so they make up most of that box's noise. For the width-96 pulse at x4, trial 13 and width 24 the rounding variance is 2.2 times the Gaussian residual. Making one stage of the block exact therefore gains little while the other roundings remain.
 
-True matched-filter statistics lower the ratios (mean 0.785 against 0.836). SEED and FACTOR then left out the decimator's rounding, so the block underestimated the noise of low-DM boxes at x2 and coarser and reported their S/N high, by 6% on average over the thirteen pulses and by 14% for the wide boundary pulses. The tables still leave it out (README, known issues).
+True matched-filter statistics lower the ratios (mean 0.785 against 0.836). SEED and FACTOR leave out the decimator's rounding, so the block underestimates the noise of low-DM boxes at x2 and coarser and reports their S/N high, by 6% on average over the thirteen pulses and by 14% for the wide boundary pulses (README, known issues).
 
 A gain of 2.0 instead of 1.5 lowers the rounding noise against the signal. In the same chain it raises the mean over the thirteen pulses from 0.836 to 0.875 and the lowest from 0.55 to 0.67, and from 0.771 to 0.825 with true box spreads, with the narrow pulses unchanged. It is not deployed, because on the RTL and the model it moves the reported DM of two width-12 pulses at x1 in ``test_beam_sleep_and_wake`` by two trials, and it lets the leading edge of the width-48 pulse in ``test_decimation_boundary`` trigger 22 rounds before the pulse ends. Raising NORM_CTRL.SHIFT from 8 to 12 changes no boundary pulse's S/N by more than 0.3 in the model, because a pulse 420 to 570 spectra after the blank still meets the normalizer's warm-up shift of 8 or 9.
 
-A rounding-error carry along the channels in both requantizers, with a Q7.8 zero-DM mean, answers the three roundings in the loss chain. With ``carry=True`` and an exact zero-DM mean, at a gain of 2.0, the thirteen pulses reach a mean of 0.968 and a lowest of 0.87 with true box spreads (0.825 and 0.56 without them). The carry was built in the RTL and the bit-exact model, with SEED and FACTOR counting the carried roundings, and then withdrawn. With it the straddling pulses of ``test_decimation_boundary`` reached 0.88 to 1.05 of the optimum on the RTL, but the rounding noise of low-DM trials cancelled almost completely, and in ``test_dma_ring_and_errors``, which passes without the carry, the reported DM of a width-2 pulse at a delay of 20 samples fell to trial 16 of the 31-sample plan, with a second pulse 5 trials off. A carry that leaves low-DM trials a noise floor which SEED and the variance floor describe is open (README, known issues).
-
-A second carry was built and measured in the previous release and not taken. It rounds the carried errors with halves up, because rounding away from zero tied the error to the sign of the sample at the exact halves of x4 and x16 and raised the x4 noise variance by 38%. Its SEED and FACTOR count the Gaussian part at GAIN^2 plus the run edges of the carried rounding, and the box noise measured on the model was 0.98 to 1.03 of the tables. Only trials whose channels all share one path delay lose their noise, because their sums are exact, and they get FACTOR 0. The loss chain then reaches a mean of 0.922 and a lowest of 0.85 over the thirteen pulses, the straddling pulses of ``test_decimation_boundary`` reached 0.84 to 1.01 on the RTL, and the narrow-first grid reached a mean of 0.971 and a lowest of 0.886 with no pulse off on the model. It was not taken because ``test_beam_sleep_and_wake``, which passes without it, then reports a width-12 pulse 1.28 trials and 2 samples off on a ridge whose S/N is flat within 1% over five steps, and ``test_dm0_burst_on_pulse`` one pulse 1.64 trials off. The failures of ``test_dma_ring_and_errors`` that withdrew the first carry came from ``Bench.check_accuracy`` comparing delays in samples with DELAY_MIN and DELAY_MAX in trials, which is fixed. With the carry the leading edge of the width-48 boundary pulse crosses THRESH.TRIG 24 rounds before its trailing edge peaks, so that scenario also needs TRIG_HOLD 20.
-
-Accuracy
---------
-
-With the full-range plan, the reset matched-filter settings and the plan compiler before it corrected the rounding of its children at every merge (largest path delay error 1.35 samples), the full-rate scenario missed 2 of 16 pulses in the model, each by 1.4 to 1.5 trials (and one also by two samples in time, for a pulse whose last sample holds only 3% of a sample). The path delay error and the flat top of the S/N over DM for a box wider than the pulse account for both. The peak finder's centre trial was added for the flat top, and this scenario has not been run on the model with it. A short-DM plan that spaces trials 0.24 samples apart, with a matched-filter shift of 4, missed about half of 24 pulses, because noise in the running mean inflated wide boxes.
+A rounding-error carry along the channels in both requantizers, with a Q7.8 zero-DM mean, answers the three roundings in the loss chain, where ``carry=True`` gives it as a candidate change that is not in the block. With ``carry=True`` and an exact zero-DM mean, at a gain of 2.0, the thirteen pulses reach a mean of 0.968 and a lowest of 0.87 with true box spreads (0.825 and 0.56 without them). A form of the carry was built in the RTL and the bit-exact model and measured. It rounds the carried errors with halves up, because rounding away from zero ties the error to the sign of the sample at the exact halves of x4 and x16 and raises the x4 noise variance by 38%. Its SEED and FACTOR count the Gaussian part at GAIN^2 plus the run edges of the carried rounding, and the box noise measured on the model was 0.98 to 1.03 of the tables. Only trials whose channels all share one path delay lose their noise, because their sums are exact, and they get FACTOR 0. The loss chain then reaches a mean of 0.922 and a lowest of 0.85 over the thirteen pulses, the straddling pulses of ``test_decimation_boundary`` reached 0.84 to 1.01 on the RTL, and the narrow-first grid reached a mean of 0.971 and a lowest of 0.886 with no pulse off on the model. The carry is not in the block, because with it ``test_beam_sleep_and_wake`` reports a width-12 pulse 1.28 trials and 2 samples off on a ridge whose S/N is flat within 1% over five steps, and ``test_dm0_burst_on_pulse`` one pulse 1.64 trials off. With the carry the leading edge of the width-48 boundary pulse also crosses THRESH.TRIG 24 rounds before its trailing edge peaks, so that scenario would need TRIG_HOLD 20.
 
 False events
 ------------
 
-At 1,200 rounds of noise and the threshold at which the float64 search expects 100 events (3.74), the model reported about 146 events, within a factor of two, while the matched filter's mean update took the floor of the shifted step. The split by delay (below 16, 16 to 63, 64 and above) was 37, 32 and 77 against 16, 20 and 64, so the lowest range failed. Rounding the step instead gave 23 events in that range, and the mean update now rounds (interface specification, section Matched filter). ``test_false_alarm_rate`` measured 129 events on the RTL of an earlier release, before the deployed register values and the carried rounding, with every DM range within a factor of two.
+The matched filter's mean update rounds its shifted step (interface specification, section Matched filter), because with the floor of the step the model, at 1,200 rounds of noise and the threshold at which the float64 search expects 100 events (3.74), reported 37, 32 and 77 events below a delay of 16, from 16 to 63 and from 64 up, against 16, 20 and 64 expected, which fails the lowest range. Rounding the step gave 23 events in that range. ``test_false_alarm_rate`` gives 137 events against 100 on the present RTL, with every DM range within a factor of two.
 
 Coverage
 ========
@@ -582,7 +549,7 @@ Coverage
 Figures
 -------
 
-The table below gives the figures of ``make coverage`` in a ``.ci/run`` on a fresh clone of this release, merged from the data of its ``make test`` run over every unit test folder, the model tests and the short top-level tests (54 data files), with the 20 exclusions below applied.
+The present ``.ci/run`` gives 99.3% of lines (3,744 of 3,772) and 94.4% of branches (12,279 of 13,006), with 15 of 15 cover points and the 20 exclusions below applied. The table below gives the figures of each unit from an earlier ``.ci/run`` on older RTL, merged from the data of its ``make test`` run over every unit test folder, the model tests and the short top-level tests (54 data files).
 
 =========  =======================  =========================
 Unit       Lines                    Branches
@@ -636,7 +603,7 @@ Cover point              Checker          Event
 Formal proofs
 =============
 
-SymbiYosys proves the units below at small sizes. ``make formal`` runs each job in ``dv/formal`` as one sby call, three jobs at a time with up to two tasks of a job at once, and passes only when the status file of every task reads PASS, so a failed, undecided, timed-out or missing proof fails the target. Each property is also written as a concurrent assertion in the unit's bound checker, which runs in every Verilator test of that unit. The table below gives each task with its size, engine and depth, and its run time in the ``make formal`` step of the ``.ci/run`` that gave the coverage figures, on an eight-core machine shared with other jobs, where the whole target took 81 s. The three state-memory rows come from a later ``make formal`` run with one job at a time (``FORMAL_JOBS=1``) on the same machine at a load average of about 40, where the whole target took 559 s and the state-memory job 371 s. The three state_mem_layout rows come from a ``make formal`` run with ``FORMAL_JOBS=2`` at a load average of about 7, where the whole target took 151 s, the state_mem job 127 s and the state_mem_layout job 62 s. The three mf_bank rows come from ``make formal`` run on a copy of the tree that held only that job, which took 3 s in all. The dd_issue row comes from that job run alone with sby on a machine shared with other jobs.
+SymbiYosys proves the units below at small sizes. ``make formal`` runs each job in ``dv/formal`` as one sby call, three jobs at a time with up to two tasks of a job at once, and passes only when the status file of every task reads PASS, so a failed, undecided, timed-out or missing proof fails the target. Each property is also written as a concurrent assertion in the unit's bound checker, which runs in every Verilator test of that unit. The table below gives each task with its size, engine and depth. ``make formal`` took 257 s in the present ``.ci/run``, 256 s of it in the dd_issue job. The times of the table are for scale, because they come from several runs on an eight-core machine shared with other jobs: the fifo, dma and dd_level_fifo rows from an earlier ``.ci/run``, where the whole target took 81 s, the state_mem rows from a run with one job at a time (``FORMAL_JOBS=1``) at a load average of about 40, the state_mem_layout rows from a run with ``FORMAL_JOBS=2`` at a load average of about 7, the mf_bank rows from that job alone (3 s in all), and the dd_issue row from that job run alone with sby.
 
 ======================  ====================================  =============  ======================  ========
 Task                    Unit and size                         Engine         Depth                   Time
@@ -758,14 +725,14 @@ the drain leaves out stages 0 and 1                       no seed read in flight
 the drain leaves out stages 4 to 6                        no factor read in flight    8
 ========================================================  ==========================  ====
 
-Two proofs are bounded at 8 cycles from reset, because their unbounded versions did not finish within ten minutes. The order proof of the level FIFO (k-induction over a shadow copy of every stored value was tried) carries values through the staging slots, the banks and the prefetch buffer, but wrap-around of the bank and prefetch pointers is not shown to be reached. The scoreboard proof (abc pdr and k-induction over the queue contents were tried) covers groups entering the queue, their issue at stage 1 and the release of their writes, and a copy of the unit without the scoreboard check fails it at step 4. The same job proves the ring rule for one ring base, a free constant, and counts a write of that base as open from its issue until every write of its beam has been released, which is stricter than the rule needs. With the ring rule added, abc bmc3 did not finish step 5 within 15 minutes, so the job runs smtbmc with bitwuzla. A copy of the unit without the ring check fails it at step 3. The three rules are checked without a bound in simulation, by ``a_level_head``, ``a_level_hazard`` and ``a_ring_hazard``. The scoreboard proof turns undefined values of the netlist into free inputs (``setundef -anyseq``), which can only widen the behaviours it checks.
+Two proofs are bounded at 8 cycles from reset, because their unbounded versions did not finish within ten minutes. The order proof of the level FIFO carries values through the staging slots, the banks and the prefetch buffer, but wrap-around of the bank and prefetch pointers is not shown to be reached. The scoreboard proof covers groups entering the queue, their issue at stage 1 and the release of their writes, and a copy of the unit without the scoreboard check fails it at step 4. The same job proves the ring rule for one ring base, a free constant, and counts a write of that base as open from its issue until every write of its beam has been released, which is stricter than the rule needs. The job runs smtbmc with bitwuzla, because abc bmc3 does not finish step 5 of the ring rule within 15 minutes. A copy of the unit without the ring check fails it at step 3. The three rules are checked without a bound in simulation, by ``a_level_head``, ``a_level_hazard`` and ``a_ring_hazard``. The scoreboard proof turns undefined values of the netlist into free inputs (``setundef -anyseq``), which can only widen the behaviours it checks.
 
 Mutants
 =======
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to its own copy of the tree and runs the row's unit test there. A row gives the file, the line, the old text, the new text and the test. The 30 rows were drawn across the units with shuf, half of them in control logic. A row leaves the table only when it does not build or its line is gone, and later draws only add rows. A row applies to the line nearest its line number that holds its old text, so edits above a drawn line do not lose it. Before any mutant runs, each distinct test command of the selected rows runs on an unmutated copy of the tree. A row whose command fails there or passes no pytest entry is marked "baseline failed" and fails the target, because a renamed test (``COCOTB_TEST_FILTER`` matching nothing) or a test that already fails would otherwise count the mutant as killed. A row whose test fails is killed. A row that does not build, whose text is gone or whose test runs past the time limit is undecided and fails the target. Rows listed in ``dv/mutants/equivalent.tsv`` are checked with eqy against the unmutated module at the test size instead, and at most two rows may be waived with a reason in ``dv/mutants/waivers.tsv``.
 
-The table below gives the outcome of ``make mutants`` in the same ``.ci/run`` as the coverage and formal figures, on this release, after every row's test had passed on the unmutated tree. The outcome of each row is the same as in the previous release. M022 moved in this release from the box-width table of ovf_cluster_emit.v, which went into an include file shared with the peak finder and the clusterer, to the record's width field, where it gives the width less one, and is killed there.
+The table below gives the outcome of ``make mutants`` in the present ``.ci/run`` (333 s), after every row's test had passed on the unmutated tree. M022 sits on the record's width field, where it gives the width less one.
 
 ========================  ====  ============
 Outcome                   Rows  Mutants
@@ -780,9 +747,9 @@ Targeted faults
 
 Logic added after the draw is reached by no drawn line. Faults written by hand for it are kept apart from the drawn table in ``dv/mutants/targeted.tsv`` and run with ``scripts/run_mutants.py --table dv/mutants/targeted.tsv --all``, which applies each row to its own copy of the tree and runs a baseline of each test command first, as for the drawn rows. Each row names one unit test. Most rows select it with ``COCOTB_TEST_FILTER``, which matches every test whose name contains the filter. The RAM wrapper rows also name one case of ``test_sram_sp`` by its pytest node. The normalizer rows run the ``ovf_norm_stats`` entry of ``test_norm``, which sets its own filter, so all seven of its tests run. A failing test kills the row, and a testbench cycle watchdog counts as a failure. A build error or a run past the wall-clock limit is no kill. The targeted rows are not run in CI.
 
-Rows T01 to T08 cover the record FIFO on its SRAM in ``ovf_ram_fifo``, the issue window, same-word flag and delayed scoreboard add of ``ovf_dd_issue``, and the registered selects and strobes of ``ovf_cluster``. T11 and T12 cover the matched filter's output head and its per-width factor-copy select. T13 to T27 cover the logic added in this release, and the table names the module of each.
+Rows T01 to T08 cover the record FIFO on its SRAM in ``ovf_ram_fifo``, the issue window, same-word flag and delayed scoreboard add of ``ovf_dd_issue``, and the registered selects and strobes of ``ovf_cluster``. T11 and T12 cover the matched filter's output head and its per-width factor-copy select. T13 to T27 cover the register stages, decode, RAM stages and macro clock gates, and the table names the module of each.
 
-Every row was run on this release's RTL, two at a time, after each test command had passed on an unmutated copy. The rows took 1,473 s of wall time together. The table below gives each row's fault, its test and the first check that failed. A failure of the bound checker is given by the assertion's name, or by its subject where the assertion has no name.
+Every row was run on the present RTL, two at a time, after each test command had passed on an unmutated copy. The rows took 1,473 s of wall time together, with T19, T22 and T25 run again alone with the tests named in the table (35 s, 20 s and 62 s). The table below gives each row's fault, its test and the first check that failed. A failure of the bound checker is given by the assertion's name, or by its subject where the assertion has no name.
 
 ===  ==================================  ==================================================  =============================  ========================
 Row  Logic                               Fault                                               Test                           First failing check
@@ -814,16 +781,14 @@ T26  ``ovf_mf`` head register            head data loads while the head is held 
 T27  ``ovf_mf_tables`` bank stage        bank select one stage early                         ``test_mf`` entry              survived (rule proved)
 ===  ==================================  ==================================================  =============================  ========================
 
-T19, T22 and T25 survived that run. Each got a new test or checker, and the three rows were run again with the tests named in the table, which killed all three (T19 in 35 s, T22 in 20 s and T25 in 62 s). T27 still survives.
-
-T19 connects the clock pin of one macro size to the free clock. The data is unchanged, and ``ovf_sram_macro_chk`` cannot see a macro wired around its gate, because it counts the edges of the gate's output rather than those at the macro's clock pin. ``ovf_fakeram_chk`` is therefore bound to the macro models in the macro cases of ``test_sram_sp``. From the third edge at a macro's clock pin it asserts that every edge there comes with the macro's chip enable high, which the gate guarantees and a free clock breaks in the first idle cycle. The eight earlier macro cases of ``test_sram_sp`` reached only four of the nine macro sizes, so four cases were added whose shapes the wrapper maps to fakeram7_64x28, 256x32, 256x34 and 256x256. No shape maps to fakeram7_64x256, because ten fakeram7_64x28 macros hold any slice that it would hold (64 words of up to 280 bits) in a footprint of 1,860 um^2 against its 1,892 um^2. ``test_sram_macro_64x256`` therefore drives ``ovf_sram_macro`` at that size directly, through a harness with the wrapper's ports (``dv/tests/unit/common/ovf_sram_macro_tb.sv``), and runs the three tests of ``test_sram_sp`` on it with both clock checkers bound. All twelve macro cases and the direct case pass with the checker on this release's RTL, and the same fault applied on a copy to the fakeram7_64x256 instance was killed by ``a_pin_edge_is_access`` in the direct case. The same fault, applied on a copy to the fakeram7_256x34 instance instead, was killed by ``a_pin_edge_is_access`` in case ``[34-256-True-1-1]``.
+T19 connects the clock pin of one macro size to the free clock. The data is unchanged, and ``ovf_sram_macro_chk`` cannot see a macro wired around its gate, because it counts the edges of the gate's output rather than those at the macro's clock pin. ``ovf_fakeram_chk`` is therefore bound to the macro models in the macro cases of ``test_sram_sp``. From the third edge at a macro's clock pin it asserts that every edge there comes with the macro's chip enable high, which the gate guarantees and a free clock breaks in the first idle cycle. Four of the twelve macro cases of ``test_sram_sp`` have shapes that the wrapper maps to fakeram7_64x28, 256x32, 256x34 and 256x256, so that the cases reach eight of the nine macro sizes. No shape maps to fakeram7_64x256, because ten fakeram7_64x28 macros hold any slice that it would hold (64 words of up to 280 bits) in a footprint of 1,860 um^2 against its 1,892 um^2. ``test_sram_macro_64x256`` therefore drives ``ovf_sram_macro`` at that size directly, through a harness with the wrapper's ports (``dv/tests/unit/common/ovf_sram_macro_tb.sv``), and runs the three tests of ``test_sram_sp`` on it with both clock checkers bound. All twelve macro cases and the direct case pass with the checker on the present RTL, and the same fault applied on a copy to the fakeram7_64x256 instance was killed by ``a_pin_edge_is_access`` in the direct case. The same fault, applied on a copy to the fakeram7_256x34 instance instead, was killed by ``a_pin_edge_is_access`` in case ``[34-256-True-1-1]``.
 
 T22 lets the decimator's input skid buffer take a beat while the out-of-reset flag still holds ``nrq_ready`` low, so a beat offered in the first cycle after reset enters twice. The case arises only at the unit boundary, because at the top level the requantizer's valid is itself a reset flop. ``decim_first_cycle_after_reset`` offers a configuration marker on the sample bus and a round time on ``rtq`` in the cycle in which ``rst_n`` rises, checks that ``nrq_ready`` and ``rtq_ready`` are low in that cycle, holds both until they are taken, and compares 18 rounds of jobs with the model. It then checks that no further job follows. With the fault the marker enters twice and the unit emits 36 jobs against the model's 35.
 
-T25 takes the clusterer's time tag from the head of the point FIFO rather than from the point being processed. The older cluster tests refill the FIFO faster than the clusterer takes points, so the head always holds the same job's next point or its end marker. The bench's time source now answers ``clu_time_tag`` one cycle later, as ``dec_time`` does, and all 14 older tests pass with it. ``cluster_time_fifo_empty`` wraps the FIFO with a burst of 256 points, then sends 48 jobs of one or two points each. Every such job waits 60 idle cycles before its points and 10 to 24 cycles before its end marker, so the FIFO is empty while its points are processed. Its triggers and records, times included, are compared with the model. With the fault 94 of the 140 triggers and records differ, the first in a trigger's time. At the top level the fault is also killed by ``test_dm0_burst_on_pulse``, whose eight triggers come two or three rounds early with it.
+T25 takes the clusterer's time tag from the head of the point FIFO rather than from the point being processed. The other cluster tests refill the FIFO faster than the clusterer takes points, so the head always holds the same job's next point or its end marker. The bench's time source answers ``clu_time_tag`` one cycle later, as ``dec_time`` does. ``cluster_time_fifo_empty`` wraps the FIFO with a burst of 256 points, then sends 48 jobs of one or two points each. Every such job waits 60 idle cycles before its points and 10 to 24 cycles before its end marker, so the FIFO is empty while its points are processed. Its triggers and records, times included, are compared with the model. With the fault 94 of the 140 triggers and records differ, the first in a trigger's time. At the top level the fault is also killed by ``test_dm0_burst_on_pulse``, whose eight triggers come two or three rounds early with it.
 
-T27 selects the factor copy with the bank one stage early. A new epoch, and with it a new plan bank, enters the matched filter only into an empty pipeline, so the fault is argued to be equivalent at the ports of ``ovf_mf``. eqy cannot decide it at the boundary of the mutated module. It was run between ``ovf_mf_tables`` of this release and the mutated copy, at the test size with the sat strategy of the drawn rows, and stopped after 987 of its 10,832 partitions had been proved equivalent. The partition of the bank register, run alone with the SymbiYosys task that eqy wrote for it, fails at step 2, because ``tab_bank`` is a free input at that boundary.
+T27 selects the factor copy with the bank one stage early. A new epoch, and with it a new plan bank, enters the matched filter only into an empty pipeline, so the fault is argued to be equivalent at the ports of ``ovf_mf``. eqy cannot decide it at the boundary of the mutated module. It was run between the present ``ovf_mf_tables`` and the mutated copy, at the test size with the sat strategy of the drawn rows, and stopped after 987 of its 10,832 partitions had been proved equivalent. The partition of the bank register, run alone with the SymbiYosys task that eqy wrote for it, fails at step 2, because ``tab_bank`` is a free input at that boundary.
 
-The rule that makes the fault harmless is proved over ``ovf_mf`` instead, and checked in simulation. The tables decode ``tab_bank`` with each read request and register it again for the copy select of the read data, so a seed read needs one bank from stage 1 to stage 4 and a factor read from stage 5 to stage 8. ``ovf_mf_chk`` asserts that ``tab_bank`` changes only while no seed read is in stages 2 to 4 (``a_bank_seed_hold``) and no factor read is in stages 6 to 8 (``a_bank_factor_hold``). Under that rule the early select of T27 sees the same bank as the register that it bypasses. The row runs all seven test-size tests of the ``test_mf`` entry, of which ``mf_exact`` alone swaps the plan bank, while trials of the old epoch are still in the pipeline. All seven pass with the new assertions on this release's RTL, and all seven pass with the fault, which therefore survives. At the top level ``test_plan_change_in_flight``, which swaps the plan while sweeps are in flight, passes with the assertions both on this release's RTL and with the fault. On a copy whose tables take ``cfg_plan_bank`` in place of ``mf_bank_act``, ``a_bank_factor_hold`` fails in ``mf_exact``, so the assertion is reached. The mf_bank job of ``make formal`` proves both assertions without a bound at the layout size and the test size of ``ovf_mf``. That the early select then changes nothing at the ports rests on reading the RTL. The S/N of a trial reaches the output only while its stream is live, and the statistics only on an update step. A live trial of a valid resolution is an update step, and an update step reads its factors in stage 5, so its factors are selected in stage 8 with the bank that the rule holds still. No proof or equivalence check covers that step, so T27 is neither proved equivalent nor waived.
+The rule that makes the fault harmless is proved over ``ovf_mf`` instead, and checked in simulation. The tables decode ``tab_bank`` with each read request and register it again for the copy select of the read data, so a seed read needs one bank from stage 1 to stage 4 and a factor read from stage 5 to stage 8. ``ovf_mf_chk`` asserts that ``tab_bank`` changes only while no seed read is in stages 2 to 4 (``a_bank_seed_hold``) and no factor read is in stages 6 to 8 (``a_bank_factor_hold``). Under that rule the early select of T27 sees the same bank as the register that it bypasses. The row runs all seven test-size tests of the ``test_mf`` entry, of which ``mf_exact`` alone swaps the plan bank, while trials of the old epoch are still in the pipeline. All seven pass with these assertions on the present RTL, and all seven pass with the fault, which therefore survives. At the top level ``test_plan_change_in_flight``, which swaps the plan while sweeps are in flight, passes with the assertions both on the present RTL and with the fault. On a copy whose tables take ``cfg_plan_bank`` in place of ``mf_bank_act``, ``a_bank_factor_hold`` fails in ``mf_exact``, so the assertion is reached. The mf_bank job of ``make formal`` proves both assertions without a bound at the layout size and the test size of ``ovf_mf``. That the early select then changes nothing at the ports rests on reading the RTL. The S/N of a trial reaches the output only while its stream is live, and the statistics only on an update step. A live trial of a valid resolution is an update step, and an update step reads its factors in stage 5, so its factors are selected in stage 8 with the bank that the rule holds still. No proof or equivalence check covers that step, so T27 is neither proved equivalent nor waived.
 
-T05 survived the engine tests when it was first written, because with every beam enabled no first-of-level operation met its case. The engine test ``one_beam_short_levels`` was added for it.
+T05 is caught by the engine test ``one_beam_short_levels``, because with every beam enabled no first-of-level operation meets its case.
