@@ -56,7 +56,7 @@ Top-level tests
 
 Every scenario is one cocotb test and one pytest entry. The first entry builds ``ovf_top`` once, and the selected scenarios then run as parallel simulator processes from that build, longest first, each in its own folder under ``build/top/runs``. ``OVF_TOP_JOBS`` sets the number of processes (by default the number of cores, at most eight), and ``OVF_BUILD_ROOT`` moves the build folder, so that two runs with different roots never share a build. Only the signals of ``ovf_top`` itself are public to VPI, through a Verilator control file written by the build helper, because the runner's default of making every signal public slows the model almost fourfold. Each scenario carries a cycle watchdog of twice its simulated length. A scenario that searches commits the deployed register values of the interface specification (section Deployed values) with its own beams, resolutions and thresholds, and loads SEED and FACTOR compiled for the deployed gain.
 
-The table below gives each scenario with its traffic, its simulated length and its wall time. Every scenario with pulses checks each pulse it can find for a trigger within 64 rounds and for the reported point (the record, or the trigger where the cluster has not closed) within one trial in DM and one sample in time at the reported resolution. Where the plan's trials are closer than one sample of delay (the 31-sample plan of the shorter scenarios has 0.24 samples per trial), one sample of delay at the reported resolution stands for the trial, because no plan resolves DM more finely than that. The wall times are for scale only. Those of the scenarios from test_register_reset_and_access to test_pulses_full_rate and of the grids were measured on older RTL with four or five scenarios in parallel on a machine whose load stayed between 50 and 70, where each process got about 12% of a core, so they are about eight times what an idle machine gives. The others were measured at a load of 7 to 25. The longest scenario of ``make test`` (``test_pulses_full_rate``, 2.8 million cycles) needs about 190 s of CPU time with the reference model included, and ``test_sensitivity_grid`` (10.8 million cycles) about 700 s, which is why it stays in ``make test-long``.
+The table below gives each scenario with its traffic, its simulated length and its wall time. Every scenario with pulses checks each pulse it can find for a trigger within 64 rounds and for the reported point (the record, or the trigger where the cluster has not closed) within one trial in DM and one sample in time at the reported resolution. Where the plan's trials are closer than one sample of delay (the 31-sample plan of the shorter scenarios has 0.24 samples per trial), one sample of delay at the reported resolution stands for the trial, because no plan resolves DM more finely than that. The wall times are for scale only. Most were measured on older RTL with four or five scenarios in parallel on a machine whose load stayed between 50 and 70, where each process got about 12% of a core, so they are about eight times what an idle machine gives. The longest scenario of ``make test`` (``test_pulses_full_rate``, 2.8 million cycles) needs about 190 s of CPU time with the reference model included, and ``test_sensitivity_grid`` (10.8 million cycles) about 700 s, which is why it stays in ``make test-long``.
 
 =================================  ===================================================================  ======  ==========
 Test                               Traffic                                                              Rounds  Wall time
@@ -331,7 +331,7 @@ These builds held no bound checker. The top build compiles every checker of ``dv
 Checks
 ======
 
-The table below maps each requirement and corner case to the test that covers it and gives its state. "Model" means the check runs against the reference model only. "Expected failure" means that the test is marked as a strict expected failure. A top-level scenario so marked (``dv/tests/top/test_top.py`` and ``test_top_review.py``) is listed with its measured figures among the README's known issues, and a review finding with its reason in the design review. The mark of each such scenario excuses only the detection targets that it is known to miss (``KNOWN_MISSES``), checked after every other check of the scenario, so a difference from the model, a counter, a dropped record, a protocol error, the watchdog or a dead simulator still fails it. In ``test_pulses_full_rate``, ``test_decimation_boundary`` and ``test_repeat_pulse`` a breach of the third invariant also fails. The marks of the two grids excuse two targets, whatever the number of pulses or crossings that miss them. The first is a pulse reported outside one trial or one sample, together with its missing trigger. The second is a crossing of THRESH.TRIG whose trigger equals the model's but comes more than 64 spectra after the crossing's round (R-5). A grid still fails on a mean ratio below 0.90, a pulse below 0.75, a pulse reported in place without a matching trigger, a crossing that differs from the model or whose cluster never triggers, and a trigger more than 64 spectra after its cluster's peak.
+The table below maps each requirement and corner case to the test that covers it and gives its state. "Model" means the check runs against the reference model only. "Expected failure" means that the test is marked as a strict expected failure. A top-level scenario so marked (``dv/tests/top/test_top.py``, ``test_top_rules.py`` and ``test_top_review.py``) is listed with its measured figures among the README's known issues, and a review finding with its reason in the design review. The mark of each such scenario excuses only the detection targets that it is known to miss (``KNOWN_MISSES``), checked after every other check of the scenario, so a difference from the model, a counter, a dropped record, a protocol error, the watchdog or a dead simulator still fails it. In ``test_pulses_full_rate``, ``test_decimation_boundary`` and ``test_repeat_pulse`` a breach of the third invariant also fails. The marks of the two grids excuse two targets, whatever the number of pulses or crossings that miss them. The first is a pulse reported outside one trial or one sample, together with its missing trigger. The second is a crossing of THRESH.TRIG whose trigger equals the model's but comes more than 64 spectra after the crossing's round (R-5). A grid still fails on a mean ratio below 0.90, a pulse below 0.75, a pulse reported in place without a matching trigger, a crossing that differs from the model or whose cluster never triggers, and a trigger more than 64 spectra after its cluster's peak.
 
 =========================================================  ====================================================  ==================
 Requirement or case                                        Test                                                  State

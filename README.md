@@ -108,7 +108,7 @@ Every figure below names the make target or test that measured it, and the targe
 | spectra dropped, four beams at full rate, random AW, W and B backpressure | none | none (input stall, late, bad-packet and gap counters zero) | test_top.test_pulses_full_rate |
 | host ring under random AW, W and B stalls with software service over APB | every record once in ring order, ring full honoured, at most four outstanding | met, seeds 1 and 2 in `make test`, seeds 3 to 6 in `make test-long` | test_top_host.test_host_ring_stress |
 | trigger after the spectrum that completes the pulse at its widest box | within 64 spectra | every matching trigger within the bound; largest 21.7 spectra in the short scenarios on older RTL (before the idle close, the LAG-0 hold and the link reach), 20.9 in both grids; pulses without a matching trigger in known issues 1, 3, 4 and 5 | every top-level scenario with pulses; `make test-long` |
-| trigger after every S/N at or above THRESH.TRIG at the matched filter (third invariant) | within 64 spectra of the crossing's round | no breach in any short scenario but test_wide_pulse_position (known issue 7), largest 48.3 spectra (test_repeat_pulse), none in the false-alarm run (largest 41.7) or host-ring seeds 3 to 6; missed in both grids, 223 of 31,688 and 218 of 30,550 crossings, up to 76.9 spectra (known issue 2) | every top-level scenario but test_sim_speed |
+| trigger after every S/N at or above THRESH.TRIG at the matched filter (third invariant) | within 64 spectra of the crossing's round | no breach in any short scenario but test_wide_pulse_position (known issue 7), largest 48.3 spectra on older RTL (test_repeat_pulse); none in the false-alarm run (largest 41.7 on older RTL) or host-ring seeds 3 to 6; missed in both grids, 223 of 31,688 and 218 of 30,550 crossings, up to 76.9 spectra (known issue 2) | every top-level scenario but test_sim_speed |
 | sensitivity, 38 pulses over DM, width and phase | mean at least 0.90 of the float64 optimum, none below 0.75 | narrow first mean 0.920, lowest 0.777; shuffled mean 0.914, lowest 0.792; none below 0.75 | test_top_detect.test_sensitivity_grid and test_sensitivity_grid_shuffled (`make test-long`) |
 | ratio to the exact-template matched filter | information | mean 0.881 narrow first, 0.872 shuffled | test_top_detect.test_sensitivity_grid |
 | false events on pure noise | within a factor of two of about 100 expected | 137 against 100 at a threshold of 3.692 (28, 36 and 73 against 19, 29 and 52 by DM range); all 168 triggers within 20.3 spectra of their cluster's peak | test_top_detect.test_false_alarm_rate (`make test-long`) |
