@@ -29,9 +29,10 @@ Ovalle-FRB is a four-beam real-time fast-radio-burst search engine for the digit
 - Plan-driven integer FDMT with four lanes shared by every beam and resolution, a level FIFO, rings of 2^k or 3 x 2^k words, a hazard scoreboard that holds a LAG-0 ring read behind an in-flight write of its ring, and per-stream warm-up.
 - State memory of 16 single-port banks with an invertible XOR address hash, per-bank write buffers with forwarding and a fixed read delay of 10 cycles.
 - Every SRAM macro clocked through a clock gate enabled by its own access, so an idle or sleeping macro sees no clock edge.
-- Matched filter with ten boxcar widths from 1 to 32, statistics taken from the value leaving a 31-deep history, per-trial noise seeds and per-width noise factors from the plan compiler.
-- Peak finder over DM and time, with the run of adjacent trials within 1/16 of each peak's S/N.
-- Friends-of-friends clustering across resolutions into one record per event, with a trigger from the cluster peak after a hold and follower clusters for bursts that start after a triggered peak.
+- Plan compiler that corrects the rounding of its children at every merge and gives per-trial noise seeds and per-width noise factors.
+- Matched filter with ten boxcar widths from 1 to 32, statistics taken from the value leaving a 31-deep history and held off after a candidate crossing, so that a repeating burst keeps its S/N.
+- Local maxima over DM that are not below their trial's S/N at the previous step, each with the run of adjacent trials within 1/16 of its S/N.
+- Friends-of-friends clustering across resolutions into one record per event, reported at its coarsest-resolution member within a quarter of the peak S/N, with a trigger from the cluster peak after a hold and follower clusters for bursts that start after a triggered peak.
 - 32-byte candidate records written into a host ring over AXI4, with in-order publication, up to four bursts outstanding and a drain after errors.
 - APB4 control with shadowed configuration taken at a round boundary, banked plan and mask windows, 20 saturating counters, eight interrupt sources, per-beam and per-resolution clock gating and SRAM sleep.
 
