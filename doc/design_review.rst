@@ -125,7 +125,7 @@ RV-18  A bad packet of a disabled beam had two possible counters     low       I
 Findings on later changes
 =========================
 
-Seven changes were made after the reviews above: the matched-filter hold-off, the estimate rule of the clusterer, the out-of-reset flags of the ready outputs, the centre trial of the peak finder, its maximum over time, the delay reach of the clusterer's linking test and the ridge ends that a new estimate takes. The first five were made while the RTL was written, and the last two after top-level runs in which the RTL followed the specification. Each was then worked through with concrete cases against the interface specification as it now stands. The table below gives the case that led to each change and the cases found against the changed rules. A case marked open has no fix yet.
+Eight changes were made after the reviews above: the matched-filter hold-off, the estimate rule of the clusterer, the out-of-reset flags of the ready outputs, the centre trial of the peak finder, its maximum over time, the delay reach of the clusterer's linking test, the ridge ends that a new estimate takes and the delay reach of wide boxes. The first five were made while the RTL was written, and the last three after top-level runs in which the RTL followed the specification. Each was then worked through with concrete cases against the interface specification as it now stands. The table below gives the case that led to each change and the cases found against the changed rules. A case marked open has no fix yet.
 
 =====  ============================================================  ========  ============================================================  ====================================================
 Case   Failing case                                                  Severity  Fix                                                           Covered by
@@ -181,6 +181,20 @@ LC-9   A bright 32-sample x1 pulse at trial 116 that ends at round   high      F
        than 1/32 a round, so every new estimate lay beside the one             ER-2 gives the same trials as before
        before and took over its RLO, and the RLO of 73 from the
        side lobes reached the final ridge 73 to 124
+LC-10  A 96-sample pulse along x4 trial 75 of a plan with one trial  high      Fixed. Each cluster keeps its widest box W_C in base rounds,  test_cluster_link, wide-box reach cases (model);
+       per sample of delay, at x4 alone, ends at round 800. In                 and both ends of the delay window widen by the larger of W_C  test_top_rules.test_one_record_per_pulse (narrow x1
+       round 707 its local maxima lie at x4 trials 50, 59 and 66               and the point's own box. Narrow x1 pulses keep a reach of     pulses)
+       (delays 200, 236 and 264, boxes of 24, 12 and 6 samples).               LINK_DELAY plus their box of a few samples
+       The delay window of LINK_DELAY, two x4 trials, keeps them
+       apart, so they open three clusters, two of which trigger,
+       and the pulse gives three records
+LC-11  LC-10 joins the ridge of a faint wide pulse. A 96-sample      medium    Open. The peak of a flat diagonal ridge is a choice of        test_top.test_decimation_boundary (accuracy, failing
+       pulse at 12 samples of delay on the short plan (four trials             noise, as in ER-2                                             on the model)
+       per sample) ends at round 550 with S/N 7.9, below
+       THRESH.TRIG. Its x4 maxima at trials 15, 18 and 26 in rounds
+       551, 555 and 559 form one cluster, and noise makes trial 18
+       the peak. The record reports it, 1.4 x4 samples of delay
+       from the pulse
 =====  ============================================================  ========  ============================================================  ====================================================
 
 Review of the DM estimate rule

@@ -155,6 +155,11 @@ class Point:
     def delay(self):
         return self.trial << self.res
 
+    @property
+    def span(self):
+        """Box length in base rounds."""
+        return self.width << self.res
+
 
 def find_peaks(block, mf, config, time=0):
     """Points of one TrialBlock: local maxima over DM at or above THRESH.CAND."""
@@ -217,6 +222,7 @@ class Cluster:
     follower: bool = False
     ridge_lo: int = 0
     ridge_hi: int = 0
+    widest: int = 1
 
 
 @dataclass
@@ -289,15 +295,16 @@ class Clusterer:
         link_d = config.reg_field("CLUSTER_CTRL", R["CLU_LINK_DM_LSB"], 8)
         self.counts["POINTS"] += 1
         table = self.slots[point.beam]
-        rnd, delay = point.rnd, point.delay
-        # the delay reach grows by the rounds since the last member
+        rnd, delay, span = point.rnd, point.delay, point.span
+        # the wider box of point and cluster widens the delay window, which grows
+        # upwards by the rounds since the last member
         near = [c for c in table
                 if c.first - link_t <= rnd <= c.last + link_t
-                and c.delay_min - link_d <= delay
-                <= c.delay_max + link_d + max(0, rnd - c.last)]
+                and c.delay_min - link_d - max(span, c.widest) <= delay
+                <= c.delay_max + link_d + max(span, c.widest) + max(0, rnd - c.last)]
 
         # a box that starts after a triggered peak could have reached holds a later event
-        start = rnd - (point.width << point.res) + 1
+        start = rnd - span + 1
         late = any(c.triggered and start > c.peak.rnd + max(0, delay - c.peak.delay)
                    for c in near)
         waiting = [c for c in near if not c.triggered]
@@ -317,7 +324,7 @@ class Clusterer:
             table.append(Cluster(order=self.order, first=rnd, last=rnd, delay_min=delay,
                                  delay_max=delay, peak=point, est=point, gap=point.gap,
                                  follower=late, ridge_lo=point.run_lo,
-                                 ridge_hi=point.run_hi))
+                                 ridge_hi=point.run_hi, widest=span))
             self.order += 1
             return
         ridges = [(c.est, c.ridge_lo, c.ridge_hi) for c in joined]
@@ -333,6 +340,7 @@ class Clusterer:
             keep.gap |= other.gap
             keep.triggered |= other.triggered
             keep.follower |= other.follower
+            keep.widest = max(keep.widest, other.widest)
             if other.peak.snr > keep.peak.snr or (
                     other.peak.snr == keep.peak.snr and _earlier(other.peak, keep.peak)):
                 keep.peak = other.peak
@@ -344,6 +352,7 @@ class Clusterer:
         keep.members += 1
         keep.gap |= point.gap
         keep.follower |= late
+        keep.widest = max(keep.widest, span)
         if point.snr > keep.peak.snr:
             keep.peak = point
         keep.est = _estimate(keep.peak, [est for est, _, _ in ridges] + [point])

@@ -117,7 +117,7 @@ def test_follower_survives_a_merge():
     # a cluster at trial 42 and a follower at trial 56 merge through a point at trial 49,
     # and the merged cluster keeps away from the triggered one although that point
     # itself was not late
-    regs = config(link_delay=7)
+    regs = config(link_delay=6)
     clusterer = triggered([(50, 100)], regs)
     clusterer.point(point(42, 129, 8 * 256), regs)
     clusterer.point(point(56, 130, 8 * 256), regs)
@@ -142,7 +142,7 @@ def test_only_the_earliest_triggered_cluster_is_joined():
 def test_untriggered_cluster_merges_into_the_triggered_one():
     # a point that links the triggered cluster and a cluster below TRIG joins both, and
     # the merged cluster does not trigger again
-    regs = config(link_delay=7)
+    regs = config(link_delay=6)
     clusterer = triggered([(50, 100)], regs)
     clusterer.point(point(42, 117, 8 * 256), regs)
     clusterer.point(point(46, 118, 9 * 256, width=24), regs)
@@ -190,10 +190,11 @@ def test_wider_boxes_of_one_pulse_join_it():
 
 
 @pytest.mark.parametrize("trial, rnd, joins", [
-    (73, 205, True), (74, 205, False), (83, 215, True), (84, 215, False),
+    (97, 205, True), (98, 205, False), (107, 215, True), (108, 215, False),
 ])
 def test_reach_grows_one_delay_per_round(trial, rnd, joins):
-    # the cluster's last member is at round 200 and its largest delay 60
+    # the cluster's last member is at round 200, its largest delay 60 and its widest
+    # box 24, so the reach is 60 + 8 + 24 plus the rounds since round 200
     triggers, records = one_pulse([point(trial, rnd, 11 * 256, width=8)])
     assert len(records) == (1 if joins else 2)
     assert len(triggers) == (1 if joins else 2)
@@ -204,3 +205,87 @@ def test_later_event_beyond_the_reach_keeps_its_own_trigger():
     triggers, records = one_pulse([point(100, 205, 12 * 256, width=4)])
     assert sorted(t.trial for t in triggers) == [59, 100]
     assert len(records) == 2
+
+
+# ============================================================================
+# Delay reach of wide boxes
+# ============================================================================
+def run_rounds(steps, first, last, regs):
+    """Points of steps (round to points) in trial order, an end marker after each round."""
+    clusterer = Clusterer(TEST_SIZE)
+    for rnd in range(first, last):
+        for item in sorted(steps.get(rnd, []), key=lambda p: p.trial):
+            clusterer.point(item, regs)
+        clusterer.end_of_job(rnd, regs)
+    return clusterer
+
+
+def test_wide_x4_pulse_in_one_round_gives_one_event():
+    # local maxima of one wide x4 pulse at trials 50, 59 and 66 (delays 200, 236 and
+    # 264) with boxes of 96, 48 and 24 base rounds, all in round 707
+    regs = config()
+    steps = {707: [point(50, 707, 13 * 256, width=24, res=2),
+                   point(59, 707, 12 * 256, width=12, res=2),
+                   point(66, 707, 11 * 256, width=6, res=2)]}
+    clusterer = Clusterer(TEST_SIZE)
+    for item in steps[707]:
+        clusterer.point(item, regs)
+    (cluster,) = clusterer.slots[BEAM]
+    assert (cluster.delay_min, cluster.delay_max, cluster.widest) == (200, 264, 96)
+    clusterer = run_rounds(steps, 700, 800, regs)
+    assert [(t.trial, t.res, t.snr) for t in clusterer.triggers] == [(50, 2, 13 * 256)]
+    (record,) = clusterer.records
+    assert (record.delay_min, record.delay_max, record.members) == (200, 264, 3)
+
+
+@pytest.mark.parametrize("width, apart, joins", [
+    (1, 16, False), (2, 16, False), (1, 9, True), (1, 10, False), (2, 10, True),
+    (2, 11, False),
+])
+def test_narrow_x1_pulses_keep_apart(width, apart, joins):
+    # two x1 points of one round, with a reach of LINK_DELAY + max(b, W_C) = 8 + width
+    regs = config()
+    steps = {300: [point(40, 300, 12 * 256, width=width),
+                   point(40 + apart, 300, 12 * 256, width=width)]}
+    clusterer = run_rounds(steps, 290, 400, regs)
+    assert len(clusterer.records) == (1 if joins else 2)
+    assert len(clusterer.triggers) == (1 if joins else 2)
+
+
+def test_reach_below_takes_the_wider_box():
+    # a cluster at trial 80 with a box of one sample, and points of one round below it
+    regs = config()
+    for trial, width, joins in ((48, 24, True), (47, 24, False), (71, 1, True), (70, 1, False)):
+        clusterer = Clusterer(TEST_SIZE)
+        clusterer.point(point(80, 100, 9 * 256), regs)
+        clusterer.point(point(trial, 100, 8 * 256, width=width), regs)
+        assert len(clusterer.slots[BEAM]) == (1 if joins else 2), (trial, width)
+
+
+def test_joining_point_raises_the_widest_box():
+    # a box of 16 samples joins at trial 45, and then a box of one sample reaches
+    # 45 + 8 + 16 + 1 at the next round
+    regs = config()
+    for trial, joins in ((70, True), (71, False)):
+        clusterer = Clusterer(TEST_SIZE)
+        clusterer.point(point(40, 100, 9 * 256), regs)
+        clusterer.point(point(45, 101, 9 * 256, width=16), regs)
+        assert clusterer.slots[BEAM][0].widest == 16
+        clusterer.point(point(trial, 102, 8 * 256), regs)
+        assert len(clusterer.slots[BEAM]) == (1 if joins else 2), trial
+
+
+def test_merge_keeps_the_widest_box():
+    # clusters at trial 20 (box 32) and trial 80 (box 1) merge through a box of 24 at
+    # trial 50 at round 101, and the merged cluster reaches 80 + 8 + 32 + 1 at round 102
+    regs = config()
+    for trial, joins in ((121, True), (122, False)):
+        clusterer = Clusterer(TEST_SIZE)
+        clusterer.point(point(20, 100, 9 * 256, width=32), regs)
+        clusterer.point(point(80, 100, 9 * 256), regs)
+        assert len(clusterer.slots[BEAM]) == 2
+        clusterer.point(point(50, 101, 8 * 256, width=24), regs)
+        (cluster,) = clusterer.slots[BEAM]
+        assert (cluster.delay_min, cluster.delay_max, cluster.widest) == (20, 80, 32)
+        clusterer.point(point(trial, 102, 8 * 256), regs)
+        assert len(clusterer.slots[BEAM]) == (1 if joins else 2), trial

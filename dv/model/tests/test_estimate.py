@@ -206,8 +206,9 @@ def test_linking_uses_the_own_trial():
     clusterer = Clusterer(TEST_SIZE)
     regs = config(link_delay=4)
     clusterer.point(make_point(trial=20, run=(20, 36), snr=9 * 256, rnd=100), regs)
-    # own delay 27 is outside 20 + 4 although the first point's centre is 28
-    clusterer.point(make_point(trial=27, run=(27, 27), snr=8 * 256, rnd=101), regs)
+    # own delay 29 is outside 20 + 4 + 3 + 1 (boxes of three samples, one round later)
+    # although the first point's centre is 28
+    clusterer.point(make_point(trial=29, run=(29, 29), snr=8 * 256, rnd=101), regs)
     assert len(clusterer.slots[1]) == 2
 
 
