@@ -28,6 +28,7 @@ module ovf_cluster_chk #(
     f_rnd,
     clu_newest,
     it_rnd,
+    it_box_len,
     wb_write,
     mg_entry,
     clu_sel_beam,
@@ -101,6 +102,7 @@ module ovf_cluster_chk #(
   input logic [RND_W-1:0] f_rnd;
   input logic [RND_W-1:0] clu_newest;
   input logic [RND_W-1:0] it_rnd;
+  input logic [CLU_BOX_LEN_W-1:0] it_box_len;
   input logic wb_write;
   input logic [CE_W-1:0] mg_entry;
   input logic [BEAM_W-1:0] clu_sel_beam;
@@ -347,6 +349,33 @@ module ovf_cluster_chk #(
       clu_state == ST_COMPARE |-> before_last == '0);
 
   // ==========================================================================
+  // Widest box
+  // ==========================================================================
+  // A written entry's widest box is the largest of the point's box length and
+  // the widest boxes of the clusters it joined, so it is at least the box of
+  // every member.
+  localparam integer WIDE_MAX = BOX_MAX << (N_RES - 1);
+
+  logic [CLU_BOX_LEN_W-1:0] entry_wide;
+  logic [CLU_BOX_LEN_W-1:0] joined_wide;
+
+  assign entry_wide = mg_entry[CE_WIDE+:CLU_BOX_LEN_W];
+
+  always_comb begin
+    joined_wide = it_box_len;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (cm_hit[slot] && v_slots[slot*CE_W+CE_WIDE+:CLU_BOX_LEN_W] > joined_wide) begin
+        joined_wide = v_slots[slot*CE_W+CE_WIDE+:CLU_BOX_LEN_W];
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!armed)
+      wb_write |-> entry_wide == joined_wide && entry_wide >= it_box_len);
+  assert property (@(posedge clk) disable iff (!armed)
+      wb_write |-> entry_wide >= 1 && entry_wide <= WIDE_MAX);
+
+  // ==========================================================================
   // Outputs
   // ==========================================================================
   assert property (@(posedge clk) disable iff (!armed)
@@ -384,6 +413,7 @@ bind ovf_cluster ovf_cluster_chk #(
     .f_rnd          (f_rnd),
     .clu_newest     (clu_newest),
     .it_rnd         (it_rnd),
+    .it_box_len     (it_box_len),
     .wb_write       (wb_write),
     .mg_entry       (mg_entry),
     .clu_sel_beam   (clu_sel_beam),

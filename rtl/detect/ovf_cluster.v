@@ -157,37 +157,40 @@ module ovf_cluster #(
   // ==========================================================================
   // Item register and control state
   // ==========================================================================
-  reg  [             3:0] clu_state;
-  reg  [      BEAM_W-1:0] it_beam;
-  reg  [       RES_W-1:0] it_res;
-  reg  [       BOX_W-1:0] it_box;
-  reg  [        SN_W-1:0] it_snr;
-  reg  [       RND_W-1:0] it_rnd;
-  reg  [       TAG_W-1:0] it_tag;
-  reg  [     EPOCH_W-1:0] it_epoch;
-  reg                     it_gap;
-  reg  [        DM_W-1:0] it_trial;
-  reg  [        DM_W-1:0] it_run_lo;
-  reg  [        DM_W-1:0] it_run_hi;
-  reg  [ CLU_REACH_W-1:0] it_reach;
-  reg  [CLU_EXTENT_W-1:0] it_extent;
-  reg  [ CLU_DELAY_W-1:0] it_delay;
-  reg  [   CLU_DELAY_W:0] it_delay_hi;
-  reg  [       RND_W-1:0] it_rnd_floor;
-  reg  [       RND_W-1:0] it_link_key;
-  reg                     clu_pop_slot;
-  wire                    f_mark;
-  wire [      BEAM_W-1:0] f_beam;
-  wire [       RES_W-1:0] f_res;
-  wire [        DM_W-1:0] f_trial;
-  wire [       BOX_W-1:0] f_box;
-  wire [        SN_W-1:0] f_snr;
-  wire [       RND_W-1:0] f_rnd;
-  wire [       TAG_W-1:0] f_tag;
-  wire [     EPOCH_W-1:0] f_epoch;
-  wire                    f_gap;
-  wire [        DM_W-1:0] f_run_lo;
-  wire [        DM_W-1:0] f_run_hi;
+  reg  [              3:0] clu_state;
+  reg  [       BEAM_W-1:0] it_beam;
+  reg  [        RES_W-1:0] it_res;
+  reg  [        BOX_W-1:0] it_box;
+  reg  [         SN_W-1:0] it_snr;
+  reg  [        RND_W-1:0] it_rnd;
+  reg  [        TAG_W-1:0] it_tag;
+  reg  [      EPOCH_W-1:0] it_epoch;
+  reg                      it_gap;
+  reg  [         DM_W-1:0] it_trial;
+  reg  [         DM_W-1:0] it_run_lo;
+  reg  [         DM_W-1:0] it_run_hi;
+  reg  [  CLU_REACH_W-1:0] it_reach;
+  reg  [ CLU_EXTENT_W-1:0] it_extent;
+  reg  [  CLU_DELAY_W-1:0] it_delay;
+  reg  [    CLU_DELAY_W:0] it_delay_hi;
+  reg  [   CLU_EXTENT_W:0] it_delay_box_hi;
+  reg  [        RND_W-1:0] it_rnd_floor;
+  reg  [        RND_W-1:0] it_link_key;
+  reg  [        RND_W-1:0] it_link_key_box;
+  reg  [CLU_BOX_LEN_W-1:0] it_box_len;
+  reg                      clu_pop_slot;
+  wire                     f_mark;
+  wire [       BEAM_W-1:0] f_beam;
+  wire [        RES_W-1:0] f_res;
+  wire [         DM_W-1:0] f_trial;
+  wire [        BOX_W-1:0] f_box;
+  wire [         SN_W-1:0] f_snr;
+  wire [        RND_W-1:0] f_rnd;
+  wire [        TAG_W-1:0] f_tag;
+  wire [      EPOCH_W-1:0] f_epoch;
+  wire                     f_gap;
+  wire [         DM_W-1:0] f_run_lo;
+  wire [         DM_W-1:0] f_run_hi;
 
   assign {f_mark, f_beam, f_res, f_trial, f_box, f_snr, f_rnd, f_tag, f_epoch, f_gap, f_run_lo,
       f_run_hi} = clu_fifo_item;
@@ -196,12 +199,13 @@ module ovf_cluster #(
   // Box reach and extent in base rounds. The box starts reach rounds before
   // the point's round, and extent adds the point's delay. Both are
   // (x << res) | (2^res - 1), so only the extent needs an adder.
-  wire [     WIDTH_W-1:0] f_width_less_one;
-  wire [             3:0] f_low_ones;
-  wire [          DM_W:0] f_extent_samples;
-  wire [ CLU_REACH_W-1:0] f_reach;
-  wire [CLU_EXTENT_W-1:0] f_extent;
-  wire [ CLU_DELAY_W-1:0] f_delay;
+  wire [      WIDTH_W-1:0] f_width_less_one;
+  wire [              3:0] f_low_ones;
+  wire [           DM_W:0] f_extent_samples;
+  wire [  CLU_REACH_W-1:0] f_reach;
+  wire [ CLU_EXTENT_W-1:0] f_extent;
+  wire [  CLU_DELAY_W-1:0] f_delay;
+  wire [CLU_BOX_LEN_W-1:0] f_box_len;
 
   assign f_width_less_one = box_width_less_one(f_box);
   assign f_low_ones = ~(4'hF << f_res);
@@ -211,23 +215,25 @@ module ovf_cluster #(
   assign f_extent = ({{(CLU_EXTENT_W - DM_W - 1) {1'b0}}, f_extent_samples} << f_res) |
       {{(CLU_EXTENT_W - 4) {1'b0}}, f_low_ones};
   assign f_delay = {{(CLU_DELAY_W - DM_W) {1'b0}}, f_trial} << f_res;
+  assign f_box_len = {{(CLU_BOX_LEN_W - WIDTH_W) {1'b0}}, box_width(f_box)} << f_res;
 
   always @(posedge clk) begin
     if (clu_pop) begin
-      it_beam   <= f_beam;
-      it_res    <= f_res;
-      it_box    <= f_box;
-      it_snr    <= f_snr;
-      it_rnd    <= f_rnd;
-      it_tag    <= f_tag;
-      it_epoch  <= f_epoch;
-      it_gap    <= f_gap;
-      it_trial  <= f_trial;
-      it_run_lo <= f_run_lo;
-      it_run_hi <= f_run_hi;
-      it_reach  <= f_reach;
-      it_extent <= f_extent;
-      it_delay  <= f_delay;
+      it_beam    <= f_beam;
+      it_res     <= f_res;
+      it_box     <= f_box;
+      it_snr     <= f_snr;
+      it_rnd     <= f_rnd;
+      it_tag     <= f_tag;
+      it_epoch   <= f_epoch;
+      it_gap     <= f_gap;
+      it_trial   <= f_trial;
+      it_run_lo  <= f_run_lo;
+      it_run_hi  <= f_run_hi;
+      it_reach   <= f_reach;
+      it_extent  <= f_extent;
+      it_delay   <= f_delay;
+      it_box_len <= f_box_len;
     end
   end
 
@@ -273,14 +279,28 @@ module ovf_cluster #(
     end
   end
 
-  // Linking windows and link key, so that each slot's compare is one subtraction or comparison
-  // deep. No point is taken in the cycle that switches the configuration.
+  // Linking windows and link keys, so that each slot's compare is one subtraction, comparison or
+  // three-input sum deep. The keys with the point's box length b serve the reach K = b, and each
+  // slot adds its widest box to the plain ones. No point is taken in the cycle that switches the
+  // configuration.
+  wire [RND_W-1:0] f_delay_ext;
+  wire [RND_W-1:0] f_box_len_ext;
+  wire [RND_W-1:0] f_link_d_ext;
+  wire [CLU_EXTENT_W:0] f_delay_box_hi;
+
+  assign f_delay_ext = {{(RND_W - CLU_DELAY_W) {1'b0}}, f_delay};
+  assign f_box_len_ext = {{(RND_W - CLU_BOX_LEN_W) {1'b0}}, f_box_len};
+  assign f_link_d_ext = {{(RND_W - 8) {1'b0}}, clu_link_d_act};
+  assign f_delay_box_hi = f_delay_ext[CLU_EXTENT_W:0] + f_box_len_ext[CLU_EXTENT_W:0] +
+      f_link_d_ext[CLU_EXTENT_W:0];
+
   always @(posedge clk) begin
     if (clu_pop) begin
-      it_delay_hi  <= {1'b0, f_delay} + {{(CLU_DELAY_W - 7) {1'b0}}, clu_link_d_act};
-      it_rnd_floor <= f_rnd - {{(RND_W - 8) {1'b0}}, clu_link_t_act};
-      it_link_key  <= f_rnd - {{(RND_W - CLU_DELAY_W) {1'b0}}, f_delay} +
-          {{(RND_W - 8) {1'b0}}, clu_link_d_act};
+      it_delay_hi     <= f_delay_ext[CLU_DELAY_W:0] + f_link_d_ext[CLU_DELAY_W:0];
+      it_delay_box_hi <= f_delay_box_hi;
+      it_rnd_floor    <= f_rnd - {{(RND_W - 8) {1'b0}}, clu_link_t_act};
+      it_link_key     <= f_rnd - f_delay_ext + f_link_d_ext;
+      it_link_key_box <= f_rnd - f_delay_ext + f_box_len_ext + f_link_d_ext;
     end
   end
 
@@ -427,8 +447,11 @@ module ovf_cluster #(
       .it_extent         (it_extent),
       .it_delay          (it_delay),
       .it_delay_hi       (it_delay_hi),
+      .it_delay_box_hi   (it_delay_box_hi),
       .it_rnd_floor      (it_rnd_floor),
       .it_link_key       (it_link_key),
+      .it_link_key_box   (it_link_key_box),
+      .it_box_len        (it_box_len),
       .dec_time          (dec_time),
       .clu_trig_act      (clu_trig_act),
       .v_slots           (v_slots),

@@ -26,8 +26,11 @@ module ovf_cluster_merge #(
     it_extent,
     it_delay,
     it_delay_hi,
+    it_delay_box_hi,
     it_rnd_floor,
     it_link_key,
+    it_link_key_box,
+    it_box_len,
     dec_time,
     clu_trig_act,
     v_slots,
@@ -55,6 +58,7 @@ module ovf_cluster_merge #(
   localparam integer SLOTS = CLUSTER_SLOTS;
   localparam integer SLOT_IDX_W = $clog2(SLOTS);
   localparam integer DELAY_W = CLU_DELAY_W;
+  localparam integer WIDE_W = CLU_BOX_LEN_W;
   localparam integer MEMBERS_W = CLU_MEMBERS_W;
   localparam integer PAIR_W = MEMBERS_W + 1;
   localparam integer QUAD_W = MEMBERS_W + 2;
@@ -81,8 +85,11 @@ module ovf_cluster_merge #(
   input [CLU_EXTENT_W-1:0] it_extent;
   input [CLU_DELAY_W-1:0] it_delay;
   input [CLU_DELAY_W:0] it_delay_hi;
+  input [CLU_EXTENT_W:0] it_delay_box_hi;
   input [RND_W-1:0] it_rnd_floor;
   input [RND_W-1:0] it_link_key;
+  input [RND_W-1:0] it_link_key_box;
+  input [CLU_BOX_LEN_W-1:0] it_box_len;
   input [TIME_W-1:0] dec_time;
   input [SN_W-1:0] clu_trig_act;
   input [SLOTS*CE_W-1:0] v_slots;
@@ -134,6 +141,7 @@ module ovf_cluster_merge #(
   wire [     DM_W-1:0] v_est_rlo[0:SLOTS-1];
   wire [     DM_W-1:0] v_est_rhi[0:SLOTS-1];
   wire [    RND_W-1:0] v_lkey   [0:SLOTS-1];
+  wire [   WIDE_W-1:0] v_wide   [0:SLOTS-1];
   wire [     DM_W-1:0] v_rlo    [0:SLOTS-1];
   wire [     DM_W-1:0] v_rhi    [0:SLOTS-1];
   wire [CE_PEAK_W-1:0] v_peak   [0:SLOTS-1];
@@ -159,6 +167,7 @@ module ovf_cluster_merge #(
       assign v_est_rlo[slot] = v_slots[slot*CE_W+CE_EST_RLO+:DM_W];
       assign v_est_rhi[slot] = v_slots[slot*CE_W+CE_EST_RHI+:DM_W];
       assign v_lkey[slot]    = v_slots[slot*CE_W+CE_LKEY+:RND_W];
+      assign v_wide[slot]    = v_slots[slot*CE_W+CE_WIDE+:WIDE_W];
       assign v_rlo[slot]     = v_slots[slot*CE_W+CE_RLO+:DM_W];
       assign v_rhi[slot]     = v_slots[slot*CE_W+CE_RHI+:DM_W];
       assign v_peak[slot]    = v_slots[slot*CE_W+CE_SNR+:CE_PEAK_W];
@@ -196,24 +205,36 @@ module ovf_cluster_merge #(
   wire [SLOTS*SLOTS-1:0] cm_est_rank_now;
   wire [      SLOTS-1:0] cm_est_over_point_now;
 
-  assign cm_reach = {{(RND_W - CLU_REACH_W) {1'b0}}, it_reach};
+  assign cm_reach  = {{(RND_W - CLU_REACH_W) {1'b0}}, it_reach};
   assign cm_extent = {{(RND_W - CLU_EXTENT_W) {1'b0}}, it_extent};
 
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_link
-      wire [RND_W-1:0] cm_last_margin;
-      wire [RND_W-1:0] cm_reach_margin;
-      wire [RND_W-1:0] cm_peak_margin;
-      wire [RND_W-1:0] cm_key_margin;
+      wire [  RND_W-1:0] cm_last_margin;
+      wire [  RND_W-1:0] cm_wide;
+      wire [DELAY_W+1:0] cm_low_margin;
+      wire [  RND_W-1:0] cm_box_margin;
+      wire [  RND_W-1:0] cm_wide_margin;
+      wire               cm_low_now;
+      wire               cm_high_now;
+      wire [  RND_W-1:0] cm_peak_margin;
+      wire [  RND_W-1:0] cm_key_margin;
 
       // The round window holds when the last round L is at least R - LINK_T.
-      // The delay window holds when D + LINK_DELAY >= DELAY_MIN and
-      // D <= DELAY_MAX + LINK_DELAY + (R - L), which is a sign test of
-      // (R + LINK_DELAY - D) - (L - DELAY_MAX), because R is never before L.
+      // The delay window widens the span by K = max(b, W_C), and each side
+      // holds when it holds for K = b or for K = W_C. The point's keys already
+      // hold b, and W_C joins the others as a third term. The upper side is a
+      // sign test of (R + LINK_DELAY + K - D) - (L - DELAY_MAX), because R is
+      // never before L.
       assign cm_last_margin = v_last[slot] - it_rnd_floor;
-      assign cm_reach_margin = it_link_key - v_lkey[slot];
-      assign cm_link_now[slot] = v_valid[slot] & ~cm_last_margin[RND_W-1] &
-          (it_delay_hi >= {1'b0, v_dmin[slot]}) & ~cm_reach_margin[RND_W-1];
+      assign cm_wide = {{(RND_W - WIDE_W) {1'b0}}, v_wide[slot]};
+      assign cm_low_margin = {1'b0, it_delay_hi} + cm_wide[DELAY_W+1:0] - {2'b00, v_dmin[slot]};
+      assign cm_box_margin = it_link_key_box - v_lkey[slot];
+      assign cm_wide_margin = it_link_key + cm_wide - v_lkey[slot];
+      assign cm_low_now = (it_delay_box_hi >= {2'b00, v_dmin[slot]}) | ~cm_low_margin[DELAY_W+1];
+      assign cm_high_now = ~cm_box_margin[RND_W-1] | ~cm_wide_margin[RND_W-1];
+      assign cm_link_now[slot] = v_valid[slot] & ~cm_last_margin[RND_W-1] & cm_low_now &
+          cm_high_now;
 
       // The box starts after the peak round P when P + reach - R is negative,
       // and after P + D - D_P when (P - D_P) + extent - R is negative.
@@ -224,8 +245,8 @@ module ovf_cluster_merge #(
   endgenerate
 
   // joining rules over the linked clusters
-  assign cm_fresh_now = cm_link_now & ~cm_late_now & ~v_trig;
-  assign cm_spent_now = cm_link_now & ~cm_late_now & v_trig;
+  assign cm_fresh_now  = cm_link_now & ~cm_late_now & ~v_trig;
+  assign cm_spent_now  = cm_link_now & ~cm_late_now & v_trig;
   assign cm_follow_now = |(cm_fresh_now & v_follow);
 
   ovf_oldest #(
@@ -340,6 +361,9 @@ module ovf_cluster_merge #(
   reg     [   DELAY_W-1:0] se_hi             [  0:SLOTS-1];
   reg     [   DELAY_W-1:0] se_lo4            [        0:3];
   reg     [   DELAY_W-1:0] se_hi4            [        0:3];
+  reg     [    WIDE_W-1:0] se_wide           [        0:1];
+  reg     [    WIDE_W-1:0] se_wd             [  0:SLOTS-1];
+  reg     [    WIDE_W-1:0] se_wd4            [        0:3];
   wire    [     SLOTS-1:0] se_pick_mask;
   wire    [     SLOTS-1:0] se_pick_now;
   wire    [SLOT_IDX_W-1:0] se_pick_index;
@@ -397,10 +421,12 @@ module ovf_cluster_merge #(
     for (i = 0; i < SLOTS; i = i + 1) begin
       se_lo[i] = cm_hit[i] ? v_dmin[i] : {DELAY_W{1'b1}};
       se_hi[i] = cm_hit[i] ? v_dmax[i] : {DELAY_W{1'b0}};
+      se_wd[i] = cm_hit[i] ? v_wide[i] : {WIDE_W{1'b0}};
     end
     for (i = 0; i < 4; i = i + 1) begin
       se_lo4[i] = (se_lo[2*i+1] < se_lo[2*i]) ? se_lo[2*i+1] : se_lo[2*i];
       se_hi4[i] = (se_hi[2*i+1] > se_hi[2*i]) ? se_hi[2*i+1] : se_hi[2*i];
+      se_wd4[i] = (se_wd[2*i+1] > se_wd[2*i]) ? se_wd[2*i+1] : se_wd[2*i];
     end
   end
 
@@ -425,6 +451,8 @@ module ovf_cluster_merge #(
       se_dmin[1] <= (se_lo4[3] < se_lo4[2]) ? se_lo4[3] : se_lo4[2];
       se_dmax[0] <= (se_hi4[1] > se_hi4[0]) ? se_hi4[1] : se_hi4[0];
       se_dmax[1] <= (se_hi4[3] > se_hi4[2]) ? se_hi4[3] : se_hi4[2];
+      se_wide[0] <= (se_wd4[1] > se_wd4[0]) ? se_wd4[1] : se_wd4[0];
+      se_wide[1] <= (se_wd4[3] > se_wd4[2]) ? se_wd4[3] : se_wd4[2];
     end
   end
 
@@ -436,16 +464,16 @@ module ovf_cluster_merge #(
   // over pairs of slots and finished in MERGE. With a joined estimate, they
   // are that slot's ends, widened by the point's when the point lies beside
   // it.
-  reg  [DM_W-1:0] se_ridge_lo     [0:1];
-  reg  [DM_W-1:0] se_ridge_hi     [0:1];
-  reg  [DM_W-1:0] se_slot_lo      [0:SLOTS-1];
-  reg  [DM_W-1:0] se_slot_hi      [0:SLOTS-1];
-  reg  [DM_W-1:0] rg_lo           [0:SLOTS-1];
-  reg  [DM_W-1:0] rg_hi           [0:SLOTS-1];
-  reg  [DM_W-1:0] rg_lo4          [      0:3];
-  reg  [DM_W-1:0] rg_hi4          [      0:3];
-  integer         ridge;
-  integer         ridge_slot;
+  reg     [DM_W-1:0] se_ridge_lo[      0:1];
+  reg     [DM_W-1:0] se_ridge_hi[      0:1];
+  reg     [DM_W-1:0] se_slot_lo [0:SLOTS-1];
+  reg     [DM_W-1:0] se_slot_hi [0:SLOTS-1];
+  reg     [DM_W-1:0] rg_lo      [0:SLOTS-1];
+  reg     [DM_W-1:0] rg_hi      [0:SLOTS-1];
+  reg     [DM_W-1:0] rg_lo4     [      0:3];
+  reg     [DM_W-1:0] rg_hi4     [      0:3];
+  integer            ridge;
+  integer            ridge_slot;
 
   always @(*) begin
     for (ridge = 0; ridge < SLOTS; ridge = ridge + 1) begin
@@ -538,16 +566,18 @@ module ovf_cluster_merge #(
   reg  [     RND_W-1:0] mg_keep_first;
   reg  [   DELAY_W-1:0] mg_lo;
   reg  [   DELAY_W-1:0] mg_hi;
+  reg  [    WIDE_W-1:0] mg_wide;
+  reg  [    WIDE_W-1:0] mg_widest;
   wire [ CE_PEAK_W-1:0] mg_point_peak;
   wire [  CE_EST_W-1:0] mg_point_est;
   wire [SLOT_IDX_W-1:0] mg_win_index;
   wire [SLOT_IDX_W-1:0] mg_pick_index;
 
   assign mg_point_peak = {cm_key, it_rnd, it_res, it_snr};
-  assign mg_point_est  = {
+  assign mg_point_est = {
     it_run_hi, it_run_lo, se_time, it_epoch, it_rnd, it_box, it_res, it_trial, it_snr
   };
-  assign mg_win_index  = se_win_slot;
+  assign mg_win_index = se_win_slot;
   assign mg_pick_index = se_pick_slot;
 
   always @(*) begin
@@ -560,6 +590,10 @@ module ovf_cluster_merge #(
     end
     if (it_delay > mg_hi) begin
       mg_hi = it_delay;
+    end
+    mg_widest = (se_wide[1] > se_wide[0]) ? se_wide[1] : se_wide[0];
+    if (it_box_len > mg_widest) begin
+      mg_widest = it_box_len;
     end
     mg_point_lo = (se_ridge_lo[1] < se_ridge_lo[0]) ? se_ridge_lo[1] : se_ridge_lo[0];
     mg_point_hi = (se_ridge_hi[1] > se_ridge_hi[0]) ? se_ridge_hi[1] : se_ridge_hi[0];
@@ -580,6 +614,7 @@ module ovf_cluster_merge #(
       mg_first   <= se_any_hit ? mg_keep_first : it_rnd;
       mg_dmin    <= mg_lo;
       mg_dmax    <= mg_hi;
+      mg_wide    <= mg_widest;
       mg_gap     <= it_gap | (|(cm_hit & v_gap));
       mg_trig    <= |(cm_hit & v_trig);
       mg_follow  <= cm_late | (|(cm_hit & v_follow));
@@ -607,7 +642,7 @@ module ovf_cluster_merge #(
   // Reported trial. A ridge that reaches an end of the trial range reports
   // the estimate's own trial, and the halving drops the lowest bit of the sum.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [  DM_W:0] wb_ridge_sum;
+  wire [DM_W:0] wb_ridge_sum;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [DM_W-1:0] wb_trial;
 
@@ -621,6 +656,7 @@ module ovf_cluster_merge #(
       wb_ridge_sum[DM_W:1];
 
   assign mg_entry = {
+    mg_wide,
     wb_link_key,
     wb_trial,
     mg_rhi,

@@ -137,3 +137,5 @@ localparam integer RUN_REACH        = 12;
 // box of a point less one base round, and the same plus its delay
 localparam integer CLU_REACH_W      = $clog2(BOX_MAX) + N_RES - 1;
 localparam integer CLU_EXTENT_W     = CLU_DELAY_W + 1;
+// box length w x 2^r in base rounds, up to 512, and a cluster's widest box
+localparam integer CLU_BOX_LEN_W    = CLU_REACH_W + 1;

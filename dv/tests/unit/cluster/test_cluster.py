@@ -330,9 +330,9 @@ async def cluster_trigger_hold(dut):
 
 @cocotb.test()
 async def cluster_random(dut):
-    """Random points over four beams and five resolutions, epochs with new
-    link lengths and thresholds behind configuration markers, bubbles,
-    against the model."""
+    """Random points over four beams and five resolutions, each with N_DM
+    trials, epochs with new link lengths and thresholds behind configuration
+    markers, bubbles, against the model."""
     bench = Bench(dut, 34)
     rng = np.random.default_rng(34)
     offsets = np.random.default_rng(341)
@@ -355,13 +355,13 @@ async def cluster_random(dut):
         points = []
         for beam in range(N_BEAM):
             count = int(rng.poisson(1.2))
-            centre = int(rng.integers(0, N_DM >> res))
+            centre = int(rng.integers(0, N_DM))
             trials = sorted(set(int(t) for t in np.clip(
-                centre + rng.integers(-12, 13, size=count), 0, (N_DM >> res) - 1)))
+                centre + rng.integers(-12, 13, size=count), 0, N_DM - 1)))
             for trial in trials:
                 snr = int(rng.choice([0x0600, 0x0800, 0x0A00, 0x0C00, int(rng.integers(0x600, 0x1800))]))
                 run = (max(0, trial - int(offsets.integers(0, 7))),
-                       min((N_DM >> res) - 1, trial + int(offsets.integers(0, 7))))
+                       min(N_DM - 1, trial + int(offsets.integers(0, 7))))
                 points.append((beam, trial, int(rng.integers(0, 10)), snr, int(rng.random() < 0.05),
                                run))
         jobs.append(Job(epoch, config, res, rnd, tag, points))
@@ -442,7 +442,7 @@ async def cluster_reset_mid_traffic(dut):
     def sequence(count, start):
         jobs = []
         for index in range(count):
-            points = [(beam, int(trial), int(rng.integers(0, 10)), int(rng.integers(0x600, 0x1000)), 0)
+            points = [(beam, int(trial), int(rng.integers(0, 6)), int(rng.integers(0x600, 0x1000)), 0)
                       for beam in range(N_BEAM)
                       for trial in sorted(set(rng.integers(0, N_DM, size=6).tolist()))]
             jobs.append(Job(1, config, 0, start + index, index % 32, points))
@@ -533,8 +533,8 @@ async def cluster_estimate(dut):
         (201, 1, (1, 15, 0, 0x0900, 0)),     # taken
         (203, 0, (1, 31, 5, 0x1400, 0)),     # the peak rises and drops it
         # beam 2: equal estimates of two clusters that a point merges
-        (300, 2, (2, 5, 6, 0x0900, 0)),
-        (300, 2, (2, 15, 7, 0x0900, 0)),
+        (300, 2, (2, 5, 0, 0x0900, 0)),
+        (300, 2, (2, 13, 1, 0x0900, 0)),
         (302, 0, (2, 40, 1, 0x0A00, 0)),
         # beam 3: a coarse point exactly at the floor, then its twin
         (400, 0, (3, 64, 2, 0x1000, 0)),
@@ -576,7 +576,7 @@ async def cluster_centre_trial(dut):
         Job(1, config, 1, 101, 1, [(0, 21, 2, 0x0F80, 0, (21, 25))]),
         # beam 1: the run middle of the second point lies within LINK_DELAY of
         # the first, its own trial does not, so it opens a cluster of its own
-        Job(1, config, 0, 110, 2, [(1, 10, 1, 0x0900, 0, (10, 14)), (1, 16, 1, 0x0A00, 0, (10, 16))]),
+        Job(1, config, 0, 110, 2, [(1, 10, 0, 0x0900, 0, (10, 14)), (1, 16, 0, 0x0A00, 0, (10, 16))]),
     ]
     jobs += flush_jobs(1, config, 120, 40, len(jobs))
     expected, _, _ = await bench.run(jobs)
@@ -718,7 +718,7 @@ async def cluster_delay_reach(dut):
     """The wider boxes of one pulse at larger trials, a few rounds after its
     peak and more than LINK_DELAY above its members, join its cluster through
     the rounds since its last member, so the pulse gives one trigger and one
-    record. A pulse beyond that reach keeps its own."""
+    record. A pulse one trial beyond that reach keeps its own."""
     bench = Bench(dut, 46)
     await bench.start()
     config = make_config(link_t=32, link_d=8, hold=16, trig=0x0800)
@@ -727,7 +727,7 @@ async def cluster_delay_reach(dut):
         194: [(0, 45, 7, 0x0900, 0)],
         197: [(0, 52, 6, 0x0C00, 0)],
         200: [(0, 59, 4, 0x1364, 0), (0, 60, 5, 0x0F00, 0), (1, 59, 4, 0x1364, 0)],
-        205: [(0, 69, 5, 0x0B33, 0), (1, 74, 5, 0x0C00, 0)],
+        205: [(0, 69, 5, 0x0B33, 0), (1, 81, 5, 0x0C00, 0)],
         207: [(0, 74, 6, 0x0A00, 0)],
         209: [(0, 79, 6, 0x0900, 0)],
         212: [(0, 85, 7, 0x0800, 0)],
@@ -737,10 +737,51 @@ async def cluster_delay_reach(dut):
     expected, _, _ = await bench.run(jobs)
     compare(dut, bench.events, expected)
     trgs = sorted(triggers(bench.events))
-    assert [(t[0], t[2]) for t in trgs] == [(0, 59), (1, 59), (1, 74)]
+    assert [(t[0], t[2]) for t in trgs] == [(0, 59), (1, 59), (1, 81)]
     recs = sorted(records(bench.events), key=lambda r: (r.beam, r.delay_min))
     assert [(r.beam, r.delay_min, r.delay_max, r.members) for r in recs] == \
-        [(0, 37, 85, 9), (1, 59, 59, 1), (1, 74, 74, 1)]
+        [(0, 37, 85, 9), (1, 59, 59, 1), (1, 81, 81, 1)]
+
+
+@cocotb.test()
+async def cluster_widest_box(dut):
+    """The delay reach grows with the wider of the point's box and the
+    cluster's widest box. The local maxima of one wide x4 pulse in one round
+    give one cluster, one trigger and one record, and so do a later point
+    below them, a point that a joined wide box reaches, and two clusters whose
+    merge keeps the wider box of the later one. Narrow x1 pulses 16 trials
+    apart stay apart."""
+    bench = Bench(dut, 48)
+    await bench.start()
+    config = make_config(link_t=32, link_d=8, hold=16, trig=0x0800)
+    points = {
+        # beam 0: x4 trials 50, 59 and 66 with boxes of 24, 12 and 6 samples,
+        # then trial 30 below them. Beam 2: a narrow cluster at delay 224, a
+        # wide one at 80, a point at 212 that joins both, and one at 360
+        # that only the wide box reaches.
+        300: (2, [(0, 50, 8, 0x0C00, 0), (0, 59, 6, 0x0E00, 0), (0, 66, 4, 0x0B00, 0),
+                  (2, 56, 0, 0x0900, 0)]),
+        # beam 1: narrow pulses at trials 40 and 56, and a box of 24 samples
+        # below the first. Beam 3: a box of 32 joins a narrow point, and a
+        # narrow point beyond the first one's reach follows.
+        301: (0, [(1, 40, 3, 0x0A00, 0), (1, 56, 3, 0x0A00, 0), (3, 40, 0, 0x0900, 0),
+                  (3, 50, 9, 0x0A00, 0)]),
+        302: (0, [(1, 20, 8, 0x0900, 0), (3, 85, 0, 0x0900, 0)]),
+        304: (2, [(0, 30, 0, 0x0900, 0), (2, 20, 9, 0x0A00, 0)]),
+        308: (2, [(2, 53, 0, 0x0900, 0)]),
+        312: (2, [(2, 90, 0, 0x0900, 0)]),
+    }
+    jobs = []
+    for rnd in range(300, 380):
+        res, found = points.get(rnd, (0, []))
+        jobs.append(Job(1, config, res, rnd, (rnd - 300) % 32, found))
+    expected, _, _ = await bench.run(jobs)
+    compare(dut, bench.events, expected)
+    recs = sorted(records(bench.events), key=lambda r: (r.beam, r.delay_min))
+    assert [(r.beam, r.delay_min, r.delay_max, r.members) for r in recs] == \
+        [(0, 120, 264, 4), (1, 20, 40, 2), (1, 56, 56, 1), (2, 80, 360, 4), (3, 40, 85, 3)]
+    assert sorted((t[0], t[4]) for t in triggers(bench.events)) == \
+        [(0, 0x0E00), (1, 0x0A00), (1, 0x0A00), (2, 0x0A00), (3, 0x0A00)]
 
 
 @cocotb.test()
