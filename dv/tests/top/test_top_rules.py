@@ -16,22 +16,26 @@ HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
 sys.path.insert(0, str(HERE.parents[0] / "common"))
 import ovf_top_scenarios as recipes                                          # noqa: E402
-from ovf_top_bench import (LIGHT_ROUND_CYCLES, N_BEAM, N_DM, SNR_ONE,        # noqa: E402
-                           TRIGGER_BOUND_ROUNDS, config_for, noise_rounds, pulse_matches, q88)
+from ovf_top_bench import (LIGHT_ROUND_CYCLES, N_BEAM, N_DM, ROUND_CYCLES,   # noqa: E402
+                           SNR_ONE, TRIGGER_BOUND_ROUNDS, config_for, live_round,
+                           noise_rounds, pulse_matches, q88)
 from ovf_bfm_util import CLOCK_PS                                           # noqa: E402
 from ovf_top_build import build_top_unless_built, scenario_pool, selected    # noqa: E402
-from ovfmodel.consts import R, TEST_SIZE                                    # noqa: E402
-from ovfmodel.detect import Record                                          # noqa: E402
+from ovfmodel.consts import BOX_MAX, N_RES, R, TEST_SIZE                    # noqa: E402
+from ovfmodel.detect import RES_LAG, Record                                 # noqa: E402
 from ovfmodel.plan import (DST_FIFO, DST_RING, DST_TRIAL, KIND_ADD,         # noqa: E402
                            compile_plan, decode_entry, encode_add)
 from ovfmodel.stimulus import Pulse                                         # noqa: E402
 from test_top import check_targets, log_time, run_scenario, top_param       # noqa: E402
+from test_top_detect import check_counters                                  # noqa: E402
 
 # Simulated cycles of each scenario, with its plan writes
 RUN_CYCLES = {
     "test_ring_read_after_write": 730_000,
     "test_one_record_per_pulse": 1_910_000,
     "test_wide_pulse_position": 900_000,
+    "test_wide_pulses_x4": 2_740_000,
+    "test_wide_pulses_x1_to_x8": 4_780_000,
 }
 
 
@@ -304,8 +308,8 @@ def judge_events(dut, bench, pulses, trial_scale, half, trig):
         text = ", ".join(
             [f"trigger x{1 << t['res']} trial {t['trial']} time {t['time']} S/N "
              f"{t['snr'] / SNR_ONE:.2f}" for t in triggers]
-            + [f"record trial {r.trial} time {r.time} S/N {r.snr / SNR_ONE:.2f} delays "
-               f"{r.delay_min} to {r.delay_max}, {r.members} members" for r in found]) \
+            + [f"record x{1 << r.res} trial {r.trial} time {r.time} S/N {r.snr / SNR_ONE:.2f} "
+               f"delays {r.delay_min} to {r.delay_max}, {r.members} members" for r in found]) \
             or "nothing"
         dut._log.info("beam %d delay %.1f width %.1f last round %d: %s", pulse.beam,
                       pulse.dm_delay, pulse.width, pulse.last_round, text)
@@ -426,24 +430,28 @@ WIDE_TRIG = 10.0
 WIDE_WINDOW = 100
 
 
-def path_pulse_data(plan, shapes, n_rounds, seed):
-    """Gaussian noise with top-hat pulses laid on the plan's path delays of one trial."""
+def path_pulse_data(plan, shapes, n_rounds, seed, res=0):
+    """Gaussian noise with top-hat pulses laid on the plan's path delays of one trial.
+
+    shapes holds (beam, trial, last round, width in base samples, height in noise sigma),
+    and the trial is taken at resolution res, so its path delays count 2^res base samples.
+    """
     rng = np.random.default_rng(seed)
     values = rng.normal(0.0, 1.0, size=(n_rounds, N_BEAM, len(plan.freqs)))
-    for beam, trial, end, sigma in shapes:
+    for beam, trial, end, width, sigma in shapes:
         for channel, delay in enumerate(plan.delays[trial]):
-            last = end - int(delay)
-            values[last - WIDE_WIDTH + 1:last + 1, beam, channel] += sigma
+            last = end - (int(delay) << res)
+            values[last - width + 1:last + 1, beam, channel] += sigma
     return np.clip(np.floor(WIDE_MEAN + WIDE_SIGMA * values + 0.5), 0, 255).astype(np.int64)
 
 
 def bright_wide_pulses():
     plan = compile_plan()
-    shapes = [(beam, trial, WIDE_FIRST_END + WIDE_SPACING * beam, sigma)
+    shapes = [(beam, trial, WIDE_FIRST_END + WIDE_SPACING * beam, WIDE_WIDTH, sigma)
               for beam, trial, sigma in WIDE_PULSES]
     data = path_pulse_data(plan, shapes, WIDE_ROUNDS, WIDE_SEED)
     pulses = [Pulse(beam, float(plan.trial_delay[trial]), float(WIDE_WIDTH), end + 1.0, 0.0)
-              for beam, trial, end, _ in shapes]
+              for beam, trial, end, _, _ in shapes]
     config = config_for(plan, resolutions=0x1, cand=WIDE_CAND, trig=WIDE_TRIG,
                         norm_ctrl=R["RST_NORM_CTRL"], cluster_ctrl=R["RST_CLUSTER_CTRL"])
     steps = [recipes.Commit(config), recipes.Send()]
@@ -470,10 +478,115 @@ async def test_wide_pulse_position(dut):
 
 
 # ============================================================================
+# Wide pulses found at x4
+# ============================================================================
+# Each pulse is a top-hat of X4_COUNTS counts in every channel, laid on the path delays
+# of one x4 trial, so that a box of that trial holds the whole pulse. In one round the
+# local maxima of such a pulse still spread over several x4 trials, about as far in
+# delay as its box is long. The pulses end X4_STAGGER rounds apart, the beams taking
+# them in turn, and the first starts once the x4 streams are live.
+#
+# NORM_CTRL.SHIFT is 4 here, not the deployed 12, so the running mean takes up a pulse
+# within about 16 spectra and the block sees mostly its leading edge. The records then
+# lie on that edge, well before the pulse's end.
+X4_RES = 2
+X4_TRIALS = (40, 110)
+X4_WIDTHS = (64, 96)            # base samples
+X4_COUNTS = 8
+X4_STAGGER = 160
+X4_MARGIN = 16                  # rounds from the x4 live round to the first pulse
+X4_NORM_CTRL = (0x60 << R["NORM_CLIP_LSB"]) | 4
+X4_RFI_CTRL = 0x060 << R["RFI_CHAN_THR_LSB"]
+X4_WATCH = 16                   # rounds of the trial window at the first pulse's end
+
+
+def x4_close_rounds(resolutions):
+    """Rounds after a pulse's end for the last box of its coarsest stream to close."""
+    step = 1 << max(r for r in range(N_RES) if (resolutions >> r) & 1)
+    link_t = (R["RST_CLUSTER_CTRL"] >> R["CLU_LINK_T_LSB"]) & 0xFF
+    return BOX_MAX * step + link_t + 2 * RES_LAG + 64
+
+
+def wide_x4_pulses(seed, resolutions, count, period):
+    """Noise of the test-size plan with count wide pulses on x4 trials, one beam in turn."""
+    plan = compile_plan()
+    rng = np.random.default_rng(seed)
+    first_end = live_round(plan, X4_RES) + X4_WIDTHS[1] + X4_MARGIN
+    shapes = []
+    for index in range(count):
+        trial = int(rng.integers(X4_TRIALS[0], X4_TRIALS[1] + 1))
+        width = int(rng.integers(X4_WIDTHS[0], X4_WIDTHS[1] + 1))
+        shapes.append((index % N_BEAM, trial, first_end + index * X4_STAGGER, width,
+                       X4_COUNTS / WIDE_SIGMA))
+    n_rounds = shapes[-1][2] + x4_close_rounds(resolutions)
+    data = path_pulse_data(plan, shapes, n_rounds, seed, res=X4_RES)
+    pulses = [Pulse(beam, float(plan.trial_delay[trial]) * (1 << X4_RES), float(width),
+                    end + 1.0, 0.0) for beam, trial, end, width, _ in shapes]
+    config = config_for(plan, resolutions=resolutions, norm_ctrl=X4_NORM_CTRL,
+                        rfi_ctrl=X4_RFI_CTRL, thresh=R["RST_THRESH"],
+                        cluster_ctrl=R["RST_CLUSTER_CTRL"])
+    steps = [recipes.Commit(config),
+             recipes.Watch(first_end - X4_WATCH // 2, X4_WATCH),
+             recipes.Send()]
+    return recipes.Recipe(seed, plan, data, pulses, recipes.FULL_SCALE, resolutions, steps,
+                          period=period)
+
+
+async def run_wide_x4(dut, testcase, recipe):
+    """One trigger and one record for each pulse, each within one trial and one sample."""
+    start = time.time()
+    bench = await recipes.run(dut, recipe)
+    failures, overdue = await model_checks(bench)
+    compared = 0
+    try:
+        compared = bench.check_trials()
+    except AssertionError as error:
+        failures.append(str(error))
+    try:
+        await check_counters(bench)
+    except AssertionError as error:
+        failures.append(str(error))
+    trig = (R["RST_THRESH"] >> R["THR_TRIG_LSB"]) & 0xFFFF
+    half = N_BEAM * X4_STAGGER // 2 - 20
+    rows, targets = await pulse_targets(dut, bench, recipe, half, trig)
+    dut._log.info("%d warm trial blocks equal the model's", compared)
+    log_time(dut, testcase, start)
+    assert compared > 0 or failures, "no warm trial block was compared"
+    check_targets(dut, bench, testcase, {
+        "model": "; ".join(failures) or None,
+        "one record per event": event_miss(rows, lambda row: not row.one_each,
+                                           "without exactly one trigger and one record"),
+        **targets,
+        "invariant": invariant_miss(overdue)}, KNOWN_MISSES)
+
+
+X4_ALONE_SEED = 83
+X4_ALONE_PULSES = 8
+
+
+@cocotb.test(**watchdog("test_wide_pulses_x4"))
+async def test_wide_pulses_x4(dut):
+    """Pulses of 64 to 96 samples at x4 alone: one trigger and one record each, in place."""
+    recipe = wide_x4_pulses(X4_ALONE_SEED, 1 << X4_RES, X4_ALONE_PULSES, LIGHT_ROUND_CYCLES)
+    await run_wide_x4(dut, "test_wide_pulses_x4", recipe)
+
+
+X4_MIXED_SEED = 84
+X4_MIXED_PULSES = 6
+
+
+@cocotb.test(**watchdog("test_wide_pulses_x1_to_x8"))
+async def test_wide_pulses_x1_to_x8(dut):
+    """The same kind of pulses with x1 to x8 enabled, at full rate."""
+    recipe = wide_x4_pulses(X4_MIXED_SEED, 0xF, X4_MIXED_PULSES, ROUND_CYCLES)
+    await run_wide_x4(dut, "test_wide_pulses_x1_to_x8", recipe)
+
+
+# ============================================================================
 # pytest entries
 # ============================================================================
 SCENARIOS = ["test_ring_read_after_write", "test_one_record_per_pulse",
-             "test_wide_pulse_position"]
+             "test_wide_pulse_position", "test_wide_pulses_x4", "test_wide_pulses_x1_to_x8"]
 
 # Scenarios that fail on the current design, each listed in the README's known issues
 KNOWN_FAILING = {
@@ -483,6 +596,13 @@ KNOWN_FAILING = {
                                 "samples late for 123 at the top of the trial range, trial 104 "
                                 "and 3 samples early for 108 on a diagonal ridge, and 7,310 "
                                 "crossings of THRESH.TRIG triggered later than 64 spectra",
+    "test_wide_pulses_x4": "every record on its pulse's leading edge, 7 to 18 samples before "
+                           "the pulse's end, four of eight triggers on side lobes 35 to 46 "
+                           "trials below the pulse, and crossings of THRESH.TRIG triggered "
+                           "later than 64 spectra",
+    "test_wide_pulses_x1_to_x8": "every record on its pulse's leading edge, 6 to 21 samples "
+                                 "before the pulse's end, five of six triggers on side lobes, "
+                                 "and crossings of THRESH.TRIG triggered later than 64 spectra",
 }
 
 # Targets that a scenario's mark may excuse, each for a known issue of the README:
@@ -490,11 +610,17 @@ KNOWN_FAILING = {
 #   test_wide_pulse_position    position, accuracy   the estimate on a diagonal ridge and at
 #                                                    the top of the trial range
 #                               invariant            the hold counted from the peak
+#   test_wide_pulses_x4,        accuracy             the leading edge of a pulse longer than
+#   test_wide_pulses_x1_to_x8                        the normalizer's time constant, and a
+#                                                    side lobe that triggers first
+#                               invariant            the hold counted from the peak
 # The comparisons with the model and one record per event are never listed, so no mark
 # excuses them.
 KNOWN_MISSES = {
     "test_one_record_per_pulse": {"accuracy"},
     "test_wide_pulse_position": {"position", "accuracy", "invariant"},
+    "test_wide_pulses_x4": {"accuracy", "invariant"},
+    "test_wide_pulses_x1_to_x8": {"accuracy", "invariant"},
 }
 NEVER_EXCUSED = {"model", "one record per event"}
 assert not any(NEVER_EXCUSED & targets for targets in KNOWN_MISSES.values())
