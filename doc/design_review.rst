@@ -195,6 +195,21 @@ LC-11  LC-10 joins the ridge of a faint wide pulse. A 96-sample      medium    O
        551, 555 and 559 form one cluster, and noise makes trial 18
        the peak. The record reports it, 1.4 x4 samples of delay
        from the pulse
+LC-12  LC-10 lets a cluster take the coarse boxes that still hold    medium    Open                                                          test_top_detect.test_sensitivity_grid_shuffled
+       its pulse long after it ends. In the shuffled sensitivity                                                                             (accuracy, failing, make test-long)
+       grid an x1 pulse at delay 30, width 8 and S/N 18.8 ends at
+       round 1993 in beam 2. Its cluster takes x4 boxes of 32
+       samples (b = 128), so its delay window reaches 136 base
+       units past its span, and it joins x8 boxes of 24 samples
+       that end up to 54 rounds after the pulse. The estimate rule
+       prefers the coarsest member within the floor, so the record
+       reports x8 trial 11 at round 2047, 6 samples late
+LC-13  Bright 32-sample x1 pulses at trials 96 to 127 (S/N 54 to     high      Open. Along the ridge the S/N falls by about 1.2% a round on  test_top_rules.test_wide_pulse_position (failing)
+       64, NORM_CTRL.SHIFT 8) are reported 2 to 5 trials off. The              either side of the pulse's end, against a scatter of 2 to 3%
+       peak's round along the diagonal ridge is a choice of noise,             between points, and the ridge moves 1.1 to 2 trials a round,
+       and ridge rule 3 follows the ridge to larger trials in later            so the reported round and trial follow noise. No estimator
+       rounds. On the model 123 of 192 such pulses (48 seeds) are              over all of a cluster's members places more than 150 of the
+       in place                                                                192 on the model
 =====  ============================================================  ========  ============================================================  ====================================================
 
 Review of the DM estimate rule
