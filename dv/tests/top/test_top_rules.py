@@ -598,11 +598,12 @@ KNOWN_FAILING = {
                                 "crossings of THRESH.TRIG triggered later than 64 spectra",
     "test_wide_pulses_x4": "every record on its pulse's leading edge, 7 to 18 samples before "
                            "the pulse's end, four of eight triggers on side lobes 35 to 46 "
-                           "trials below the pulse, and crossings of THRESH.TRIG triggered "
+                           "trials below the pulse, and 377 crossings of THRESH.TRIG triggered "
                            "later than 64 spectra",
     "test_wide_pulses_x1_to_x8": "every record on its pulse's leading edge, 6 to 21 samples "
                                  "before the pulse's end, five of six triggers on side lobes, "
-                                 "and crossings of THRESH.TRIG triggered later than 64 spectra",
+                                 "and 97 crossings of THRESH.TRIG triggered later than 64 "
+                                 "spectra",
 }
 
 # Targets that a scenario's mark may excuse, each for a known issue of the README:
