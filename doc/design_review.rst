@@ -182,11 +182,11 @@ LC-9   A bright 32-sample x1 pulse at trial 116 that ends at round   high      F
        before and took over its RLO, and the RLO of 73 from the
        side lobes reached the final ridge 73 to 124
 LC-10  A 96-sample pulse along x4 trial 75 of a plan with one trial  high      Fixed. Each cluster keeps its widest box W_C in base rounds,  test_cluster_link, wide-box reach cases (model);
-       per sample of delay, at x4 alone, ends at round 800. In                 and both ends of the delay window widen by the larger of W_C  test_top_rules.test_one_record_per_pulse (narrow x1
-       round 707 its local maxima lie at x4 trials 50, 59 and 66               and the point's own box. Narrow x1 pulses keep a reach of     pulses)
-       (delays 200, 236 and 264, boxes of 24, 12 and 6 samples).               LINK_DELAY plus their box of a few samples
-       The delay window of LINK_DELAY, two x4 trials, keeps them
-       apart, so they open three clusters, two of which trigger,
+       per sample of delay, at x4 alone, ends at round 800. In                 and both ends of the delay window widen by K = min(b, W_C),   test_top_rules.test_one_record_per_pulse (narrow x1
+       round 707 its local maxima lie at x4 trials 50, 59 and 66               the smaller of W_C and the point's own box. The maxima of     pulses)
+       (delays 200, 236 and 264, boxes of 24, 12 and 6 samples).               one wide pulse all carry wide boxes and link, while a narrow
+       The delay window of LINK_DELAY, two x4 trials, keeps them               x1 point keeps a reach of at most LINK_DELAY plus its own
+       apart, so they open three clusters, two of which trigger,               box of a few samples
        and the pulse gives three records
 LC-11  LC-10 joins the ridge of a faint wide pulse. A 96-sample      medium    Open. The peak of a flat diagonal ridge is a choice of        test_top.test_decimation_boundary (accuracy, failing
        pulse at 12 samples of delay on the short plan (four trials             noise, as in ER-2                                             on the model)
@@ -199,17 +199,25 @@ LC-12  LC-10 lets a cluster take the coarse boxes that still hold    medium    O
        its pulse long after it ends. In the shuffled sensitivity                                                                             (accuracy, failing, make test-long)
        grid an x1 pulse at delay 30, width 8 and S/N 18.8 ends at
        round 1993 in beam 2. Its cluster takes x4 boxes of 32
-       samples (b = 128), so its delay window reaches 136 base
-       units past its span, and it joins x8 boxes of 24 samples
-       that end up to 54 rounds after the pulse. The estimate rule
-       prefers the coarsest member within the floor, so the record
-       reports x8 trial 11 at round 2047, 6 samples late
+       samples, so its W_C is 128, and x8 boxes of 24 samples
+       (b = 192) reach LINK_DELAY + min(b, W_C) = 136 base units
+       past its span. It joins such x8 boxes that end up to 54
+       rounds after the pulse. The estimate rule prefers the
+       coarsest member within the floor, so the record reports x8
+       trial 11 at round 2047, 6 samples late
 LC-13  Bright 32-sample x1 pulses at trials 96 to 127 (S/N 54 to     high      Open. Along the ridge the S/N falls by about 1.2% a round on  test_top_rules.test_wide_pulse_position (failing)
        64, NORM_CTRL.SHIFT 8) are reported 2 to 5 trials off. The              either side of the pulse's end, against a scatter of 2 to 3%
        peak's round along the diagonal ridge is a choice of noise,             between points, and the ridge moves 1.1 to 2 trials a round,
        and ridge rule 3 follows the ridge to larger trials in later            so the reported round and trial follow noise. No estimator
        rounds. On the model 123 of 192 such pulses (48 seeds) are              over all of a cluster's members places more than 150 of the
        in place                                                                192 on the model
+LC-14  LC-10 with K = max(b, W_C) let a wide cluster take the        high      Fixed. The delay window widens by K = min(b, W_C), so a       test_cluster_link, narrow event beside a wide
+       narrow events beside it. In test_early_close_in_pulse eight             point and a cluster link across a wide delay gap only when    cluster (model);
+       narrow pulses of beam 0 at delays 4 to 58 end while the                 both carry wide boxes                                         test_top_review.test_early_close_in_pulse
+       cluster of a pulse at delay 110 is open. Through that
+       cluster's widest box they link into it, which gives one
+       record covering delays 2 to 126 with 160 members, and the
+       eight events lose their own records
 =====  ============================================================  ========  ============================================================  ====================================================
 
 Review of the DM estimate rule

@@ -296,12 +296,13 @@ class Clusterer:
         self.counts["POINTS"] += 1
         table = self.slots[point.beam]
         rnd, delay, span = point.rnd, point.delay, point.span
-        # the wider box of point and cluster widens the delay window, which grows
-        # upwards by the rounds since the last member
+        # The narrower box of point and cluster widens the delay window, so only a wide
+        # point and a wide cluster link across a wide delay gap. The window also grows
+        # upwards by the rounds since the last member.
         near = [c for c in table
                 if c.first - link_t <= rnd <= c.last + link_t
-                and c.delay_min - link_d - max(span, c.widest) <= delay
-                <= c.delay_max + link_d + max(span, c.widest) + max(0, rnd - c.last)]
+                and c.delay_min - link_d - min(span, c.widest) <= delay
+                <= c.delay_max + link_d + min(span, c.widest) + max(0, rnd - c.last)]
 
         # a box that starts after a triggered peak could have reached holds a later event
         start = rnd - span + 1

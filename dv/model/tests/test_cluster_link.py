@@ -190,11 +190,11 @@ def test_wider_boxes_of_one_pulse_join_it():
 
 
 @pytest.mark.parametrize("trial, rnd, joins", [
-    (97, 205, True), (98, 205, False), (107, 215, True), (108, 215, False),
+    (81, 205, True), (82, 205, False), (91, 215, True), (92, 215, False),
 ])
 def test_reach_grows_one_delay_per_round(trial, rnd, joins):
     # the cluster's last member is at round 200, its largest delay 60 and its widest
-    # box 24, so the reach is 60 + 8 + 24 plus the rounds since round 200
+    # box 24, so a box of 8 reaches 60 + 8 + 8 plus the rounds since round 200
     triggers, records = one_pulse([point(trial, rnd, 11 * 256, width=8)])
     assert len(records) == (1 if joins else 2)
     assert len(triggers) == (1 if joins else 2)
@@ -222,7 +222,8 @@ def run_rounds(steps, first, last, regs):
 
 def test_wide_x4_pulse_in_one_round_gives_one_event():
     # local maxima of one wide x4 pulse at trials 50, 59 and 66 (delays 200, 236 and
-    # 264) with boxes of 96, 48 and 24 base rounds, all in round 707
+    # 264) with boxes of 96, 48 and 24 base rounds, all in round 707. Delay 236 links
+    # with K = 48 (reach 256) and delay 264 with K = 24 (reach 268).
     regs = config()
     steps = {707: [point(50, 707, 13 * 256, width=24, res=2),
                    point(59, 707, 12 * 256, width=12, res=2),
@@ -243,7 +244,7 @@ def test_wide_x4_pulse_in_one_round_gives_one_event():
     (2, 11, False),
 ])
 def test_narrow_x1_pulses_keep_apart(width, apart, joins):
-    # two x1 points of one round, with a reach of LINK_DELAY + max(b, W_C) = 8 + width
+    # two x1 points of one round, with a reach of LINK_DELAY + min(b, W_C) = 8 + width
     regs = config()
     steps = {300: [point(40, 300, 12 * 256, width=width),
                    point(40 + apart, 300, 12 * 256, width=width)]}
@@ -252,40 +253,67 @@ def test_narrow_x1_pulses_keep_apart(width, apart, joins):
     assert len(clusterer.triggers) == (1 if joins else 2)
 
 
-def test_reach_below_takes_the_wider_box():
-    # a cluster at trial 80 with a box of one sample, and points of one round below it
+@pytest.mark.parametrize("lower, upper, apart, joins", [
+    (24, 1, 9, True), (24, 1, 10, False), (24, 1, 32, False),
+    (1, 24, 9, True), (1, 24, 10, False), (1, 24, 32, False),
+    (32, 1, 10, False), (32, 1, 40, False),
+])
+def test_narrow_event_beside_a_wide_cluster_keeps_apart(lower, upper, apart, joins):
+    # an x1 point of box lower at trial 40 and one of box upper at 40 + apart in one
+    # round, so the narrow one reaches LINK_DELAY + 1 whichever side is wide
     regs = config()
-    for trial, width, joins in ((48, 24, True), (47, 24, False), (71, 1, True), (70, 1, False)):
+    steps = {300: [point(40, 300, 12 * 256, width=lower),
+                   point(40 + apart, 300, 12 * 256, width=upper)]}
+    clusterer = run_rounds(steps, 290, 400, regs)
+    assert len(clusterer.records) == (1 if joins else 2)
+    assert len(clusterer.triggers) == (1 if joins else 2)
+    if not joins:
+        assert sorted(r.members for r in clusterer.records) == [1, 1]
+
+
+def test_reach_below_takes_the_narrower_box():
+    # a cluster at trial 80 and a point of one round below it, reaching 8 + min(b, W_C)
+    regs = config()
+    cases = ((1, 24, 71, True), (1, 24, 70, False), (24, 1, 71, True), (24, 1, 70, False),
+             (24, 16, 56, True), (24, 16, 55, False), (16, 24, 56, True),
+             (16, 24, 55, False))
+    for cluster_width, width, trial, joins in cases:
         clusterer = Clusterer(TEST_SIZE)
-        clusterer.point(point(80, 100, 9 * 256), regs)
+        clusterer.point(point(80, 100, 9 * 256, width=cluster_width), regs)
         clusterer.point(point(trial, 100, 8 * 256, width=width), regs)
-        assert len(clusterer.slots[BEAM]) == (1 if joins else 2), (trial, width)
+        assert len(clusterer.slots[BEAM]) == (1 if joins else 2), (cluster_width, width, trial)
 
 
 def test_joining_point_raises_the_widest_box():
-    # a box of 16 samples joins at trial 45, and then a box of one sample reaches
-    # 45 + 8 + 16 + 1 at the next round
+    # a box of 16 samples joins at trial 45, which raises W_C to 16. At the next round a
+    # box of one sample still reaches only 45 + 8 + 1 + 1, and a box of 16 reaches
+    # 45 + 8 + 16 + 1, which it does not when the member at 45 has a box of one sample.
     regs = config()
-    for trial, joins in ((70, True), (71, False)):
+    cases = ((16, 1, 55, True), (16, 1, 56, False), (16, 16, 70, True), (16, 16, 71, False),
+             (1, 16, 55, True), (1, 16, 56, False))
+    for second_width, width, trial, joins in cases:
         clusterer = Clusterer(TEST_SIZE)
         clusterer.point(point(40, 100, 9 * 256), regs)
-        clusterer.point(point(45, 101, 9 * 256, width=16), regs)
-        assert clusterer.slots[BEAM][0].widest == 16
-        clusterer.point(point(trial, 102, 8 * 256), regs)
-        assert len(clusterer.slots[BEAM]) == (1 if joins else 2), trial
+        clusterer.point(point(45, 101, 9 * 256, width=second_width), regs)
+        assert len(clusterer.slots[BEAM]) == 1
+        assert clusterer.slots[BEAM][0].widest == second_width
+        clusterer.point(point(trial, 102, 8 * 256, width=width), regs)
+        assert len(clusterer.slots[BEAM]) == (1 if joins else 2), (second_width, width, trial)
 
 
 def test_merge_keeps_the_widest_box():
-    # clusters at trial 20 (box 32) and trial 80 (box 1) merge through a box of 24 at
-    # trial 50 at round 101, and the merged cluster reaches 80 + 8 + 32 + 1 at round 102
+    # clusters at trial 60 (box 4, opened first) and trial 20 (box 32) merge through a
+    # box of 24 at trial 50 at round 101. At round 102 a box of 32 reaches
+    # 60 + 8 + 32 + 1, and a box of one sample 60 + 8 + 1 + 1.
     regs = config()
-    for trial, joins in ((121, True), (122, False)):
+    for width, trial, joins in ((32, 101, True), (32, 102, False), (1, 70, True),
+                                (1, 71, False)):
         clusterer = Clusterer(TEST_SIZE)
+        clusterer.point(point(60, 99, 9 * 256, width=4), regs)
         clusterer.point(point(20, 100, 9 * 256, width=32), regs)
-        clusterer.point(point(80, 100, 9 * 256), regs)
         assert len(clusterer.slots[BEAM]) == 2
         clusterer.point(point(50, 101, 8 * 256, width=24), regs)
         (cluster,) = clusterer.slots[BEAM]
-        assert (cluster.delay_min, cluster.delay_max, cluster.widest) == (20, 80, 32)
-        clusterer.point(point(trial, 102, 8 * 256), regs)
-        assert len(clusterer.slots[BEAM]) == (1 if joins else 2), trial
+        assert (cluster.delay_min, cluster.delay_max, cluster.widest) == (20, 60, 32)
+        clusterer.point(point(trial, 102, 8 * 256, width=width), regs)
+        assert len(clusterer.slots[BEAM]) == (1 if joins else 2), (width, trial)
