@@ -363,7 +363,7 @@ The best width b is the one with the largest P_w, the smallest width on a tie (b
 
 in Q8.8. Because y x 2^-(15+k) is positive and common to every width of the trial, b is also the width of the largest S/N, and the reciprocal sigma is applied once. The product is truncated only at the end. Rounding y x F_w down to units of 2^-12 per width would report up to 4096 / (y x F_w) relatively less plus one LSB (below 3.5 x 10^-4 with the white-noise factor of the widest box) and could pick the other of two nearly equal boxes. When several widths reach 65535 the width of the largest P_w is reported, not the smallest saturated one.
 
-The statistics are updated from the value leaving the history, u = v(T - 31): D = (u << 8) - mu, L = (MF_CTRL.CLIP x sigma) >> 4, D' = sat(D, -L, L), mu' = mu + rnd(D', s) and V' = sat(V + ((((D' x D') >> 8) - V) >> s), MF_VAR_MIN, 2^32 - 1) with s = MF_CTRL.SHIFT. The box of a pulse therefore never sees its own pulse in its noise estimate. The seed loads mu = 0 and V = SEED[d] from the plan.
+The statistics are updated from the value leaving the history, u = v(T - 31): D = (u << 8) - mu, L = (MF_CTRL.CLIP x sigma) >> 4, D' = sat(D, -L, L), mu' = mu + rnd(D', s) and V' = sat(V + ((((D' x D') >> 8) - V) >> s), MF_VAR_MIN, 2^32 - 1) with s = MF_CTRL.SHIFT, so the noise estimate lags the boxes by the depth of the history. Note that zero-DM subtraction leaves a negative wing on a bright pulse's own trial for up to its full-band delay before the pulse, and that wing enters mu and V, because its steps are not crossings. The seed loads mu = 0 and V = SEED[d] from the plan.
 
 A bright pulse would still raise V near its DM when it leaves the history, so a burst repeating within about 2^s steps would lose S/N. Each trial therefore also keeps a hold-off count H (6 bits), which the seed clears. For the first 30 steps after the seed neither the statistics nor H change. From step 31 after the seed on, a step is a crossing when the trial's SN is at or above THRESH.CAND, whether or not the stream is live. A crossing loads H with BOX_MAX = 32, and any other step decrements a nonzero H. The update above is taken only at a step that is not a crossing and at which H, as it stood before the step, is zero. At every other step mu and V keep their values. A pulse that crosses from within 31 steps of its first sample until its last sample therefore leaves the history without entering the noise estimate.
 
