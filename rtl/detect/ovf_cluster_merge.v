@@ -221,18 +221,18 @@ module ovf_cluster_merge #(
       wire [  RND_W-1:0] cm_key_margin;
 
       // The round window holds when the last round L is at least R - LINK_T.
-      // The delay window widens the span by K = max(b, W_C), and each side
-      // holds when it holds for K = b or for K = W_C. The point's keys already
-      // hold b, and W_C joins the others as a third term. The upper side is a
-      // sign test of (R + LINK_DELAY + K - D) - (L - DELAY_MAX), because R is
-      // never before L.
+      // The delay window widens the span by K = min(b, W_C). It grows with K,
+      // so each side holds when it holds for K = b and for K = W_C. The
+      // point's keys already hold b, and W_C joins the others as a third
+      // term. The upper side is a sign test of (R + LINK_DELAY + K - D) -
+      // (L - DELAY_MAX), because R is never before L.
       assign cm_last_margin = v_last[slot] - it_rnd_floor;
       assign cm_wide = {{(RND_W - WIDE_W) {1'b0}}, v_wide[slot]};
       assign cm_low_margin = {1'b0, it_delay_hi} + cm_wide[DELAY_W+1:0] - {2'b00, v_dmin[slot]};
       assign cm_box_margin = it_link_key_box - v_lkey[slot];
       assign cm_wide_margin = it_link_key + cm_wide - v_lkey[slot];
-      assign cm_low_now = (it_delay_box_hi >= {2'b00, v_dmin[slot]}) | ~cm_low_margin[DELAY_W+1];
-      assign cm_high_now = ~cm_box_margin[RND_W-1] | ~cm_wide_margin[RND_W-1];
+      assign cm_low_now = (it_delay_box_hi >= {2'b00, v_dmin[slot]}) & ~cm_low_margin[DELAY_W+1];
+      assign cm_high_now = ~cm_box_margin[RND_W-1] & ~cm_wide_margin[RND_W-1];
       assign cm_link_now[slot] = v_valid[slot] & ~cm_last_margin[RND_W-1] & cm_low_now &
           cm_high_now;
 

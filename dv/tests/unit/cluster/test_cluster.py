@@ -442,7 +442,7 @@ async def cluster_reset_mid_traffic(dut):
     def sequence(count, start):
         jobs = []
         for index in range(count):
-            points = [(beam, int(trial), int(rng.integers(0, 6)), int(rng.integers(0x600, 0x1000)), 0)
+            points = [(beam, int(trial), int(rng.integers(0, 10)), int(rng.integers(0x600, 0x1000)), 0)
                       for beam in range(N_BEAM)
                       for trial in sorted(set(rng.integers(0, N_DM, size=6).tolist()))]
             jobs.append(Job(1, config, 0, start + index, index % 32, points))
@@ -534,7 +534,7 @@ async def cluster_estimate(dut):
         (203, 0, (1, 31, 5, 0x1400, 0)),     # the peak rises and drops it
         # beam 2: equal estimates of two clusters that a point merges
         (300, 2, (2, 5, 0, 0x0900, 0)),
-        (300, 2, (2, 13, 1, 0x0900, 0)),
+        (300, 2, (2, 12, 1, 0x0900, 0)),
         (302, 0, (2, 40, 1, 0x0A00, 0)),
         # beam 3: a coarse point exactly at the floor, then its twin
         (400, 0, (3, 64, 2, 0x1000, 0)),
@@ -574,9 +574,10 @@ async def cluster_centre_trial(dut):
         # beam 0: run middles left and right of the trials
         Job(1, config, 0, 100, 0, [(0, 40, 3, 0x1000, 0, (34, 40))]),
         Job(1, config, 1, 101, 1, [(0, 21, 2, 0x0F80, 0, (21, 25))]),
-        # beam 1: the run middle of the second point lies within LINK_DELAY of
-        # the first, its own trial does not, so it opens a cluster of its own
-        Job(1, config, 0, 110, 2, [(1, 10, 0, 0x0900, 0, (10, 14)), (1, 16, 0, 0x0A00, 0, (10, 16))]),
+        # beam 1: the run middle of the second point lies within the reach of
+        # the first, its own trial does not, although its box is wide, so it
+        # opens a cluster of its own
+        Job(1, config, 0, 110, 2, [(1, 10, 0, 0x0900, 0, (10, 14)), (1, 16, 8, 0x0A00, 0, (10, 16))]),
     ]
     jobs += flush_jobs(1, config, 120, 40, len(jobs))
     expected, _, _ = await bench.run(jobs)
@@ -727,7 +728,7 @@ async def cluster_delay_reach(dut):
         194: [(0, 45, 7, 0x0900, 0)],
         197: [(0, 52, 6, 0x0C00, 0)],
         200: [(0, 59, 4, 0x1364, 0), (0, 60, 5, 0x0F00, 0), (1, 59, 4, 0x1364, 0)],
-        205: [(0, 69, 5, 0x0B33, 0), (1, 81, 5, 0x0C00, 0)],
+        205: [(0, 69, 5, 0x0B33, 0), (1, 79, 5, 0x0C00, 0)],
         207: [(0, 74, 6, 0x0A00, 0)],
         209: [(0, 79, 6, 0x0900, 0)],
         212: [(0, 85, 7, 0x0800, 0)],
@@ -737,51 +738,89 @@ async def cluster_delay_reach(dut):
     expected, _, _ = await bench.run(jobs)
     compare(dut, bench.events, expected)
     trgs = sorted(triggers(bench.events))
-    assert [(t[0], t[2]) for t in trgs] == [(0, 59), (1, 59), (1, 81)]
+    assert [(t[0], t[2]) for t in trgs] == [(0, 59), (1, 59), (1, 79)]
     recs = sorted(records(bench.events), key=lambda r: (r.beam, r.delay_min))
     assert [(r.beam, r.delay_min, r.delay_max, r.members) for r in recs] == \
-        [(0, 37, 85, 9), (1, 59, 59, 1), (1, 81, 81, 1)]
+        [(0, 37, 85, 9), (1, 59, 59, 1), (1, 79, 79, 1)]
 
 
 @cocotb.test()
 async def cluster_widest_box(dut):
-    """The delay reach grows with the wider of the point's box and the
-    cluster's widest box. The local maxima of one wide x4 pulse in one round
-    give one cluster, one trigger and one record, and so do a later point
-    below them, a point that a joined wide box reaches, and two clusters whose
-    merge keeps the wider box of the later one. Narrow x1 pulses 16 trials
-    apart stay apart."""
+    """The delay reach grows with the narrower of the point's box and the
+    cluster's widest box, so only a wide point and a wide cluster link across
+    a wide delay gap. Each end of the window is taken one step inside and one
+    step beyond its reach, with the point's box and with the cluster's as the
+    narrower. The local maxima of one wide x4 pulse in one round give one
+    cluster and one trigger, a narrow point 10 or 32 delays beside a box of
+    24 samples keeps its own record, a joining box raises the widest box, and
+    a merge keeps the wider box of the later cluster."""
     bench = Bench(dut, 48)
     await bench.start()
-    config = make_config(link_t=32, link_d=8, hold=16, trig=0x0800)
+    config = make_config(link_t=4, link_d=8, hold=16, trig=0x0800)
+    snr = 0x0900
     points = {
-        # beam 0: x4 trials 50, 59 and 66 with boxes of 24, 12 and 6 samples,
-        # then trial 30 below them. Beam 2: a narrow cluster at delay 224, a
-        # wide one at 80, a point at 212 that joins both, and one at 360
-        # that only the wide box reaches.
+        # beams 0 and 1: x4 trials 50, 59 and 66 with boxes of 24, 12 and 6
+        # samples, then a box of 4 samples at delays 288 (inside) and 292
         300: (2, [(0, 50, 8, 0x0C00, 0), (0, 59, 6, 0x0E00, 0), (0, 66, 4, 0x0B00, 0),
-                  (2, 56, 0, 0x0900, 0)]),
-        # beam 1: narrow pulses at trials 40 and 56, and a box of 24 samples
-        # below the first. Beam 3: a box of 32 joins a narrow point, and a
-        # narrow point beyond the first one's reach follows.
-        301: (0, [(1, 40, 3, 0x0A00, 0), (1, 56, 3, 0x0A00, 0), (3, 40, 0, 0x0900, 0),
-                  (3, 50, 9, 0x0A00, 0)]),
-        302: (0, [(1, 20, 8, 0x0900, 0), (3, 85, 0, 0x0900, 0)]),
-        304: (2, [(0, 30, 0, 0x0900, 0), (2, 20, 9, 0x0A00, 0)]),
-        308: (2, [(2, 53, 0, 0x0900, 0)]),
-        312: (2, [(2, 90, 0, 0x0900, 0)]),
+                  (0, 72, 3, 0x0700, 0),
+                  (1, 50, 8, 0x0C00, 0), (1, 59, 6, 0x0E00, 0), (1, 66, 4, 0x0B00, 0),
+                  (1, 73, 3, 0x0700, 0)]),
+        # beams 2 and 3: a box of 24 samples at delay 100, then points below
+        # it in the next round
+        310: (0, [(2, 100, 8, snr, 0), (3, 100, 8, snr, 0)]),
+        311: (0, [(2, 91, 0, snr, 0), (3, 68, 0, snr, 0)]),
+        # beams 0 and 1: points above a box of 24 samples at delay 20
+        320: (0, [(0, 20, 8, snr, 0), (0, 29, 0, snr, 0), (1, 20, 8, snr, 0), (1, 30, 0, snr, 0)]),
+        330: (0, [(0, 20, 8, snr, 0), (0, 44, 7, snr, 0), (1, 20, 8, snr, 0), (1, 45, 7, snr, 0)]),
+        # boxes of 24 samples above a box of 4 samples at delay 40
+        340: (0, [(0, 40, 3, snr, 0), (0, 52, 8, snr, 0), (1, 40, 3, snr, 0), (1, 53, 8, snr, 0)]),
+        # beams 2 and 3: one step beyond and inside, below a box of 24 samples
+        350: (0, [(2, 100, 8, snr, 0), (3, 100, 8, snr, 0)]),
+        351: (0, [(2, 90, 0, snr, 0), (3, 76, 7, snr, 0)]),
+        360: (0, [(2, 100, 8, snr, 0), (3, 80, 3, snr, 0)]),
+        361: (0, [(2, 75, 7, snr, 0), (3, 68, 8, snr, 0)]),
+        # beam 2: boxes of 24 samples below a box of 4 samples at delay 80
+        370: (0, [(2, 80, 3, snr, 0)]),
+        371: (0, [(2, 67, 8, snr, 0)]),
+        # beam 0: a narrow point 32 above a box of 24 samples. Beam 1: a box
+        # of 24 samples joins a narrow point, and a box of 16 samples follows
+        # where only the raised widest box reaches.
+        380: (0, [(0, 20, 8, snr, 0), (0, 52, 0, snr, 0),
+                  (1, 30, 0, snr, 0), (1, 39, 8, snr, 0), (1, 63, 7, snr, 0)]),
+        # beam 3: a narrow cluster at delay 30, a wide one at 10 opened later,
+        # a box of 16 samples that joins both, and a box of 24 samples that
+        # only the merged widest box reaches
+        390: (0, [(3, 30, 0, snr, 0)]),
+        391: (0, [(3, 10, 8, snr, 0)]),
+        392: (0, [(3, 21, 7, snr, 0), (3, 62, 8, snr, 0)]),
     }
     jobs = []
-    for rnd in range(300, 380):
+    for rnd in range(300, 430):
         res, found = points.get(rnd, (0, []))
         jobs.append(Job(1, config, res, rnd, (rnd - 300) % 32, found))
     expected, _, _ = await bench.run(jobs)
     compare(dut, bench.events, expected)
-    recs = sorted(records(bench.events), key=lambda r: (r.beam, r.delay_min))
-    assert [(r.beam, r.delay_min, r.delay_max, r.members) for r in recs] == \
-        [(0, 120, 264, 4), (1, 20, 40, 2), (1, 56, 56, 1), (2, 80, 360, 4), (3, 40, 85, 3)]
-    assert sorted((t[0], t[4]) for t in triggers(bench.events)) == \
-        [(0, 0x0E00), (1, 0x0A00), (1, 0x0A00), (2, 0x0A00), (3, 0x0A00)]
+    recs = records(bench.events)
+    assert sorted((r.beam, r.delay_min, r.delay_max, r.members) for r in recs) == sorted([
+        # x4 pulse
+        (0, 200, 288, 4), (1, 200, 264, 3), (1, 292, 292, 1),
+        # above a box of 24 samples
+        (0, 20, 29, 2), (1, 20, 20, 1), (1, 30, 30, 1),
+        (0, 20, 44, 2), (1, 20, 20, 1), (1, 45, 45, 1),
+        (0, 20, 20, 1), (0, 52, 52, 1),
+        # above a box of 4 samples
+        (0, 40, 52, 2), (1, 40, 40, 1), (1, 53, 53, 1),
+        # below a box of 24 samples
+        (2, 91, 100, 2), (2, 100, 100, 1), (2, 90, 90, 1),
+        (3, 100, 100, 1), (3, 68, 68, 1),
+        (3, 76, 100, 2), (2, 100, 100, 1), (2, 75, 75, 1),
+        # below a box of 4 samples
+        (3, 68, 80, 2), (2, 80, 80, 1), (2, 67, 67, 1),
+        # raised and merged widest boxes
+        (1, 30, 63, 3), (3, 10, 62, 4)])
+    trgs = triggers(bench.events)
+    assert len(trgs) == len(recs) - 1
+    assert sorted(t[0] for t in trgs if t[4] == 0x0E00) == [0, 1]
 
 
 @cocotb.test()
