@@ -59,6 +59,7 @@ module ovf_cluster_merge #(
   localparam integer SLOT_IDX_W = $clog2(SLOTS);
   localparam integer DELAY_W = CLU_DELAY_W;
   localparam integer WIDE_W = CLU_BOX_LEN_W;
+  localparam integer LOW_W = ((DELAY_W > WIDE_W) ? DELAY_W : WIDE_W) + 2;
   localparam integer MEMBERS_W = CLU_MEMBERS_W;
   localparam integer PAIR_W = MEMBERS_W + 1;
   localparam integer QUAD_W = MEMBERS_W + 2;
@@ -210,15 +211,15 @@ module ovf_cluster_merge #(
 
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_link
-      wire [  RND_W-1:0] cm_last_margin;
-      wire [  RND_W-1:0] cm_wide;
-      wire [DELAY_W+1:0] cm_low_margin;
-      wire [  RND_W-1:0] cm_box_margin;
-      wire [  RND_W-1:0] cm_wide_margin;
-      wire               cm_low_now;
-      wire               cm_high_now;
-      wire [  RND_W-1:0] cm_peak_margin;
-      wire [  RND_W-1:0] cm_key_margin;
+      wire [RND_W-1:0] cm_last_margin;
+      wire [RND_W-1:0] cm_wide;
+      wire [LOW_W-1:0] cm_low_margin;
+      wire [RND_W-1:0] cm_box_margin;
+      wire [RND_W-1:0] cm_wide_margin;
+      wire             cm_low_now;
+      wire             cm_high_now;
+      wire [RND_W-1:0] cm_peak_margin;
+      wire [RND_W-1:0] cm_key_margin;
 
       // The round window holds when the last round L is at least R - LINK_T.
       // The delay window widens the span by K = min(b, W_C). It grows with K,
@@ -228,10 +229,11 @@ module ovf_cluster_merge #(
       // (L - DELAY_MAX), because R is never before L.
       assign cm_last_margin = v_last[slot] - it_rnd_floor;
       assign cm_wide = {{(RND_W - WIDE_W) {1'b0}}, v_wide[slot]};
-      assign cm_low_margin = {1'b0, it_delay_hi} + cm_wide[DELAY_W+1:0] - {2'b00, v_dmin[slot]};
+      assign cm_low_margin = {{(LOW_W - DELAY_W - 1) {1'b0}}, it_delay_hi} +
+          {{(LOW_W - WIDE_W) {1'b0}}, v_wide[slot]} - {{(LOW_W - DELAY_W) {1'b0}}, v_dmin[slot]};
       assign cm_box_margin = it_link_key_box - v_lkey[slot];
       assign cm_wide_margin = it_link_key + cm_wide - v_lkey[slot];
-      assign cm_low_now = (it_delay_box_hi >= {2'b00, v_dmin[slot]}) & ~cm_low_margin[DELAY_W+1];
+      assign cm_low_now = (it_delay_box_hi >= {2'b00, v_dmin[slot]}) & ~cm_low_margin[LOW_W-1];
       assign cm_high_now = ~cm_box_margin[RND_W-1] & ~cm_wide_margin[RND_W-1];
       assign cm_link_now[slot] = v_valid[slot] & ~cm_last_margin[RND_W-1] & cm_low_now &
           cm_high_now;
