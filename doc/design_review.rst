@@ -220,6 +220,37 @@ LC-14  LC-10 with K = max(b, W_C) let a wide cluster take the        high      F
        eight events lose their own records
 =====  ============================================================  ========  ============================================================  ====================================================
 
+Review of the link rule
+=======================
+
+The link rule with the widest box was reviewed from the requirements and the interface specification alone, in its first form with K = max(b, W_C), and the table below lists the faults shown.
+
+=====  ============================================================  ========  ============================================================  ====================================================
+Case   Failing case                                                  Severity  Fix                                                           Covered by
+=====  ============================================================  ========  ============================================================  ====================================================
+LR-1   With K = max(b, W_C), a narrow pulse beside a wide one lost   high      Fixed. K = min(b, W_C) gives the narrow point K = 4 and the   test_link_review, both LR-1 cases (model)
+       its trigger and record. An x4 point at trial 75 (D 300, box             window top 316, so both pulses trigger and give records
+       of 24 samples, b 96, S/N 15.0) in round 800 opens a cluster,
+       and a narrow x4 point at trial 100 (D 400, b 4, S/N 12.0) in
+       round 804 reaches the window top 300 + 8 + 96 + 4 = 408, so
+       it joins and only trial 75 triggers
+LR-2   With K = max(b, W_C), a DM-0 burst found at x16 (trial 0,     medium    Fixed. K = min(b, W_C) = 2 gives the window top 16, so the    test_link_review, LR-2 case (model)
+       box of 2 samples, b 32) in round 1008 takes a narrow x1                 pulse keeps its own trigger and record
+       pulse at trial 30 in round 1014 (window top 0 + 8 + 32 + 6 =
+       46). The one trigger and record report x16 trial 0, which a
+       host's DM-0 cut discards
+LR-3   With K = max(b, W_C), one x16 box of 32 samples (b 512)       high      Fixed. K = min(b, W_C) keeps a narrow point's reach to        test_link_review, both LR-3 cases (model)
+       widened its cluster by 520 base units on both sides, which              LINK_DELAY plus its own box
+       covers every x1 to x4 trial of the test size. Narrow x1
+       pulses at trials 5 and 120 joined an x16 point at trial 20,
+       and the pulse at trial 5 had no trigger and no record
+LR-4   Beam 2 of the shuffled sensitivity grid, reduced to 33        high      Fixed for the 33 points by K = min(b, W_C). The whole grid    test_link_review, LR-4 case (model);
+       points. The pulse at delay 30 opens a follower of the bright            still reports this pulse late (LC-12)                         test_top_detect.test_sensitivity_grid_shuffled (make
+       pulse at delay 90, and that pulse's x4 and x8 tail boxes                                                                              test-long)
+       link to the follower through its widened window, so its
+       record was 46 rounds late
+=====  ============================================================  ========  ============================================================  ====================================================
+
 Review of the DM estimate rule
 ==============================
 
