@@ -32,7 +32,7 @@ Ovalle-FRB is a four-beam real-time fast-radio-burst search engine for the digit
 - Plan compiler that corrects the rounding of its children at every merge and gives per-trial noise seeds and per-width noise factors.
 - Matched filter with ten boxcar widths from 1 to 32, statistics taken from the value leaving a 31-deep history and held off after a candidate crossing, so that a repeating burst keeps its S/N.
 - Local maxima over DM that are not below their trial's S/N at the previous step, each with the run of adjacent trials within 1/16 of its S/N.
-- Friends-of-friends clustering across resolutions into one record per event, reported at its coarsest-resolution member within a quarter of the peak S/N, with a trigger from the cluster peak after a hold and follower clusters for bursts that start after a triggered peak.
+- Friends-of-friends clustering across resolutions into one record per event, with a delay reach that grows with the narrower of the point's box and the cluster's widest box, so that the local maxima of one wide pulse join while a narrow event beside it keeps its own cluster, reported at its coarsest-resolution member within a quarter of the peak S/N, with a trigger from the cluster peak after a hold and follower clusters for bursts that start after a triggered peak.
 - 32-byte candidate records written into a host ring over AXI4, with in-order publication, up to four bursts outstanding and a drain after errors.
 - APB4 control with shadowed configuration taken at a round boundary, banked plan and mask windows, 20 saturating counters, eight interrupt sources, per-beam and per-resolution clock gating and SRAM sleep.
 
@@ -109,11 +109,11 @@ Every figure below names the make target or test that measured it, and the targe
 | spectra dropped, four beams at full rate, random AW, W and B backpressure | none | none (input stall, late, bad-packet and gap counters zero) | test_top.test_pulses_full_rate |
 | host ring under random AW, W and B stalls with software service over APB | every record once in ring order, ring full honoured, at most four outstanding | met, seeds 1 and 2 in `make test`, seeds 3 to 6 in `make test-long` | test_top_host.test_host_ring_stress |
 | trigger after the spectrum that completes the pulse at its widest box | within 64 spectra | every matching trigger within the bound; largest 21.7 spectra in the short scenarios on older RTL (before the idle close, the LAG-0 hold and the link reach), 20.9 in both grids; pulses without a matching trigger in known issues 1, 3, 4 and 5 | every top-level scenario with pulses; `make test-long` |
-| trigger after every S/N at or above THRESH.TRIG at the matched filter (third invariant) | within 64 spectra of the crossing's round | no breach in any short scenario but test_wide_pulse_position (known issue 7), largest 48.3 spectra on older RTL (test_repeat_pulse); none in the false-alarm run (largest 41.7 on older RTL) or host-ring seeds 3 to 6; missed in both grids, 223 of 31,688 and 218 of 30,550 crossings, up to 76.9 spectra (known issue 2) | every top-level scenario but test_sim_speed |
+| trigger after every S/N at or above THRESH.TRIG at the matched filter (third invariant) | within 64 spectra of the crossing's round | no breach in any short scenario but test_wide_pulse_position, test_wide_pulses_x4 and test_wide_pulses_x1_to_x8 (known issues 7 and 9), largest 48.3 spectra on older RTL (test_repeat_pulse); none in the false-alarm run (largest 41.7 on older RTL) or host-ring seeds 3 to 6; missed in both grids, 223 of 31,688 and 218 of 30,550 crossings, up to 76.9 spectra (known issue 2) | every top-level scenario but test_sim_speed |
 | sensitivity, 38 pulses over DM, width and phase | mean at least 0.90 of the float64 optimum, none below 0.75 | narrow first mean 0.920, lowest 0.777; shuffled mean 0.914, lowest 0.792; none below 0.75 | test_top_detect.test_sensitivity_grid and test_sensitivity_grid_shuffled (`make test-long`) |
 | ratio to the exact-template matched filter | information | mean 0.881 narrow first, 0.872 shuffled | test_top_detect.test_sensitivity_grid |
 | false events on pure noise | within a factor of two of about 100 expected | 137 against 100 at a threshold of 3.692 (28, 36 and 73 against 19, 29 and 52 by DM range); all 168 triggers within 20.3 spectra of their cluster's peak | test_top_detect.test_false_alarm_rate (`make test-long`) |
-| DM within one trial and time within one sample at the reported resolution | every pulse | missed by 2 of 16 pulses in test_pulses_full_rate, 2 of 8 in test_repeat_pulse, 7 of 23 in test_one_record_per_pulse, 2 of 4 in test_wide_pulse_position and 2 of 38 in each grid (known issues 1, 3, 5, 6 and 7); met in every other scenario with pulses | every top-level scenario with pulses |
+| DM within one trial and time within one sample at the reported resolution | every pulse | missed by 2 of 16 pulses in test_pulses_full_rate, 1 of 8 in test_decimation_boundary, 2 of 8 in test_repeat_pulse, 7 of 23 in test_one_record_per_pulse, 2 of 4 in test_wide_pulse_position, 8 of 8 in test_wide_pulses_x4, 6 of 6 in test_wide_pulses_x1_to_x8 and 2 of 38 in each grid (known issues 1, 3 to 7 and 9); met in every other scenario with pulses | every top-level scenario with pulses |
 | trials equal to the model | every warm trial | equal in every scenario run | test_engine; top-level observation point `eng_tr_*` |
 | plan path-delay error, largest and mean | information | 0.99 and 0.28 samples at the test size, 1.49 and 0.35 at the chip size | dv/model/tests/test_plan.py |
 | engine load of the compiled plan | within a round | 26,046 of 36,621 cycles (71%) at the chip size, 1,757 of 2,289 (77%) at the test size | plan compiler |
@@ -163,12 +163,12 @@ Each line gives an issue and its reason. The top-level scenarios that miss a det
 1. In test_sensitivity_grid and test_sensitivity_grid_shuffled (strict expected failures for accuracy), 2 of 38 pulses in each order are reported outside one trial or one sample and so have no matching trigger, because on a diagonal ridge the estimate's step is picked by noise.
 2. Both grids (strict expected failures for the third invariant) break the 64-spectrum bound from a crossing of THRESH.TRIG to its trigger for 223 of 31,688 and 218 of 30,550 crossings, up to 76.9 spectra, because the hold counts from the peak and a wide or bright pulse crosses THRESH.TRIG long before its peak (R-5).
 3. In test_pulses_full_rate (strict expected failure for trigger and accuracy), 2 of 16 pulses are reported 1.15 and 1.20 trials off at x4, the second also one sample early, and their triggers match no pulse. The first, a low-DM width-12 pulse, takes its estimate from its x4 member although its x1 and x2 points lie within one trial, and the second's estimate is one step early on a diagonal ridge.
-4. In test_decimation_boundary (strict expected failure for trigger and sensitivity), the second width-48 and width-96 pulses reach 0.66 and 0.52 of the optimum and the width-96 pulse (S/N 7.9) has no trigger, because wide low-DM pulses lose to three roundings that zero-DM subtraction does not cancel (verification plan, section Loss attribution). A rounding-error carry recovers them (0.84 to 1.01) but moves pulses of test_dm0_burst_on_pulse and test_beam_sleep_and_wake 1.64 and 1.28 trials off, so it is not built.
+4. In test_decimation_boundary (strict expected failure for trigger, sensitivity and accuracy), the second width-48 and width-96 pulses reach 0.66 and 0.52 of the optimum and the width-96 pulse (S/N 7.9) has no trigger, because wide low-DM pulses lose to three roundings that zero-DM subtraction does not cancel (verification plan, section Loss attribution). A rounding-error carry recovers them (0.84 to 1.01) but moves pulses of test_dm0_burst_on_pulse and test_beam_sleep_and_wake 1.64 and 1.28 trials off, so it is not built. The same width-96 pulse is reported 5.71 x4 trials off (tolerance 4.1), because its whole faint ridge forms one cluster and noise picks the peak along it (LC-11).
 5. In test_repeat_pulse (strict expected failure for trigger and accuracy), both width-16 pulses are reported 2 and 3 trials off and 3 samples early at x1, because their ridge runs diagonally and flat within noise and its ends span only one sample around the estimate (ER-2).
 6. In test_one_record_per_pulse (strict expected failure for accuracy alone), every isolated pulse gives exactly one trigger and one record, but 7 of its 23 pulses of widths 5 to 9 at delays 4 to 40 are reported 1.1 to 3.6 trials off in DM, one also 2 samples early, as in known issues 3 and 5.
-7. In test_wide_pulse_position (strict expected failure for position, accuracy and the third invariant), of four bright 32-sample pulses at trials 105 to 123, two are in place and two are reported off with one trigger and one record each. The pulse at trial 123 is reported at trial 127 and 3 samples late, because its ridge reaches the top of the trial range, where the point's own trial is kept, and the pulse at trial 108 at trial 104 and 3 samples early on a diagonal ridge (ER-2). 7,310 of its 21,461 crossings of THRESH.TRIG, all equal to the model, get their trigger later than 64 spectra (up to 122.2), because each pulse crosses THRESH.TRIG at low trials about 80 rounds before it ends and the hold counts from the peak (R-5).
-8. In test_early_close_in_pulse (strict expected failure, review finding FR-8), eight narrow pulses fill beam 0's cluster table while a pulse of delay 110 still crosses THRESH.TRIG, so its cluster closes early and the rest of the pulse opens a second cluster, which gives two triggers 17.2 rounds apart and two records.
-9. A wide pulse found at x4 can give several records, breaking one record per event, because LINK_DELAY = 8 base samples spans only two x4 trials while the points of a wide pulse lie 3 to 5 x4 trials apart along its ridge. The link's delay reach grows with the rounds since a cluster's last member, which merges the later, wider boxes of one pulse at larger trials, and on the model the second width-96 pulse of test_decimation_boundary gives three records. It was not measured on the RTL, whose accuracy check takes the record that spans the pulse's delay.
+7. In test_wide_pulse_position (strict expected failure for position, accuracy and the third invariant), of four bright 32-sample pulses at trials 105 to 123, two are in place and two are reported off with one trigger and one record each. The pulse at trial 123 is reported at trial 127 and 3 samples late, because its ridge reaches the top of the trial range, where the point's own trial is kept, and the pulse at trial 108 at trial 104 and 3 samples early on a diagonal ridge (ER-2). 7,310 of its 21,461 crossings of THRESH.TRIG, all equal to the model, get their trigger later than 64 spectra (up to 122.2), because each pulse crosses THRESH.TRIG at low trials about 80 rounds before it ends and the hold counts from the peak (R-5). Two rules for the ridge were tried on the model over 192 such pulses (48 seeds), against 123 in place with the present rules: the ridge taken from the estimate's own step (120 in place) and the middle of the first and last points within 1/32 of the estimate (142), and each moved pulses of test_beam_sleep_and_wake, test_repeat_pulse or test_one_record_per_pulse off, so neither was built. Along the ridge the S/N falls by about 1.2% a round on either side of the pulse's end, against a scatter of 2 to 3% between points, so the reported round and trial follow noise, and no estimator over all of a cluster's members places more than 150 of the 192 on the model (LC-13).
+8. In test_early_close_in_pulse (strict expected failure, review finding FR-8), eight narrow pulses fill beam 0's cluster table while a pulse of delay 110 still crosses THRESH.TRIG, so its cluster closes early and the rest of the pulse opens a second cluster, which gives two triggers and two records.
+9. In test_wide_pulses_x4 and test_wide_pulses_x1_to_x8 (strict expected failures for accuracy and the third invariant), every pulse of 64 to 96 samples gives one trigger and one record, but every record lies on its pulse's leading edge, 6 to 21 samples before the pulse's end, because NORM_CTRL.SHIFT 4 takes such a pulse into each channel's running mean within about 16 spectra. Four of eight and five of six triggers report side lobes 35 to 46 trials below the pulse, whose S/N reaches THRESH.TRIG and stands for TRIG_HOLD before the pulse's own trial peaks, and 377 and 97 crossings get their trigger later than 64 spectra (R-5).
 10. Review findings of the estimate and clustering rules stay open (design review document): ER-2 (a diagonal ridge moves the trial by 2), ER-6 and R-7 (a cluster that links two events reports one event's position with the other's S/N), ER-7 (a passed-over coarser member is forgotten when the peak rises), R-2 (two maxima of one step within 1/32 report a trial between them), R-3 (a weak second burst joins a triggered cluster and gets no trigger), R-4 (a burst with a long scattering tail can give a follower cluster with a second trigger and record), R-5 (peaks that keep rising restart the hold, so the trigger latency has no bound), R-6 (S/N saturated at 65535 over more than 13 trials biases the trial low and can split a pulse), R-8 and R-11 (wording). ER-2, ER-6, ER-7, R-2, R-3, R-5 and R-6 have strict expected-failure model tests. A crossing hold and estimate that answer R-5 and R-6 were reviewed and are not built, because on the model no variant kept test_gaps_and_restart, test_dm0_burst_on_pulse and test_beam_sleep_and_wake passing.
 11. SEED and FACTOR leave out the decimator's rounding, so the S/N of low-DM boxes at x2 and coarser is reported about 6% high (14% for the wide boundary pulses).
 12. The normalizer does not clip during its warm-up of 2^NORM_CTRL.SHIFT spectra after a blank, so RFI in that time enters its statistics in full.
@@ -194,3 +194,4 @@ Each line gives an issue and its reason. The top-level scenarios that miss a det
 32. The peak finder's previous-S/N RAMs are not reset, because the specification has every stream run a blanked step before its first live one.
 33. The idle close counts owed closes in 9 bits. If closes stayed owed through several idle stretches with the output held throughout, the count could pass IDLE_FILL_MAX, which ovf_ingest_chk asserts against rather than saturating, because saturating would drop closes.
 34. The engine tells rings apart by their base, so its hold of a LAG-0 read relies on the rings of a stream not overlapping, which the plan format states and the plan compiler ensures.
+35. Bright wide pulses at high DM are reported well below the float64 optimum. On the model, which the RTL equals, the four 32-sample pulses of test_wide_pulse_position (2.1 to 2.3 sigma a channel-sample on trials 105 to 123, optimum 77 to 87) reach 0.77 to 0.82 of it, and a sweep of such pulses on trials 96 to 127 went as low as 0.73. The normalizer, still at its warm-up shift of 8 some 400 spectra after the blank, takes the pulse into each channel's mean and variance and passes about 84% of its amplitude, and the negative wing that zero-DM subtraction leaves on the pulse's own trial before the pulse enters the matched filter's mean and variance, because those steps are no crossings. With both exact the chain reaches 0.97. test_wide_pulse_position does not judge sensitivity, and the sensitivity grid (S/N 20 and 40) is not measurably affected.
