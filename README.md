@@ -112,8 +112,8 @@ Every figure below names the make target or test that measured it, and the targe
 | trigger after every S/N at or above THRESH.TRIG at the matched filter (third invariant) | within 64 spectra of the crossing's round | no breach in any short scenario but test_wide_pulse_position, test_wide_pulses_x4 and test_wide_pulses_x1_to_x8 (known issues 7 and 9), largest 48.3 spectra on older RTL (test_repeat_pulse); none in the false-alarm run (largest 41.7 on older RTL) or host-ring seeds 3 to 6; missed in both grids, 223 of 31,688 and 218 of 30,550 crossings, up to 76.9 spectra (known issue 2) | every top-level scenario but test_sim_speed |
 | sensitivity, 38 pulses over DM, width and phase | mean at least 0.90 of the float64 optimum, none below 0.75 | narrow first mean 0.920, lowest 0.777; shuffled mean 0.914, lowest 0.792; none below 0.75 | test_top_detect.test_sensitivity_grid and test_sensitivity_grid_shuffled (`make test-long`) |
 | ratio to the exact-template matched filter | information | mean 0.881 narrow first, 0.872 shuffled | test_top_detect.test_sensitivity_grid |
-| false events on pure noise | within a factor of two of about 100 expected | 137 against 100 at a threshold of 3.692 (28, 36 and 73 against 19, 29 and 52 by DM range); all 168 triggers within 20.3 spectra of their cluster's peak | test_top_detect.test_false_alarm_rate (`make test-long`) |
-| DM within one trial and time within one sample at the reported resolution | every pulse | missed by 2 of 16 pulses in test_pulses_full_rate, 1 of 8 in test_decimation_boundary, 2 of 8 in test_repeat_pulse, 7 of 23 in test_one_record_per_pulse, 2 of 4 in test_wide_pulse_position, 8 of 8 in test_wide_pulses_x4, 6 of 6 in test_wide_pulses_x1_to_x8 and 2 of 38 in each grid (known issues 1, 3 to 7 and 9); met in every other scenario with pulses | every top-level scenario with pulses |
+| false events on pure noise | within a factor of two of about 100 expected | 130 against 100 at a threshold of 3.689 (27, 35 and 68 against 19, 29 and 52 by DM range); all 162 triggers within 20.3 spectra of their cluster's peak | test_top_detect.test_false_alarm_rate (`make test-long`) |
+| DM within one trial and time within one sample at the reported resolution | every pulse | missed by 2 of 16 pulses in test_pulses_full_rate, 1 of 8 in test_decimation_boundary, 2 of 8 in test_repeat_pulse, 7 of 23 in test_one_record_per_pulse, 2 of 4 in test_wide_pulse_position, 8 of 8 in test_wide_pulses_x4, 6 of 6 in test_wide_pulses_x1_to_x8 and 2 and 3 of 38 in the two grids (known issues 1, 3 to 7 and 9); met in every other scenario with pulses | every top-level scenario with pulses |
 | trials equal to the model | every warm trial | equal in every scenario run | test_engine; top-level observation point `eng_tr_*` |
 | plan path-delay error, largest and mean | information | 0.99 and 0.28 samples at the test size, 1.49 and 0.35 at the chip size | dv/model/tests/test_plan.py |
 | engine load of the compiled plan | within a round | 26,046 of 36,621 cycles (71%) at the chip size, 1,757 of 2,289 (77%) at the test size | plan compiler |
@@ -160,7 +160,7 @@ The layouts are summarized below (`make pnr-<unit>`, slack in ps at 1,667 ps). T
 
 Each line gives an issue and its reason. The top-level scenarios that miss a detection target are strict expected failures (`xfail_strict = true` in pytest.ini), marked in `dv/tests/top/test_top.py`, `test_top_rules.py` and `test_top_review.py`. Each mark excuses only the targets listed for its scenario in the verification plan, so any other failed check, a difference from the model, an assertion or the watchdog still fails it, and a scenario that starts to pass fails CI until its mark and its line here are removed.
 
-1. In test_sensitivity_grid and test_sensitivity_grid_shuffled (strict expected failures for accuracy), 2 of 38 pulses in each order are reported outside one trial or one sample and so have no matching trigger, because on a diagonal ridge the estimate's step is picked by noise.
+1. In test_sensitivity_grid and test_sensitivity_grid_shuffled (strict expected failures for accuracy), 2 of 38 pulses in each order are reported outside one trial or one sample and have no matching trigger, because on a diagonal ridge the estimate's step is picked by noise. In the shuffled order a third pulse (delay 30, width 8) is reported 6 samples late at x8 with its trigger in place, because its cluster takes x8 boxes that still hold it 54 rounds after its end through the widest box of its x4 members, and the estimate prefers the coarsest member (LC-12).
 2. Both grids (strict expected failures for the third invariant) break the 64-spectrum bound from a crossing of THRESH.TRIG to its trigger for 223 of 31,688 and 218 of 30,550 crossings, up to 76.9 spectra, because the hold counts from the peak and a wide or bright pulse crosses THRESH.TRIG long before its peak (R-5).
 3. In test_pulses_full_rate (strict expected failure for trigger and accuracy), 2 of 16 pulses are reported 1.15 and 1.20 trials off at x4, the second also one sample early, and their triggers match no pulse. The first, a low-DM width-12 pulse, takes its estimate from its x4 member although its x1 and x2 points lie within one trial, and the second's estimate is one step early on a diagonal ridge.
 4. In test_decimation_boundary (strict expected failure for trigger, sensitivity and accuracy), the second width-48 and width-96 pulses reach 0.66 and 0.52 of the optimum and the width-96 pulse (S/N 7.9) has no trigger, because wide low-DM pulses lose to three roundings that zero-DM subtraction does not cancel (verification plan, section Loss attribution). A rounding-error carry recovers them (0.84 to 1.01) but moves pulses of test_dm0_burst_on_pulse and test_beam_sleep_and_wake 1.64 and 1.28 trials off, so it is not built. The same width-96 pulse is reported 5.71 x4 trials off (tolerance 4.1), because its whole faint ridge forms one cluster and noise picks the peak along it (LC-11).
