@@ -140,7 +140,7 @@ ovf_mf            328,618  570,245      408     26           present            
                                                                                                      and load
 ovf_peak          5,779    34,393       10      389          present logic, before the box-width     without drive
                                                              decode moved into an include file       and load
-ovf_cluster       69,346   11,690       0       237          present                                 present
+ovf_cluster       72,207   12,100       0       223          present                                 present
 ovf_trigger       432      64           0       887          present                                 without drive
                                                                                                      and load
 ovf_dma           8,123    1,875        10      374          present                                 without drive
@@ -149,7 +149,7 @@ ovf_regs          9,274    1,288        0       563          older, before an ac
                                                              setup phase got its second wait state   and load
 ================  =======  ===========  ======  ===========  ======================================  ================
 
-The worst paths are the following. ovf_mf's runs inside the squarer of its statistics (26 ps over 33 cells), and the state memory's on the input path from ``eng_sm_wr_addr`` to ``sm_rd_stall``, which starts at the engine's registered head row (46 ps). In ovf_dd_engine the unit's worst path (93 ps) runs from the state memory's read data into a lane's write-back value, and the issue queue's worst register path has 368 ps of slack over 24 gates. The clusterer's runs from a registered view copy to the merge stage's estimate register (237 ps over 30 cells), and no select or strobe decoded from its state drives the slots. Its widest nets are the beam view and the emission select read from the slots (235 to 313 loads). ovf_ingest's runs from the epoch input into the emitter's time multiplier (409 ps), ovf_norm_stats's from the epoch input into the seeding count, and ovf_rfi's through a stage inside its reciprocal square root.
+The worst paths are the following. ovf_mf's runs inside the squarer of its statistics (26 ps over 33 cells), and the state memory's on the input path from ``eng_sm_wr_addr`` to ``sm_rd_stall``, which starts at the engine's registered head row (46 ps). In ovf_dd_engine the unit's worst path (93 ps) runs from the state memory's read data into a lane's write-back value, and the issue queue's worst register path has 368 ps of slack over 24 gates. The clusterer's runs from a registered beam view copy (``u_view.g_copy[3].vw_reg[11]``) to the merge stage's estimate register (``u_merge.mg_est[100]``), with 223 ps of slack over 29 cells and a minimum period of 1,443.97 ps, and no select or strobe decoded from its state drives the slots. Apart from the clock, the gated slot clocks, the reset and the tie cells, no net of the clusterer drives more than 38 loads. ovf_ingest's runs from the epoch input into the emitter's time multiplier (409 ps), ovf_norm_stats's from the epoch input into the seeding count, and ovf_rfi's through a stage inside its reciprocal square root.
 
 ovf_mf picks its best width on the ten numerator-by-factor products and multiplies only the winner by the reciprocal sigma, which leaves 78 multiplier slices at the test size. ovf_peak holds the previous step's S/N of every stream and trial in two RAMs (10 macros at the chip size), and its window holds 25 trials for the run of 12 trials on each side. The other wide operators of the datapath were reviewed for area (section Wide operators).
 
@@ -407,7 +407,7 @@ ovf_mf_snr         num_w x F_w                         27x16               10   
 ovf_mf_snr         P_b x y (S/N)                       43x16               1                       applied once per trial
 ovf_mf_snr         best-width compares                 43                  10                      the products can differ in every bit
 ovf_peak           maximum, run and time compares      16                  27                      the run floor moves with the centre trial
-ovf_cluster_merge  link and box-start margins          24                  32                      each compares a slot with the point
+ovf_cluster_merge  link and box-start margins          24, 16              40, 8                   each compares a slot with the point
 ovf_cluster_merge  pairwise peak-round order           24                  28       4,000   note   point rounds never decrease, so order bits written with each
                                                                                                    peak could replace the 28 subtractions, but they add state
                                                                                                    that every merge must copy and differ from the subtraction

@@ -56,7 +56,7 @@ Top-level tests
 
 Every scenario is one cocotb test and one pytest entry. The first entry builds ``ovf_top`` once, and the selected scenarios then run as parallel simulator processes from that build, longest first, each in its own folder under ``build/top/runs``. ``OVF_TOP_JOBS`` sets the number of processes (by default the number of cores, at most eight), and ``OVF_BUILD_ROOT`` moves the build folder, so that two runs with different roots never share a build. Only the signals of ``ovf_top`` itself are public to VPI, through a Verilator control file written by the build helper, because the runner's default of making every signal public slows the model almost fourfold. Each scenario carries a cycle watchdog of twice its simulated length. A scenario that searches commits the deployed register values of the interface specification (section Deployed values) with its own beams, resolutions and thresholds, and loads SEED and FACTOR compiled for the deployed gain.
 
-The table below gives each scenario with its traffic, its simulated length and its wall time. Every scenario with pulses checks each pulse it can find for a trigger within 64 rounds and for the reported point (the record, or the trigger where the cluster has not closed) within one trial in DM and one sample in time at the reported resolution. Where the plan's trials are closer than one sample of delay (the 31-sample plan of the shorter scenarios has 0.24 samples per trial), one sample of delay at the reported resolution stands for the trial, because no plan resolves DM more finely than that. The wall times are for scale only. Most were measured on older RTL with four or five scenarios in parallel on a machine whose load stayed between 50 and 70, where each process got about 12% of a core, so they are about eight times what an idle machine gives. The longest scenario of ``make test`` (``test_pulses_full_rate``, 2.8 million cycles) needs about 190 s of CPU time with the reference model included, and ``test_sensitivity_grid`` (10.8 million cycles) about 700 s, which is why it stays in ``make test-long``.
+The table below gives each scenario with its traffic, its simulated length and its wall time. Every scenario with pulses checks each pulse it can find for a trigger within 64 rounds and for the reported point (the record, or the trigger where the cluster has not closed) within one trial in DM and one sample in time at the reported resolution. Where the plan's trials are closer than one sample of delay (the 31-sample plan of the shorter scenarios has 0.24 samples per trial), one sample of delay at the reported resolution stands for the trial, because no plan resolves DM more finely than that. The wall times are for scale only. Most were measured on older RTL with four or five scenarios in parallel on a machine whose load stayed between 50 and 70, where each process got about 12% of a core, so they are about eight times what an idle machine gives. The two wide x4 scenarios give the range of runs of the present tree with four scenarios in parallel on a shared machine. The longest scenario of ``make test`` (``test_pulses_full_rate``, 2.8 million cycles) needs about 190 s of CPU time with the reference model included, and ``test_sensitivity_grid`` (10.8 million cycles) about 700 s, which is why it stays in ``make test-long``.
 
 =================================  ===================================================================  ======  ==========
 Test                               Traffic                                                              Rounds  Wall time
@@ -90,6 +90,9 @@ test_resume_after_idle_close       input resumed with old sequence numbers, then
 test_ring_read_after_write         ADDs reading a ring word written earlier in their step, three plans  510     46 s
 test_one_record_per_pulse          23 isolated pulses of widths 5 to 9, one beam in turn                1,500   113 s
 test_wide_pulse_position           one bright 32-sample pulse per beam at trials 105 to 123             660     52 s
+test_wide_pulses_x4                eight pulses of 64 to 96 samples on x4 trials, x4 alone,             2,194   150 to 190 s
+                                   NORM_CTRL.SHIFT 4
+test_wide_pulses_x1_to_x8          six such pulses with x1 to x8 at full rate                           2,002   264 to 340 s
 test_sim_speed                     idle, then full rate with monitors idle and on                       120     126 s
 test_sensitivity_grid              38 pulses over DM, width and phase at x1 to x8, narrow first (long)  2,989   1,605 s
 test_sensitivity_grid_shuffled     the same pulses in a shuffled order (long)                           3,112   1,259 s
@@ -124,15 +127,15 @@ The number of crossings and the largest latency from a crossing's round to its t
 
 The bound holds only within the input-rate condition of the interface specification (section Latency), so every latency check also requires CNT_STALL = 0 for its run. ``check_pulses``, ``crossing_failures`` and ``check_trigger_latency`` each read CNT_STALL over APB when they run and log it with their figures. ``check_crossings`` and ``check_trigger_latency`` fail at once when it is not zero. The scenarios of ``test_top.py`` that call ``crossing_failures`` judge it as the target "input rate" after every other check, so an expected-failure mark excuses a stall only where ``KNOWN_MISSES`` names that target. The review and host-ring scenarios fail on it beside their own latency checks. A count read before the last round was sent fails the check, because it does not cover the run. A reset in traffic clears the counter together with the model, so ``test_reset_in_traffic`` is judged on the run after its reset.
 
-Several scenarios send rounds faster than full rate with fewer resolutions enabled. One round every 1,200 cycles at x1 alone is sent by ``test_dm0_burst_on_pulse``, ``test_dma_ring_and_errors``, ``test_repeat_pulse``, ``test_beams_without_plan``, ``test_reset_in_traffic``, ``test_early_close_in_pulse`` and every host-ring seed. ``test_false_alarm_rate`` sends one every 1,600 cycles at x1 and x2. The engine keeps up with such a run only if CNT_STALL stays at zero, which held in every one of them.
+Several scenarios send rounds faster than full rate with fewer resolutions enabled. One round every 1,200 cycles at x1 alone is sent by ``test_dm0_burst_on_pulse``, ``test_dma_ring_and_errors``, ``test_repeat_pulse``, ``test_beams_without_plan``, ``test_reset_in_traffic``, ``test_early_close_in_pulse`` and every host-ring seed, and one every 1,200 cycles at x4 alone by ``test_wide_pulses_x4``. ``test_false_alarm_rate`` sends one every 1,600 cycles at x1 and x2. The engine keeps up with such a run only if CNT_STALL stays at zero, which held in every one of them.
 
-The table below gives the figures of the grid runs on the present RTL at full rate (``make test-long`` on the present tree, 874 s for the whole target with three scenarios at a time). The block's records, triggers and counters equal the model's in both grids.
+The table below gives the figures of the grid runs on the present RTL at full rate (``make test-long``). The block's records, triggers and counters equal the model's in both grids.
 
 =========================  ============  =====  ======  ==========  ===  ==========  =======  ==============================
 Configuration              Order         Mean   Lowest  Below 0.75  Off  No trigger  Latency  Source
 =========================  ============  =====  ======  ==========  ===  ==========  =======  ==============================
 full rate                  narrow first  0.920  0.777   0 of 38     2    2           20.9     test_sensitivity_grid
-full rate                  shuffled      0.914  0.792   0 of 38     2    2           20.9     test_sensitivity_grid_shuffled
+full rate                  shuffled      0.914  0.792   0 of 38     3    2           20.9     test_sensitivity_grid_shuffled
 =========================  ============  =====  ======  ==========  ===  ==========  =======  ==============================
 
 Every trigger of both grids came within 19.9 spectra of its cluster's peak. Both grids break the third invariant for 223 of 31,688 crossings (narrow first) and 218 of 30,550 (shuffled), the latest 76.9 spectra after its crossing, because the hold counts from the peak (R-5). The exact-template ratio is 0.881 narrow first and 0.872 shuffled.
@@ -141,12 +144,12 @@ The latency from the completing round to the matching trigger was measured in th
 
 A triggered cluster takes a point only when the point's box starts by the peak round plus the delay difference, and a later point opens a follower cluster that the triggered one cannot absorb. A pulse that follows a bright or wide pulse on its beam therefore gets its own record and trigger, although the widest box of the coarse resolution that found the first pulse holds it for 32 of its samples (256 rounds at x8). The shuffled order tests this, because it puts a delay-30 and a delay-6 pulse of beam 2 behind the delay-90 bright pulse, and the low-DM pulse of delay 16 on beam 1 behind the delay-40 bright pulse.
 
-The pulses still counted under Off are estimate positions on a ridge that runs diagonally over trials and rounds. On such a ridge the S/N of neighbouring steps is equal within about 1%, so noise picks the estimate's step, and the ridge ends cover only the steps within one sample of it.
+Two of the pulses counted under Off in each order are estimate positions on a ridge that runs diagonally over trials and rounds. On such a ridge the S/N of neighbouring steps is equal within about 1%, so noise picks the estimate's step, and the ridge ends cover only the steps within one sample of it. These two have no matching trigger. The third of the shuffled order is the delay-30 pulse of beam 2 behind the bright pulse. Its trigger is in place, but its cluster keeps taking the x4 and x8 boxes that still hold the pulse up to 54 rounds after it ends, and the record reports x8 trial 11, 6 samples late (LC-12).
 
 Host ring stress
 ----------------
 
-``test_top_host.py`` drives the host side of the DMA for 400 rounds at 1,200 cycles per round. The 31-sample plan runs at x1 with three pulses per beam every 20 rounds at delays 4, 15 and 26, LINK_T and LINK_DELAY of 4 and both thresholds at 7, so that 228 to 249 records close per run, nearly a third of them early, in groups at the job end markers. The AXI slave gives AWREADY, WREADY and BVALID with probabilities 0.7, 0.7 and 0.6 per cycle, and each channel also enters stalls of its own, of up to 400, 400 and 300 cycles. Of the responses, 8% are held 2,000 to 12,000 cycles. Software shares the APB master with the bench. It wakes every 200 to 4,000 cycles, and with probability 0.1 stays away for 10,000 to 40,000 cycles, so that the ring stays full while records close. At each wake it reads DMA_WR_IDX, takes a random number of the new records from host memory and writes DMA_RD_IDX. At every second wake on average it also reads the counters and status registers, and at one wake in 25 it clears DMA_CTRL.EN for 3,000 to 15,000 cycles. An interrupt handler serves ``irq`` with RECORD, DROP, TRIGGER, AXI_ERR, PLAN_ERR and INGEST enabled. It reads IRQ_STATUS, serves the ring on RECORD at about every second call and clears the bits it read. The seed selects the stimulus, the stalls, the software timing and DMA_CTRL.LOG2, which is 3, 2, 0 and 1 for seeds 1 to 4 and repeats from there. ``make test`` runs seeds 1 and 2 as parallel processes, and ``make test-long`` runs seeds 3 to 6. Each seed simulates about 600,000 cycles.
+``test_top_host.py`` drives the host side of the DMA for 400 rounds at 1,200 cycles per round. The 31-sample plan runs at x1 with three pulses per beam every 20 rounds at delays 4, 15 and 26, LINK_T and LINK_DELAY of 4 and both thresholds at 7, so that 110 to 150 records close per run, in groups at the job end markers. Seeds 1 to 5 close no cluster early and seed 6 closes 4, so the interrupt handler meets EARLY_CLOSE only in ``make test-long``. The AXI slave gives AWREADY, WREADY and BVALID with probabilities 0.7, 0.7 and 0.6 per cycle, and each channel also enters stalls of its own, of up to 400, 400 and 300 cycles. Of the responses, 8% are held 2,000 to 12,000 cycles. Software shares the APB master with the bench. It wakes every 200 to 4,000 cycles, and with probability 0.1 stays away for 10,000 to 40,000 cycles, so that the ring stays full while records close. At each wake it reads DMA_WR_IDX, takes a random number of the new records from host memory and writes DMA_RD_IDX. At every second wake on average it also reads the counters and status registers, and at one wake in 25 it clears DMA_CTRL.EN for 3,000 to 15,000 cycles. An interrupt handler serves ``irq`` with RECORD, DROP, TRIGGER, AXI_ERR, PLAN_ERR and INGEST enabled. It reads IRQ_STATUS, serves the ring on RECORD at about every second call and clears the bits it read. The seed selects the stimulus, the stalls, the software timing and DMA_CTRL.LOG2, which is 3, 2, 0 and 1 for seeds 1 to 4 and repeats from there. ``make test`` runs seeds 1 and 2 as parallel processes, and ``make test-long`` runs seeds 3 to 6. Each seed simulates about 600,000 cycles.
 
 The checks of the scenario are given below.
 
@@ -192,15 +195,16 @@ Review findings at the ports
 
 In ``test_early_close_in_pulse`` beam 0 carries a pulse of delay 110, width 4 and S/N 25 ending at round 260, whose cluster is the first of the beam. Eight narrow pulses of S/N 12 at delays 4, 22, 40 and 58 end 4 rounds before it and 14 rounds after it, and each opens a cluster of its own. The last of them finds the table full and closes the pulse's cluster early, while the rest of the pulse still crosses THRESH.TRIG. Every cluster of the pulse lies above 70 base trials and every other cluster below, and the check requires one trigger and one record above that line.
 
-The entry is a strict expected failure that is excused only when the finding's check fails. A difference from the model, a scenario that does not set up its case (no early close of the pulse's cluster), CNT_STALL other than zero, a breach of the third invariant, the watchdog or a dead simulator fail the entry. The table below gives the result from ``python3 -m pytest dv/tests/top/test_top_review.py`` with ``OVF_TOP_JOBS=2`` on a build without coverage, at a machine load of about 14.
+The entry is a strict expected failure that is excused only when the finding's check fails. A difference from the model, a scenario that does not set up its case (no early close of the pulse's cluster), CNT_STALL other than zero, a breach of the third invariant, the watchdog or a dead simulator fail the entry. The table below gives the result on the present RTL, from a run of every short top-level scenario (``OVF_TOP_JOBS=4 python3 -m pytest dv/tests/top -m "not long"``) on a shared machine.
 
 ============================  ======  =======  ==========  ==========================================================
 Test                          Rounds  Cycles   Wall time   Result
 ============================  ======  =======  ==========  ==========================================================
-test_early_close_in_pulse     330     500,895  40 s        jobs, triggers and records equal to the model, 4 early
-                                                           closes, CNT_STALL 0, 383 crossings of THRESH.TRIG with no
-                                                           breach. The pulse gives two triggers, 17.2 rounds apart,
-                                                           and two records, the first with EARLY and TRIGGERED
+test_early_close_in_pulse     330     500,895  34 to 40 s  jobs, triggers and records equal to the model, 2 early
+                                                           closes (model 2), 11 clusters, CNT_STALL 0, 383 crossings
+                                                           of THRESH.TRIG with no breach. The pulse gives two
+                                                           triggers, 17.2 rounds apart, and two records, the first
+                                                           with EARLY and TRIGGERED
 ============================  ======  =======  ==========  ==========================================================
 
 Input stream and idle input
@@ -246,7 +250,7 @@ All six scenarios pass on the present RTL, in 126 s for the six from ``python3 -
 Rules at the ports
 ------------------
 
-``test_top_rules.py`` checks three rules of the specification and the requirements at the ports, one scenario each. A scenario first compares every job with the model and stops on a difference. Everything else is judged at the end of the run as named targets, each logged with the pulses or crossings that miss it, so that a failing run shows every target it missed. The targets are listed below.
+``test_top_rules.py`` checks rules of the specification and the requirements at the ports in five scenarios. A scenario first compares every job with the model and stops on a difference. Everything else is judged at the end of the run as named targets, each logged with the pulses or crossings that miss it, so that a failing run shows every target it missed. The targets are listed below.
 
 =====================  =====================================================================================
 Target                 Met when
@@ -262,7 +266,7 @@ invariant              the trigger of every crossing of THRESH.TRIG comes within
 input rate             CNT_STALL = 0
 =====================  =====================================================================================
 
-The model target and one record per event fail the entry whatever its mark. A strict expected-failure mark can excuse only the targets that the table below lists for its scenario, each for a known issue. ``test_one_record_per_pulse`` and ``test_wide_pulse_position`` are marked.
+The model target and one record per event fail the entry whatever its mark. A strict expected-failure mark can excuse only the targets that the table below lists for its scenario, each for a known issue. Every scenario of the file except ``test_ring_read_after_write`` is marked.
 
 ==========================  =============================  ==============================================
 Test                        Targets                        Known issue
@@ -272,6 +276,11 @@ test_one_record_per_pulse   accuracy                       the estimate's accura
 test_wide_pulse_position    position, accuracy, invariant  the estimate on a diagonal ridge (ER-2) and at
                                                            the top of the trial range, and the hold
                                                            counted from the peak (R-5)
+test_wide_pulses_x4         accuracy, invariant            the leading edge of a pulse longer than the
+                                                           normalizer's time constant, a side lobe that
+                                                           triggers first, and the hold counted from the
+                                                           peak (R-5)
+test_wide_pulses_x1_to_x8   accuracy, invariant            as for test_wide_pulses_x4
 ==========================  =============================  ==============================================
 
 ``test_ring_read_after_write`` checks that a ring read sees every ring write of earlier operations of its beam and step (interface specification, sections Dedispersion and Concurrent requests). The plan of largest delay 31 runs at x1 in three stretches of 150 rounds, each started by a plan swap. Each plan is the compiler's plan with four ADDs of one level (1, 2 or 4) rewritten, so that their delayed operand reads with LAG 0 the ring that an earlier ADD of the same level writes in the same step, 12, 4, 2 and 1 entries before them. No other field changes, so the plan keeps every rule of the plan format and writes no word twice in a step. The model runs such a plan entry by entry, exactly as the plan format defines it. The trial bus is compared with the model for 30 rounds of each stretch once its streams are warm, and CNT_PLAN_ERR must stay at zero. THRESH.CAND is 3.0, so that many points and records carry the rewritten trials. The log gives, for every rewritten ADD, the trials that depend on it and how many of them differ from the model.
@@ -280,7 +289,9 @@ test_wide_pulse_position    position, accuracy, invariant  the estimate on a dia
 
 ``test_wide_pulse_position`` checks the position of bright wide pulses (requirements, arrival time to one sample and DM to one trial). It runs the full-range plan at x1 with NORM_CTRL and CLUSTER_CTRL at their reset values, THRESH.CAND 6.0 and THRESH.TRIG 10.0. After 380 rounds of noise of mean 100 and sigma 10, each beam carries one pulse of 32 samples laid on the path delays of trials 105, 116, 123 and 108, with 2.1 to 2.3 sigma per sample, ending at rounds 380, 420, 460 and 500. The block reports them at S/N 59.6 to 69.9. Its own rule (position) requires that each pulse give exactly one trigger and one record at or above THRESH.TRIG within 100 rounds of its end, both within one trial of the trial that carries it and one sample of its end.
 
-The table below gives the results on the present RTL, from ``python3 -m pytest dv/tests/top/test_top_rules.py`` with ``OVF_TOP_JOBS=2`` on a build without coverage, at a machine load of about 7. Targets that are not named were met.
+``test_wide_pulses_x4`` and ``test_wide_pulses_x1_to_x8`` check that a wide pulse found at x4 gives one record and one trigger, in place (requirements, peak finder and clustering, and arrival time and DM). Each pulse adds 8 counts (0.8 sigma) to every channel for 64 to 96 base samples, laid on the path delays of an x4 trial drawn from 40 to 110 of the full-range plan, so that one x4 box of that trial holds the whole pulse. In one round the local maxima of such a pulse spread over several x4 trials, about as far in delay as its box is long, which is the case of LC-10 in the design review. The pulses end 160 rounds apart, the beams taking them in turn, and the first ends at round 820, 112 rounds after the x4 streams are live. The input runs on until the widest box of the coarsest enabled resolution has passed the last pulse and its cluster has closed. THRESH and CLUSTER_CTRL keep their reset values, RFI excision is off (RFI_CTRL 0x6000), and NORM_CTRL.SHIFT is 4 in place of the deployed 12, so the normalizer's running mean takes up a pulse within about 16 spectra. ``test_wide_pulses_x4`` runs x4 alone (RES_EN 0x4) at 1,200 cycles a round with eight pulses from seed 83, and ``test_wide_pulses_x1_to_x8`` runs x1 to x8 (RES_EN 0xF) at full rate with six pulses from seed 84. Both also compare the trial bus with the model for 16 rounds around the first pulse's end and every counter with the model at the end. Their own rule (one record per event) takes the triggers and the records at or above THRESH.TRIG of the pulse's beam within 300 rounds of its last round and requires exactly one of each.
+
+The table below gives the results on the present RTL. The wall times of the first three rows come from ``python3 -m pytest dv/tests/top/test_top_rules.py`` with ``OVF_TOP_JOBS=2`` on a build without coverage, at a machine load of about 7, and those of the wide x4 scenarios from runs of every short top-level scenario with ``OVF_TOP_JOBS=4`` on a shared machine. Targets that are not named were met.
 
 ==========================  ======  =========  ==========  ==========================================================
 Test                        Rounds  Cycles     Wall time   Result
@@ -309,6 +320,25 @@ test_wide_pulse_position    660     896,895    52 s        expected failure, pos
                                                            because each pulse crosses THRESH.TRIG at low trials
                                                            about 80 rounds before it ends and the hold counts from
                                                            the peak (R-5)
+test_wide_pulses_x4         2,194   2,737,746  150 to      expected failure, accuracy and invariant missed. Every
+                                               190 s       pulse gives exactly one trigger and one record, all at
+                                                           x4, and jobs, triggers, records, counters and 16 warm
+                                                           trial blocks equal the model's. Every record lies on its
+                                                           pulse's leading edge, 7 to 18 samples before its end,
+                                                           and four of the eight triggers report side lobes 35 to
+                                                           46 trials below the pulse. 377 of 7,358 crossings of
+                                                           THRESH.TRIG, all equal to the model, get their trigger
+                                                           later than 64 spectra, up to 165.8, because the hold
+                                                           counts from the peak (R-5). CNT_STALL 0
+test_wide_pulses_x1_to_x8   2,002   4,773,555  264 to      expected failure, accuracy and invariant missed. Every
+                                               340 s       pulse gives exactly one trigger and one record, four
+                                                           records at x4 and two at x8, and jobs, triggers, records,
+                                                           counters and 112 warm trial blocks equal the model's.
+                                                           Every record lies on its pulse's leading edge, 6 to 21
+                                                           samples before its end, and five of the six triggers
+                                                           report side lobes. 97 of 13,154 crossings of
+                                                           THRESH.TRIG, all equal to the model, get their trigger
+                                                           later than 64 spectra, up to 84.9. CNT_STALL 0
 ==========================  ======  =========  ==========  ==========================================================
 
 Simulation speed
@@ -344,8 +374,14 @@ SEED and FACTOR against simulated zero-DM noise            test_plan.py test_see
 loss chain equals the matched filter, exact chain optimum  test_loss.py                                          passing
 centre trial, run floor and reach, test over the           test_estimate.py                                      passing (model)
 previous step, centre in trigger and record
-estimate rule review findings ER-1 to ER-7                 test_estimate_review.py                               expected failure
-                                                                                                                 (model), 9 cases
+estimate rule review findings ER-1 to ER-7                 test_estimate_review.py                               passing (model),
+                                                                                                                 4 of 13 cases
+                                                                                                                 expected failures
+                                                                                                                 (ER-2, ER-6, ER-7)
+delay window widened by LINK_DELAY + min(b, W_C), so that  test_cluster_link.py (wide-box cases) and             passing (model
+the maxima of one wide pulse link and a narrow event       test_link_review.py (LR-1 to LR-4),                   and unit)
+beside a wide cluster keeps its own record and trigger,    test_cluster.py cluster_widest_box
+W_C raised by a joining point and kept by a merge
 rsqrt error bound                                          test_frontend.py test_rsqrt_error_bound               passing
 every spectrum enters dedispersion once per resolution     Bench.check_jobs (descriptors and samples), all       passing in every
                                                            traffic tests                                         scenario
@@ -383,9 +419,16 @@ bright wide and low-DM wide pulses at 75%                  test_sensitivity_grid
 false events on Gaussian noise within a factor of two      test_false_alarm_rate                                 passing, 137 events
                                                                                                                  against 100
                                                                                                                  expected
-pulse straddling a decimation boundary                     test_decimation_boundary                              expected failure,
-                                                                                                                 see the README's
-                                                                                                                 known issues
+pulse straddling a decimation boundary                     test_decimation_boundary                              expected failure
+                                                                                                                 (trigger,
+                                                                                                                 sensitivity,
+                                                                                                                 accuracy). 1 of 8
+                                                                                                                 pulses without
+                                                                                                                 trigger, 1 of 8
+                                                                                                                 off, largest error
+                                                                                                                 5.71 trials and
+                                                                                                                 1.00 samples
+                                                                                                                 (LC-11)
 broadband burst at DM 0 on a real pulse                    test_dm0_burst_on_pulse                               expected failure,
                                                                                                                  see the README's
                                                                                                                  known issues
@@ -443,6 +486,9 @@ one record and one trigger per isolated pulse              test_top_rules.py tes
                                                                                                                  (accuracy)
 bright wide pulse within one trial and one sample, one     test_top_rules.py test_wide_pulse_position            expected failure
 trigger and one record                                                                                           (position)
+one trigger and one record within one trial and one        test_top_rules.py test_wide_pulses_x4 and             expected failure
+sample for each wide pulse found at x4, with x4 alone      test_wide_pulses_x1_to_x8                             (accuracy,
+and with x1 to x8                                                                                                invariant)
 =========================================================  ====================================================  ==================
 
 Design review items
@@ -749,7 +795,7 @@ Logic added after the draw is reached by no drawn line. Faults written by hand f
 
 Rows T01 to T08 cover the record FIFO on its SRAM in ``ovf_ram_fifo``, the issue window, same-word flag and delayed scoreboard add of ``ovf_dd_issue``, and the registered selects and strobes of ``ovf_cluster``. T11 and T12 cover the matched filter's output head and its per-width factor-copy select. T13 to T27 cover the register stages, decode, RAM stages and macro clock gates, and the table names the module of each.
 
-Every row was run on the present RTL, two at a time, after each test command had passed on an unmutated copy. The rows took 1,473 s of wall time together, with T19, T22 and T25 run again alone with the tests named in the table (35 s, 20 s and 62 s). The table below gives each row's fault, its test and the first check that failed. A failure of the bound checker is given by the assertion's name, or by its subject where the assertion has no name.
+Every row was run on the present RTL, two at a time, after each test command had passed on an unmutated copy. The rows took 1,473 s of wall time together, with T19, T22 and T25 run again alone with the tests named in the table (35 s, 20 s and 62 s). The clusterer's rows T07, T08, T24 and T25 were run again on the present clusterer, two at a time, and failed at the same checks. The table below gives each row's fault, its test and the first check that failed. A failure of the bound checker is given by the assertion's name, or by its subject where the assertion has no name.
 
 ===  ==================================  ==================================================  =============================  ========================
 Row  Logic                               Fault                                               Test                           First failing check
