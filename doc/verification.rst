@@ -485,7 +485,9 @@ readers 1, 2, 4 and 12 entries after the writer, levels
 one record and one trigger per isolated pulse              test_top_rules.py test_one_record_per_pulse           expected failure
                                                                                                                  (accuracy)
 bright wide pulse within one trial and one sample, one     test_top_rules.py test_wide_pulse_position            expected failure
-trigger and one record                                                                                           (position)
+trigger and one record                                                                                           (position,
+                                                                                                                 accuracy,
+                                                                                                                 invariant)
 one trigger and one record within one trial and one        test_top_rules.py test_wide_pulses_x4 and             expected failure
 sample for each wide pulse found at x4, with x4 alone      test_wide_pulses_x1_to_x8                             (accuracy,
 and with x1 to x8                                                                                                invariant)
