@@ -940,19 +940,21 @@ LONG_TESTS = {
 KNOWN_FAILING = {
     "test_decimation_boundary": "the second width-48 and width-96 pulses at 0.66 and 0.52 of the "
                                 "optimum, and the second width-96 pulse (S/N 7.9, below "
-                                "THRESH.TRIG) without a trigger and reported 5.7 x4 trials off in "
+                                "THRESH.TRIG) without a trigger and reported 5.71 x4 trials off in "
                                 "DM, because its whole ridge forms one cluster and noise picks "
                                 "the peak along it (LC-11)",
-    "test_pulses_full_rate": "two of sixteen pulses reported 1.15 and 1.20 trials off in DM at x4 "
-                             "and counted as missed",
+    "test_pulses_full_rate": "two of sixteen pulses reported 1.15 and 1.20 trials off in DM at x4, "
+                             "the second also one sample early, their triggers matching no "
+                             "pulse",
     "test_repeat_pulse": "both width-16 pulses reported 2 and 3 trials off in DM and 3 samples "
                          "early, at x1, the only resolution enabled",
-    "test_sensitivity_grid": "two of 38 pulses reported outside one trial and one sample, "
+    "test_sensitivity_grid": "two of 38 pulses reported outside one trial or one sample, "
                              "without a matching trigger, and 223 crossings of THRESH.TRIG "
                              "triggered later than 64 spectra",
-    "test_sensitivity_grid_shuffled": "three of 38 pulses reported outside one trial and one "
-                                      "sample, without a matching trigger, and 218 crossings "
-                                      "of THRESH.TRIG triggered later than 64 spectra",
+    "test_sensitivity_grid_shuffled": "three of 38 pulses reported outside one trial or one "
+                                      "sample, two of them without a matching trigger, and 218 "
+                                      "crossings of THRESH.TRIG triggered later than 64 "
+                                      "spectra",
 }
 
 # Detection targets that each marked scenario misses. Only a miss of these raises
