@@ -140,7 +140,7 @@ full rate                  shuffled      0.914  0.792   0 of 38     3    2      
 
 Every trigger of both grids came within 19.9 spectra of its cluster's peak. Both grids break the third invariant for 223 of 31,688 crossings (narrow first) and 218 of 30,550 (shuffled), the latest 76.9 spectra after its crossing, because the hold counts from the peak (R-5). The exact-template ratio is 0.881 narrow first and 0.872 shuffled.
 
-The latency from the completing round to the matching trigger was measured in the short scenarios on older RTL, before the idle close, the hold of LAG-0 ring reads and the link reach. The largest values were 21.7 spectra in test_repeat_pulse, 20.9 in test_pulses_full_rate, 20.8 in test_beams_without_plan, 20.7 in test_dm0_burst_on_pulse, 19.9 in test_beam_sleep_and_wake, 18.9 in test_gaps_and_restart, 18.7 in test_plan_change_in_flight and 17.6 in test_decimation_boundary. On the same RTL the largest latency from a crossing to its trigger was 48.3 spectra in test_repeat_pulse, 45.2 in test_beam_sleep_and_wake, 37.4 in test_beams_without_plan and 34.6 or less in the others, and 41.7 in test_false_alarm_rate. The short scenarios pass the same checks on the present RTL, apart from the targets that their marks excuse (section Checks).
+The latency from the completing round to the matching trigger was measured in the short scenarios on the older RTL of the README's known issue 18. The largest values were 21.7 spectra in test_repeat_pulse, 20.9 in test_pulses_full_rate, 20.8 in test_beams_without_plan, 20.7 in test_dm0_burst_on_pulse, 19.9 in test_beam_sleep_and_wake, 18.9 in test_gaps_and_restart, 18.7 in test_plan_change_in_flight and 17.6 in test_decimation_boundary. On the same RTL the largest latency from a crossing to its trigger was 48.3 spectra in test_repeat_pulse, 45.2 in test_beam_sleep_and_wake, 37.4 in test_beams_without_plan and 34.6 or less in the others, and 41.7 in test_false_alarm_rate. The short scenarios pass the same checks on the present RTL, apart from the targets that their marks excuse (section Checks).
 
 A triggered cluster takes a point only when the point's box starts by the peak round plus the delay difference, and a later point opens a follower cluster that the triggered one cannot absorb. A pulse that follows a bright or wide pulse on its beam therefore gets its own record and trigger, although the widest box of the coarse resolution that found the first pulse holds it for 32 of its samples (256 rounds at x8). The shuffled order tests this, because it puts a delay-30 and a delay-6 pulse of beam 2 behind the delay-90 bright pulse, and the low-DM pulse of delay 16 on beam 1 behind the delay-40 bright pulse.
 
@@ -285,7 +285,7 @@ test_wide_pulses_x1_to_x8   accuracy, invariant            as for test_wide_puls
 
 ``test_ring_read_after_write`` checks that a ring read sees every ring write of earlier operations of its beam and step (interface specification, sections Dedispersion and Concurrent requests). The plan of largest delay 31 runs at x1 in three stretches of 150 rounds, each started by a plan swap. Each plan is the compiler's plan with four ADDs of one level (1, 2 or 4) rewritten, so that their delayed operand reads with LAG 0 the ring that an earlier ADD of the same level writes in the same step, 12, 4, 2 and 1 entries before them. No other field changes, so the plan keeps every rule of the plan format and writes no word twice in a step. The model runs such a plan entry by entry, exactly as the plan format defines it. The trial bus is compared with the model for 30 rounds of each stretch once its streams are warm, and CNT_PLAN_ERR must stay at zero. THRESH.CAND is 3.0, so that many points and records carry the rewritten trials. The log gives, for every rewritten ADD, the trials that depend on it and how many of them differ from the model.
 
-``test_one_record_per_pulse`` checks that an isolated pulse gives one record and one trigger (requirements, peak finder and clustering). It runs the full-range plan at x1 with THRESH and CLUSTER_CTRL at their reset values. Each beam carries pulses of S/N 11 to 20, widths 5 to 9 and delays 4 to 40 that end 200 rounds apart, and the beams are staggered by 50 rounds, 23 pulses in all. A pulse that splits into two triggered records is rare. Under the link rule without its delay reach, about 4,300 pulses of widths 5 to 9 over the full delay range on the model, with several seeds and register sets, gave none, and about 4,200 pulses of delays 4 to 40 gave two. Each beam's input is therefore taken from one beam of a run of the generator with its own seed, beams 0 to 2 from seed 202 and beam 3 from seed 307, which hold those two pulses (delays 10.2 and 10.5, widths 6.0 and 6.6, S/N 16.0 and 17.2). Beams are processed apart, so each beam behaves as in its source run. Its own rule (one record per event) takes the triggers and the records of the pulse's beam within 95 rounds of its last round, wherever they are reported in DM and time, and requires exactly one of each. Records below THRESH.TRIG are not counted, because at the ports a noise event near THRESH.CAND cannot be told from a weak part of the pulse. That every one of them lies within one trial and one sample of the pulse is the accuracy target.
+``test_one_record_per_pulse`` checks that an isolated pulse gives one record and one trigger (requirements, peak finder and clustering). It runs the full-range plan at x1 with THRESH and CLUSTER_CTRL at their reset values. Each beam carries pulses of S/N 11 to 20, widths 5 to 9 and delays 4 to 40 that end 200 rounds apart, and the beams are staggered by 50 rounds, 23 pulses in all. Each beam's input is one beam of a generator run with its own seed. Beams 0 to 2 take their input from seed 202 and beam 3 from seed 307, which hold two pulses (delays 10.2 and 10.5, widths 6.0 and 6.6, S/N 16.0 and 17.2) that split into two triggered records without the delay reach max(0, R - L) of the link test (LC-8). Beams are processed apart, so each beam behaves as in its source run. Its own rule (one record per event) takes the triggers and the records of the pulse's beam within 95 rounds of its last round, wherever they are reported in DM and time, and requires exactly one of each. Records below THRESH.TRIG are not counted, because at the ports a noise event near THRESH.CAND cannot be told from a weak part of the pulse. That every one of them lies within one trial and one sample of the pulse is the accuracy target.
 
 ``test_wide_pulse_position`` checks the position of bright wide pulses (requirements, arrival time to one sample and DM to one trial). It runs the full-range plan at x1 with NORM_CTRL and CLUSTER_CTRL at their reset values, THRESH.CAND 6.0 and THRESH.TRIG 10.0. After 380 rounds of noise of mean 100 and sigma 10, each beam carries one pulse of 32 samples laid on the path delays of trials 105, 116, 123 and 108, with 2.1 to 2.3 sigma per sample, ending at rounds 380, 420, 460 and 500. The block reports them at S/N 59.6 to 69.9. Its own rule (position) requires that each pulse give exactly one trigger and one record at or above THRESH.TRIG within 100 rounds of its end, both within one trial of the trial that carries it and one sample of its end.
 
@@ -410,15 +410,19 @@ arrival time to one sample and DM to one trial at the      Bench.check_accuracy 
 resolution of the reported point                                                                                 in the scenarios
                                                                                                                  of the README's
                                                                                                                  known issues
-sensitivity grid, mean 90% and floor 75% of the optimum    test_sensitivity_grid,                                expected failure,
-                                                           test_sensitivity_grid_shuffled                        see the README's
-                                                                                                                 known issues
-bright wide and low-DM wide pulses at 75%                  test_sensitivity_grid,                                expected failure,
-                                                           test_sensitivity_grid_shuffled                        see the README's
-                                                                                                                 known issues
-false events on Gaussian noise within a factor of two      test_false_alarm_rate                                 passing, 137 events
-                                                                                                                 against 100
-                                                                                                                 expected
+sensitivity grid, mean 90% and floor 75% of the optimum    test_sensitivity_grid,                                passing (both grid
+                                                           test_sensitivity_grid_shuffled                        entries are
+                                                                                                                 expected failures
+                                                                                                                 for accuracy and
+                                                                                                                 the third
+                                                                                                                 invariant only)
+bright wide and low-DM wide pulses at 75%                  test_sensitivity_grid,                                passing (both grid
+                                                           test_sensitivity_grid_shuffled                        entries are
+                                                                                                                 expected failures
+                                                                                                                 for accuracy and
+                                                                                                                 the third
+                                                                                                                 invariant only)
+false events on Gaussian noise within a factor of two      test_false_alarm_rate                                 passing
 pulse straddling a decimation boundary                     test_decimation_boundary                              expected failure
                                                                                                                  (trigger,
                                                                                                                  sensitivity,
@@ -429,17 +433,15 @@ pulse straddling a decimation boundary                     test_decimation_bound
                                                                                                                  5.71 trials and
                                                                                                                  1.00 samples
                                                                                                                  (LC-11)
-broadband burst at DM 0 on a real pulse                    test_dm0_burst_on_pulse                               expected failure,
-                                                                                                                 see the README's
-                                                                                                                 known issues
+broadband burst at DM 0 on a real pulse                    test_dm0_burst_on_pulse                               passing
 input gap in a sweep, GAP flag in records                  test_gaps_and_restart                                 passing
 DM-plan change with sweeps in flight                       test_plan_change_in_flight                            passing
 beam re-enabled from sleep                                 test_beam_sleep_and_wake                              passing
 commit with every beam disabled                            test_commit_rules                                     passing
 beams enabled after reset without a plan swap              test_beams_without_plan                               passing
-second pulse at one DM 96 spectra after the first          test_repeat_pulse                                     expected failure,
-                                                                                                                 see the README's
-                                                                                                                 known issues
+second pulse at one DM 96 spectra after the first          test_repeat_pulse                                     expected failure
+                                                                                                                 (trigger,
+                                                                                                                 accuracy)
 committed threshold against a later shadow write           test_commit_rules                                     passing
 second commit while pending, plan write while pending      test_commit_rules                                     passing
 register reset values and access types                     test_register_reset_and_access                        passing
@@ -505,13 +507,14 @@ DR-1   test_gaps_and_restart, restart at 0                         passing
 DR-2   test_gaps_and_restart, lost packet and silent beam          passing
 DR-3   test_frontend.py test_normalizer_follows_level_step         passing (model)
 DR-4   test_beam_sleep_and_wake                                    passing
-DR-5   test_sensitivity_grid and test_sensitivity_grid_shuffled,   expected failure, see the README's
-       bright wide pulses                                          known issues
-DR-6   test_sensitivity_grid and test_sensitivity_grid_shuffled,   expected failure in both grid
-       low-DM wide pulses, test_false_alarm_rate by DM range       orders, see the README's known
-                                                                   issues. Every DM range of
-                                                                   test_false_alarm_rate within a
-                                                                   factor of two
+DR-5   test_sensitivity_grid and test_sensitivity_grid_shuffled,   passing (the grid entries are
+       bright wide pulses                                          expected failures for accuracy and
+                                                                   the third invariant)
+DR-6   test_sensitivity_grid and test_sensitivity_grid_shuffled,   passing (the grid entries are
+       low-DM wide pulses, test_false_alarm_rate by DM range       expected failures for accuracy and
+                                                                   the third invariant). Every DM
+                                                                   range of test_false_alarm_rate
+                                                                   within a factor of two
 DR-7   test_dma_ring_and_errors                                    passing, four outstanding reached
 DR-8   test_commit_rules                                           passing
 DR-9   test_commit_rules                                           passing
