@@ -4,7 +4,7 @@ Ovalle-FRB design review
 
 .. sectnum::
 
-The plan was reviewed against the requirements before design work, by reviewers who had no part in it and who worked concrete cases through it. A second reading of the plan added six cases, and the revised plan was reviewed again in the same way. Every finding below was shown with a failing case, and the plan was changed as stated. The last column names the test or run that covers the case, as module.test. A test marked "not yet written" or "failing" is listed among the known issues of the README.
+The plan was reviewed against the requirements before design work, by reviewers who had no part in it and who worked concrete cases through it. A second reading of the plan added six cases, and the revised plan was reviewed again in the same way. Every finding below was shown with a failing case, and the plan was changed as stated. The last column names the test or run that covers the case, as module.test. A case marked failing is listed among the known issues of the README.
 
 Findings of the first review
 ============================
@@ -24,13 +24,14 @@ DR-3   A 20% level step gives z = 12 against a 6-sigma clip, the     high      U
        statistics freeze and the channel outputs zeros for good                per beam with clipping off after reset, enable and            test_norm.stats_reset_mid_traffic (random RAM start)
                                                                                resynchronization
 DR-4   After a wake from sleep the first steps sum unknown ring      high      No statistics update before the warm-up has passed, seed      test_mf.mf_sleep_wake;
-       words, the running variance takes them in and X reaches the             from the plan, and blanking keeps unknown data away from      test_top.test_beam_sleep_and_wake;
-       trigger                                                                 control outputs                                               gate-level run from X not yet run
+       words, the running variance takes them in and X reaches the             from the plan, and blanking keeps unknown data away from      test_top.test_beam_sleep_and_wake; make gls (on
+       trigger                                                                 control outputs                                               older RTL, README known issue 18)
 DR-5   A width-32 pulse at S/N 30 reports 45% of its S/N because     high      Statistics are updated from the value leaving the 31-deep     test_mf.mf_bright_pulse;
-       the noise estimate absorbs the pulse before its box closes              history, limited to mean +/- T sigma                          test_top.test_sensitivity_grid (make test-long,
-                                                                                                                                             failing)
-DR-6   Zero-DM subtraction anti-correlates low-DM trials, so box     high      Per-trial variance seed and per-trial, per-width noise        test_plan (model); test_top.test_sensitivity_grid
-       noise is not sigma sqrt(w) and low-DM S/N falls to about 60%            factor from the plan compiler                                 and test_false_alarm_rate (make test-long)
+       the noise estimate absorbs the pulse before its box closes              history, limited to mean +/- T sigma                          test_top_detect.test_sensitivity_grid (make
+                                                                                                                                             test-long)
+DR-6   Zero-DM subtraction anti-correlates low-DM trials, so box     high      Per-trial variance seed and per-trial, per-width noise        test_plan (model);
+       noise is not sigma sqrt(w) and low-DM S/N falls to about 60%            factor from the plan compiler                                 test_top_detect.test_sensitivity_grid and
+                                                                                                                                             test_false_alarm_rate (make test-long)
 DR-7   One index for issue and publication lets queued bursts        high      Separate issue pointer for the full test, in-order            test_dma.ring_nearly_full; test_dma.error_mid_stream
        overwrite unread slots, and an error followed by OKAY                   publication, and a frozen published index at the first error
        advanced past a stale slot
@@ -125,7 +126,7 @@ RV-18  A bad packet of a disabled beam had two possible counters     low       I
 Findings on later changes
 =========================
 
-Eight changes were made after the reviews above: the matched-filter hold-off, the estimate rule of the clusterer, the out-of-reset flags of the ready outputs, the centre trial of the peak finder, its maximum over time, the delay reach of the clusterer's linking test, the ridge ends that a new estimate takes and the delay reach of wide boxes. The first five were made while the RTL was written, and the last three after top-level runs in which the RTL followed the specification. Each was then worked through with concrete cases against the interface specification as it now stands. The table below gives the case that led to each change and the cases found against the changed rules. A case marked open has no fix yet.
+Eight changes were made after the reviews above: the matched-filter hold-off, the estimate rule of the clusterer, the out-of-reset flags of the ready outputs, the centre trial of the peak finder, its maximum over time, the delay reach of the clusterer's linking test, the ridge ends that a new estimate takes and the delay reach of wide boxes. Each was then worked through with concrete cases against the interface specification as it now stands. The table below gives the case that led to each change and the cases found against the changed rules. A case marked open has no fix yet.
 
 =====  ============================================================  ========  ============================================================  ====================================================
 Case   Failing case                                                  Severity  Fix                                                           Covered by
@@ -137,7 +138,7 @@ LC-1   A bright pulse raises V and moves mu near its DM as it        medium    E
 LC-2   A box wider than the pulse gives nearly equal S/N along a     medium    The trigger and the record report the coarsest member within  test_cluster.cluster_estimate;
        ridge of trials and rounds at a fine resolution, so noise               a quarter of the peak S/N (EST_SHIFT = 2), chosen by the      test_cluster.cluster_random (against the model);
        picks the reported point and DM or time is off by more than             ordered rule of the interface specification, and carry the    test_top.test_pulses_full_rate (records against the
-       one trial or sample                                                     peak's S/N                                                    model, accuracy failing on one of 16 pulses)
+       one trial or sample                                                     peak's S/N                                                    model, accuracy failing on two of 16 pulses)
 LC-3   The estimate keeps one candidate, so a coarser member that    low       Open, and still open under the centre trial (ER-7)            test_cluster.cluster_estimate_open_cases (the
        was passed over is lost. Members at x1 with S/N 12.0, x2                                                                              specified outcome)
        with 11.0 and x4 with 10.0 leave the x4 point as the
@@ -177,19 +178,19 @@ LC-8   At x1 with the reset LINK_T, LINK_DELAY and TRIG_HOLD, an     high      F
        delays
 LC-9   A bright 32-sample x1 pulse at trial 116 that ends at round   high      Fixed. Ridge rule 2 takes the own run ends of each joined     test_cluster_ridge, own-run cases and
        420 (S/N 55) is reported at trial 98. Its peak climbed from             estimate beside the new one, not its ridge ends, and each     test_bright_wide_pulse_through_the_model (model);
-       side lobes at low trials about 30 rounds earlier by less                cluster keeps its estimate's run ends. The diagonal ridge of  test_cluster.cluster_rising_ridge
-       than 1/32 a round, so every new estimate lay beside the one             ER-2 gives the same trials as before
+       side lobes at low trials about 30 rounds earlier by less                cluster keeps its estimate's run ends. ER-2's diagonal ridge  test_cluster.cluster_rising_ridge
+       than 1/32 a round, so every new estimate lay beside the one             is not affected
        before and took over its RLO, and the RLO of 73 from the
        side lobes reached the final ridge 73 to 124
 LC-10  A 96-sample pulse along x4 trial 75 of a plan with one trial  high      Fixed. Each cluster keeps its widest box W_C in base rounds,  test_cluster_link, wide-box reach cases (model);
-       per sample of delay, at x4 alone, ends at round 800. In                 and both ends of the delay window widen by K = min(b, W_C),   test_top_rules.test_one_record_per_pulse (narrow x1
-       round 707 its local maxima lie at x4 trials 50, 59 and 66               the smaller of W_C and the point's own box. The maxima of     pulses)
-       (delays 200, 236 and 264, boxes of 24, 12 and 6 samples).               one wide pulse all carry wide boxes and link, while a narrow
-       The delay window of LINK_DELAY, two x4 trials, keeps them               x1 point keeps a reach of at most LINK_DELAY plus its own
+       per sample of delay, at x4 alone, ends at round 800. In                 and both ends of the delay window widen by K = min(b, W_C),   test_cluster.cluster_widest_box;
+       round 707 its local maxima lie at x4 trials 50, 59 and 66               the smaller of W_C and the point's own box. The maxima of     test_top_rules.test_one_record_per_pulse (narrow x1
+       (delays 200, 236 and 264, boxes of 24, 12 and 6 samples).               one wide pulse all carry wide boxes and link, while a narrow  pulses); test_top_rules.test_wide_pulses_x4 and
+       The delay window of LINK_DELAY, two x4 trials, keeps them               x1 point keeps a reach of at most LINK_DELAY plus its own     test_wide_pulses_x1_to_x8 (one record per event)
        apart, so they open three clusters, two of which trigger,               box of a few samples
        and the pulse gives three records
-LC-11  LC-10 joins the ridge of a faint wide pulse. A 96-sample      medium    Open. The peak of a flat diagonal ridge is a choice of        test_top.test_decimation_boundary (accuracy, failing
-       pulse at 12 samples of delay on the short plan (four trials             noise, as in ER-2                                             on the model)
+LC-11  LC-10 joins the ridge of a faint wide pulse. A 96-sample      medium    Open. The peak of a flat diagonal ridge is a choice of        test_top.test_decimation_boundary (accuracy,
+       pulse at 12 samples of delay on the short plan (four trials             noise, as in ER-2                                             failing)
        per sample) ends at round 550 with S/N 7.9, below
        THRESH.TRIG. Its x4 maxima at trials 15, 18 and 26 in rounds
        551, 555 and 559 form one cluster, and noise makes trial 18
@@ -372,7 +373,7 @@ R-11   For a cluster that closes early because the table is full,    low       O
 Findings of the review of the footprint estimate
 ================================================
 
-A redesign of the clusterer's estimate and trigger hold was reviewed in the same way from the requirements and the specification, and was not taken (README, known issues). Three of its findings also applied to the rules in force, and the table below lists them. FR-8 is open, FR-10 is fixed in the ingest and FR-13 in the specification.
+A proposed estimate and trigger hold of the clusterer were reviewed in the same way from the requirements and the specification. Three of the findings apply to the rules in force, and the table below lists them. FR-8 is open, FR-10 is fixed in the ingest and FR-13 in the specification.
 
 =====  ============================================================  ========  ============================================================  ====================================================
 Case   Failing case                                                  Severity  Fix                                                           Covered by
