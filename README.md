@@ -40,7 +40,11 @@ Ovalle-FRB is a four-beam real-time fast-radio-burst search engine for the digit
 
 All sizes are top-level parameters fixed for the chip (N_CHAN = 1,024, N_DM = 1,024, STREAM_WORDS = 331,776). Every simulation and formal proof runs the same RTL at the test size (N_CHAN = 64, N_DM = 128, STREAM_WORDS = 6,144). `make synth` synthesizes the chip size.
 
-`make pnr` lays the block out unit by unit from one configuration and one SDC, because the whole block is past the flow's practical size. Units under 40,000 cells are laid out at the test size. The larger units are laid out at the reduced sizes below (`PNR_PARAMS_<unit>` in the Makefile), each of which keeps every pipeline stage and every kind of memory. ovf_dd_engine and ovf_mf exceed the machine's memory at every size that the RTL accepts, so each module of their hierarchy is laid out alone at the unit's layout size (`SUB_BLOCKS_<unit>`), and the glue logic of those two top modules is not laid out. The reasons for each size are given in the implementation document (section Layout sizes).
+`make pnr` lays the block out unit by unit from one configuration and one SDC, because the whole block is past the flow's practical size. Units under 40,000 cells are laid out at the test size, and the larger units at reduced sizes (`PNR_PARAMS_<unit>` in the Makefile), each of which keeps every pipeline stage and every kind of memory. The reasons for each size are given in the implementation document (section Layout sizes).
+
+ovf_dd_engine and ovf_mf exceed the machine's memory at every size that the RTL accepts, so each module of their hierarchy is laid out alone at the unit's layout size (`SUB_BLOCKS_<unit>`), and the glue logic of those two top modules is not laid out.
+
+The layout sizes of the larger units are listed below.
 
 | Unit | Layout parameters |
 |---|---|
@@ -108,24 +112,24 @@ Every figure below names the make target or test that measured it, and the targe
 | top-level simulation speed | 50,000 cycles per second (aim) | 19,400 cycles per CPU second at full rate, plain build of older RTL (known issue 17) | test_top.test_sim_speed |
 | spectra dropped, four beams at full rate, random AW, W and B backpressure | none | none (input stall, late, bad-packet and gap counters zero) | test_top.test_pulses_full_rate |
 | host ring under random AW, W and B stalls with software service over APB | every record once in ring order, ring full honoured, at most four outstanding | met, seeds 1 and 2 in `make test`, seeds 3 to 6 in `make test-long` | test_top_host.test_host_ring_stress |
-| trigger after the spectrum that completes the pulse at its widest box | within 64 spectra | every matching trigger within the bound; largest 21.7 spectra in the short scenarios on older RTL (before the idle close, the LAG-0 hold and the link reach), 20.9 in both grids; pulses without a matching trigger in known issues 1, 3, 4 and 5 | every top-level scenario with pulses; `make test-long` |
-| trigger after every S/N at or above THRESH.TRIG at the matched filter (third invariant) | within 64 spectra of the crossing's round | no breach in any short scenario but test_wide_pulse_position, test_wide_pulses_x4 and test_wide_pulses_x1_to_x8 (known issues 7 and 9), largest 48.3 spectra on older RTL (test_repeat_pulse); none in the false-alarm run (largest 41.7 on older RTL) or host-ring seeds 3 to 6; missed in both grids, 223 of 31,688 and 218 of 30,550 crossings, up to 76.9 spectra (known issue 2) | every top-level scenario but test_sim_speed |
-| sensitivity, 38 pulses over DM, width and phase | mean at least 0.90 of the float64 optimum, none below 0.75 | narrow first mean 0.920, lowest 0.777; shuffled mean 0.914, lowest 0.792; none below 0.75 | test_top_detect.test_sensitivity_grid and test_sensitivity_grid_shuffled (`make test-long`) |
+| trigger after the spectrum that completes the pulse at its widest box | within 64 spectra | every matching trigger within the bound, at most 21.7 spectra in the short scenarios on older RTL (known issue 18) and 20.9 in both grids. Pulses without a matching trigger are listed in known issues 1, 3, 4 and 5 | every top-level scenario with pulses and `make test-long` |
+| trigger after every S/N at or above THRESH.TRIG at the matched filter (third invariant) | within 64 spectra of the crossing's round | missed in test_wide_pulse_position, test_wide_pulses_x4 and test_wide_pulses_x1_to_x8 (known issues 7 and 9) and in both grids (known issue 2). No breach in any other short scenario, the false-alarm run or host-ring seeds 3 to 6, the largest 48.3 spectra in test_repeat_pulse and 41.7 in the false-alarm run, both on older RTL (known issue 18) | every top-level scenario but test_sim_speed |
+| sensitivity, 38 pulses over DM, width and phase | mean at least 0.90 of the float64 optimum, none below 0.75 | mean 0.920 and lowest 0.777 narrow first, and mean 0.914 and lowest 0.792 shuffled | test_top_detect.test_sensitivity_grid and test_sensitivity_grid_shuffled (`make test-long`) |
 | ratio to the exact-template matched filter | information | mean 0.881 narrow first, 0.872 shuffled | test_top_detect.test_sensitivity_grid |
-| false events on pure noise | within a factor of two of about 100 expected | 130 against 100 at a threshold of 3.689 (27, 35 and 68 against 19, 29 and 52 by DM range); all 162 triggers within 20.3 spectra of their cluster's peak | test_top_detect.test_false_alarm_rate (`make test-long`) |
-| DM within one trial and time within one sample at the reported resolution | every pulse | missed by 2 of 16 pulses in test_pulses_full_rate, 1 of 8 in test_decimation_boundary, 2 of 8 in test_repeat_pulse, 7 of 23 in test_one_record_per_pulse, 2 of 4 in test_wide_pulse_position, 8 of 8 in test_wide_pulses_x4, 6 of 6 in test_wide_pulses_x1_to_x8 and 2 and 3 of 38 in the two grids (known issues 1, 3 to 7 and 9); met in every other scenario with pulses | every top-level scenario with pulses |
-| trials equal to the model | every warm trial | equal in every scenario run | test_engine; top-level observation point `eng_tr_*` |
+| false events on pure noise | within a factor of two of about 100 expected | 130 against 100 at a threshold of 3.689 (27, 35 and 68 against 19, 29 and 52 by DM range), and all 162 triggers within 20.3 spectra of their cluster's peak | test_top_detect.test_false_alarm_rate (`make test-long`) |
+| DM within one trial and time within one sample at the reported resolution | every pulse | missed by 2 of 16 pulses in test_pulses_full_rate, 1 of 8 in test_decimation_boundary, 2 of 8 in test_repeat_pulse, 7 of 23 in test_one_record_per_pulse, 2 of 4 in test_wide_pulse_position, 8 of 8 in test_wide_pulses_x4, 6 of 6 in test_wide_pulses_x1_to_x8 and 2 and 3 of 38 in the two grids (known issues 1, 3 to 7 and 9), and met in every other scenario with pulses | every top-level scenario with pulses |
+| trials equal to the model | every warm trial | equal in every scenario run | test_engine and the top-level observation point `eng_tr_*` |
 | plan path-delay error, largest and mean | information | 0.99 and 0.28 samples at the test size, 1.49 and 0.35 at the chip size | dv/model/tests/test_plan.py |
 | engine load of the compiled plan | within a round | 26,046 of 36,621 cycles (71%) at the chip size, 1,757 of 2,289 (77%) at the test size | plan compiler |
 | coverage of the RTL | 90% of lines and of branches, every cover point hit | 99.3% of lines (3,744 of 3,772), 94.4% of branches (12,279 of 13,006), 15 of 15 cover points, 20 exclusions with reasons | `make coverage` after `make test` |
 | formal proofs | pass, depth stated | 17 tasks pass, 14 unbounded and 3 bounded at 8 cycles (known issue 25), 257 s | `make formal` |
 | mutants | every mutant killed or proved equivalent | 27 killed, 1 proved equivalent by eqy, 2 waived with reasons (`dv/mutants/waivers.tsv`), 333 s | `make mutants` |
 | targeted faults outside the drawn 30 | information | 24 of 25 killed, T27 survives (known issue 26) | `scripts/run_mutants.py --table dv/mutants/targeted.tsv --all` |
-| unit timing at 1,667 ps, slow corner, chip size | no negative slack | every unit meets, tightest ovf_mf with 26 ps and ovf_state_mem with 46 ps; ovf_regs on older RTL, and every unit but ovf_dd_engine and ovf_cluster without the port drive and load | `make synth TOP=<unit> FILELIST=<its file list>` |
-| whole-chip timing at 1,667 ps, chip size | no negative slack | on older RTL (before the idle close, the LAG-0 hold and the link reach): met with the hierarchy kept, +34.95 ps, 967,297 cells with 3,835 macros; flat -197.58 ps, for information (known issue 18) | `make synth SYNTH_HIERARCHICAL=1`, `make synth` |
-| layout | every unit routed, no DRC, slew or capacitance violation, no negative slack at WC and BC | 11 units and modules clean with the present SDC; the others with the old SDC only, one of them a miss and three through global routing (table below, known issue 19) | `make pnr-<unit>` |
-| power at WC, activity of test_pulses_full_rate from 0 to 2,700.5 us | reported | 174.674 mW for the 13 units at the test size, ovf_peak from its layout and the others from netlists before placement; about 764 mW estimated at the chip size (known issue 22) | `make power` |
-| gate-level test from X | control outputs known after reset, one top-level test on the netlist | passed on the test-size netlist of older RTL (before the idle close, the LAG-0 hold and the link reach): every control output known from the first cycle of reset in Icarus, and the whole test in Verilator on the same netlist with trials, trigger, record and 11 counters equal to the model (known issue 23) | `make gls`, `make gls-sim GLS_ARGS=--verilator` |
+| unit timing at 1,667 ps, slow corner, chip size | no negative slack | every unit meets, the tightest ovf_mf with 26 ps and ovf_state_mem with 46 ps. ovf_regs was synthesized before an access without a setup phase got its second wait state, and every unit but ovf_dd_engine and ovf_cluster without the port drive and load | `make synth TOP=<unit> FILELIST=<its file list>` |
+| whole-chip timing at 1,667 ps, chip size | no negative slack | met on older RTL with the hierarchy kept, +34.95 ps with 967,297 cells and 3,835 macros, and missed flat by 197.58 ps, for information (known issue 18) | `make synth SYNTH_HIERARCHICAL=1`, `make synth` |
+| layout | every unit routed, no DRC, slew or capacitance violation, no negative slack at WC and BC | 11 units and modules clean with the present SDC. The others were laid out with the old SDC only, and of them one misses and three are clean only through global routing (table below, known issue 19) | `make pnr-<unit>` |
+| power at WC, activity of test_pulses_full_rate from 0 to 2,700.5 us | reported | 174.674 mW for the 13 units at the test size on older RTL (ovf_peak from its layout and the others from netlists before placement), and about 764 mW estimated at the chip size (known issues 18 and 22) | `make power` |
+| gate-level test from X | control outputs known after reset, one top-level test on the netlist | passed on the test-size netlist of older RTL (known issue 18). Every control output is known from the first cycle of reset in Icarus, and the whole test runs in Verilator on the same netlist with trials, trigger, record and 11 counters equal to the model (known issue 23) | `make gls`, `make gls-sim GLS_ARGS=--verilator` |
 | macro memory at the chip size | reported | 278.4 Mbit in 3,809 fakeram macros, of which 3,321 fakeram7_2048x39 | `make synth` |
 
 The layouts are summarized below (`make pnr-<unit>`, slack in ps at 1,667 ps). The present SDC drives every input but the clock from a BUFx2_ASAP7_75t_R and loads every output with 4 fF. A row with the old SDC was timed with ideal input edges and unloaded outputs, so it does not sign the unit off, and of those rows only ovf_rfi and ovf_cluster were checked for slew and capacitance. Cells, area, run times and memory are given in the implementation document (section Layout).
@@ -163,22 +167,22 @@ Each line gives an issue and its reason. The top-level scenarios that miss a det
 1. In test_sensitivity_grid and test_sensitivity_grid_shuffled (strict expected failures for accuracy), 2 of 38 pulses in each order are reported outside one trial or one sample and have no matching trigger, because on a diagonal ridge the estimate's step is picked by noise. In the shuffled order a third pulse (delay 30, width 8) is reported 6 samples late at x8 with its trigger in place, because its cluster takes x8 boxes that still hold it 54 rounds after its end through the widest box of its x4 members, and the estimate prefers the coarsest member (LC-12).
 2. Both grids (strict expected failures for the third invariant) break the 64-spectrum bound from a crossing of THRESH.TRIG to its trigger for 223 of 31,688 and 218 of 30,550 crossings, up to 76.9 spectra, because the hold counts from the peak and a wide or bright pulse crosses THRESH.TRIG long before its peak (R-5).
 3. In test_pulses_full_rate (strict expected failure for trigger and accuracy), 2 of 16 pulses are reported 1.15 and 1.20 trials off at x4, the second also one sample early, and their triggers match no pulse. The first, a low-DM width-12 pulse, takes its estimate from its x4 member although its x1 and x2 points lie within one trial, and the second's estimate is one step early on a diagonal ridge.
-4. In test_decimation_boundary (strict expected failure for trigger, sensitivity and accuracy), the second width-48 and width-96 pulses reach 0.66 and 0.52 of the optimum and the width-96 pulse (S/N 7.9) has no trigger, because wide low-DM pulses lose to three roundings that zero-DM subtraction does not cancel (verification plan, section Loss attribution). A rounding-error carry recovers them (0.84 to 1.01) but moves pulses of test_dm0_burst_on_pulse and test_beam_sleep_and_wake 1.64 and 1.28 trials off, so it is not built. The same width-96 pulse is reported 5.71 x4 trials off (tolerance 4.1), because its whole faint ridge forms one cluster and noise picks the peak along it (LC-11).
+4. In test_decimation_boundary (strict expected failure for trigger, sensitivity and accuracy), the second width-48 and width-96 pulses reach 0.66 and 0.52 of the optimum and the width-96 pulse (S/N 7.9) has no trigger, because wide low-DM pulses lose to three roundings that zero-DM subtraction does not cancel (verification plan, section Loss attribution). The same width-96 pulse is reported 5.71 x4 trials off (tolerance 4.1), because its whole faint ridge forms one cluster and noise picks the peak along it (LC-11).
 5. In test_repeat_pulse (strict expected failure for trigger and accuracy), both width-16 pulses are reported 2 and 3 trials off and 3 samples early at x1, because their ridge runs diagonally and flat within noise and its ends span only one sample around the estimate (ER-2).
 6. In test_one_record_per_pulse (strict expected failure for accuracy alone), every isolated pulse gives exactly one trigger and one record, but 7 of its 23 pulses of widths 5 to 9 at delays 4 to 40 are reported 1.1 to 3.6 trials off in DM, one also 2 samples early, as in known issues 3 and 5.
-7. In test_wide_pulse_position (strict expected failure for position, accuracy and the third invariant), of four bright 32-sample pulses at trials 105 to 123, two are in place and two are reported off with one trigger and one record each. The pulse at trial 123 is reported at trial 127 and 3 samples late, because its ridge reaches the top of the trial range, where the point's own trial is kept, and the pulse at trial 108 at trial 104 and 3 samples early on a diagonal ridge (ER-2). 7,310 of its 21,461 crossings of THRESH.TRIG, all equal to the model, get their trigger later than 64 spectra (up to 122.2), because each pulse crosses THRESH.TRIG at low trials about 80 rounds before it ends and the hold counts from the peak (R-5). Two rules for the ridge were tried on the model over 192 such pulses (48 seeds), against 123 in place with the present rules: the ridge taken from the estimate's own step (120 in place) and the middle of the first and last points within 1/32 of the estimate (142), and each moved pulses of test_beam_sleep_and_wake, test_repeat_pulse or test_one_record_per_pulse off, so neither was built. Along the ridge the S/N falls by about 1.2% a round on either side of the pulse's end, against a scatter of 2 to 3% between points, so the reported round and trial follow noise, and no estimator over all of a cluster's members places more than 150 of the 192 on the model (LC-13).
+7. In test_wide_pulse_position (strict expected failure for position, accuracy and the third invariant), of four bright 32-sample pulses at trials 105 to 123, two are in place and two are reported off with one trigger and one record each. The pulse at trial 123 is reported at trial 127 and 3 samples late, because its ridge reaches the top of the trial range, where the point's own trial is kept. The pulse at trial 108 is reported at trial 104 and 3 samples early on a diagonal ridge (ER-2). Of its 21,461 crossings of THRESH.TRIG, all equal to the model, 7,310 get their trigger later than 64 spectra (up to 122.2), because each pulse crosses THRESH.TRIG at low trials about 80 rounds before it ends and the hold counts from the peak (R-5). The position on such a ridge is a choice of noise, and the present rules report 123 of 192 such pulses in place on the model (LC-13).
 8. In test_early_close_in_pulse (strict expected failure, review finding FR-8), eight narrow pulses fill beam 0's cluster table while a pulse of delay 110 still crosses THRESH.TRIG, so its cluster closes early and the rest of the pulse opens a second cluster, which gives two triggers and two records.
-9. In test_wide_pulses_x4 and test_wide_pulses_x1_to_x8 (strict expected failures for accuracy and the third invariant), every pulse of 64 to 96 samples gives one trigger and one record, but every record lies on its pulse's leading edge, 6 to 21 samples before the pulse's end, because NORM_CTRL.SHIFT 4 takes such a pulse into each channel's running mean within about 16 spectra. Four of eight and five of six triggers report side lobes 35 to 46 trials below the pulse, whose S/N reaches THRESH.TRIG and stands for TRIG_HOLD before the pulse's own trial peaks, and 377 and 97 crossings get their trigger later than 64 spectra (R-5).
-10. Review findings of the estimate and clustering rules stay open (design review document): ER-2 (a diagonal ridge moves the trial by 2), ER-6 and R-7 (a cluster that links two events reports one event's position with the other's S/N), ER-7 (a passed-over coarser member is forgotten when the peak rises), R-2 (two maxima of one step within 1/32 report a trial between them), R-3 (a weak second burst joins a triggered cluster and gets no trigger), R-4 (a burst with a long scattering tail can give a follower cluster with a second trigger and record), R-5 (peaks that keep rising restart the hold, so the trigger latency has no bound), R-6 (S/N saturated at 65535 over more than 13 trials biases the trial low and can split a pulse), R-8 and R-11 (wording). ER-2, ER-6, ER-7, R-2, R-3, R-5 and R-6 have strict expected-failure model tests. A crossing hold and estimate that answer R-5 and R-6 were reviewed and are not built, because on the model no variant kept test_gaps_and_restart, test_dm0_burst_on_pulse and test_beam_sleep_and_wake passing.
+9. In test_wide_pulses_x4 and test_wide_pulses_x1_to_x8 (strict expected failures for accuracy and the third invariant), every pulse of 64 to 96 samples gives one trigger and one record, but every record lies on its pulse's leading edge, 7 to 18 samples (x4 alone) and 6 to 21 samples (x1 to x8) before the pulse's end, because NORM_CTRL.SHIFT 4 takes such a pulse into each channel's running mean within about 16 spectra. Four of eight and five of six triggers report side lobes 35 to 46 trials below the pulse, whose S/N reaches THRESH.TRIG and stands for TRIG_HOLD before the pulse's own trial peaks. In the two scenarios 377 and 97 crossings get their trigger later than 64 spectra (R-5).
+10. Review findings of the estimate and clustering rules stay open (design review document): ER-2 (a diagonal ridge moves the trial by 2), ER-6 and R-7 (a cluster that links two events reports one event's position with the other's S/N), ER-7 (a passed-over coarser member is forgotten when the peak rises), R-2 (two maxima of one step within 1/32 report a trial between them), R-3 (a weak second burst joins a triggered cluster and gets no trigger), R-4 (a burst with a long scattering tail can give a follower cluster with a second trigger and record), R-5 (peaks that keep rising restart the hold, so the trigger latency has no bound), R-6 (S/N saturated at 65535 over more than 13 trials biases the trial low and can split a pulse) and R-11 (wording). ER-2, ER-6, ER-7, R-2, R-3, R-5 and R-6 have strict expected-failure model tests.
 11. SEED and FACTOR leave out the decimator's rounding, so the S/N of low-DM boxes at x2 and coarser is reported about 6% high (14% for the wide boundary pulses).
 12. The normalizer does not clip during its warm-up of 2^NORM_CTRL.SHIFT spectra after a blank, so RFI in that time enters its statistics in full.
 13. A wide low-DM pulse has two S/N peaks after zero-DM subtraction, at its leading and trailing edges, and TRIG_HOLD = 16 is shorter than the gap between them, so the trigger can report the leading edge.
 14. Where a plan's trials are closer than one sample of delay (the 31-sample plan of the shorter scenarios), the accuracy check takes one sample of delay as the trial, because no plan resolves DM more finely than its sample.
 15. When a beam or resolution is enabled again in the middle of an x2 to x16 sample, the first job's samples differ from the model, because the RTL's accumulators are clock gated and the model's are not. That job is blanked, so no output changes, and the scenario that tests the wake is aligned to x16 boundaries.
 16. The normalizer holds the ingest's output briefly at an epoch change, so a source running ahead of the ingest's pace at a commit can count a few cycles in CNT_STALL although the job queue is not full.
-17. The top level simulates at 19,400 cycles per CPU second in a plain build of older RTL, short of the 50,000 aim, and `make test` builds with coverage, which is 3% to 35% slower and needs about 2.8 times the memory per build.
-18. The whole chip has been synthesized only on older RTL (before the idle close, the LAG-0 hold and the link reach), whose changed units meet in their own chip-size syntheses. With the hierarchy kept it meets, which is the sign-off figure before layout. Flat it misses by 197.58 ps inside ovf_ingest's time accumulator, because ABC maps the flat top as one network and recovers area on paths that OpenSTA then times later than ABC estimated.
-19. `make pnr` does not pass. Only the 11 units and modules laid out with the present SDC are signed off. ovf_ingest and ovf_cluster were laid out on older RTL, ovf_rfi misses BC hold at a port latency of 380 ps (its present 300 ps was set by re-timing that layout and has not been run through the flow), and ovf_state_mem, ovf_mf_ram and ovf_mf_tables have not finished detailed routing within the memory the machine had beside other jobs. The old-SDC layouts of ovf_dd_plan, ovf_decimator, ovf_mf_ram, ovf_mf_tables and ovf_state_mem have ICGx1 gates in front of their macros, where the present flow puts ICGx4.
+17. The top level simulates at 19,400 cycles per CPU second in a plain build of older RTL (known issue 18), short of the 50,000 aim, and `make test` builds with coverage, which is 3% to 35% slower and needs about 2.8 times the memory per build.
+18. Older RTL in this README means RTL from before the idle close, the LAG-0 hold, the own run ends of ridge rule 2 and both delay reaches of the link test (LC-8 and LC-10). The whole chip has been synthesized only on older RTL, and the units changed since meet in their own chip-size syntheses. With the hierarchy kept it meets, which is the sign-off figure before layout. Flat it misses by 197.58 ps inside ovf_ingest's time accumulator, because ABC maps the flat top as one network and recovers area on paths that OpenSTA then times later than ABC estimated.
+19. `make pnr` does not pass. Only the 11 units and modules laid out with the present SDC are signed off. ovf_ingest and ovf_cluster were laid out on older RTL (known issue 18). ovf_rfi misses BC hold at a port latency of 380 ps, and its present latency of 300 ps, set by re-timing that layout, has not been run through the flow. ovf_state_mem, ovf_mf_ram and ovf_mf_tables have not finished detailed routing within the memory left beside other jobs. The old-SDC layouts of ovf_dd_plan, ovf_decimator, ovf_mf_ram, ovf_mf_tables and ovf_state_mem have ICGx1 gates in front of their macros, where the present flow puts ICGx4.
 20. The port timing of a unit stands for a neighbour whose tree has the unit's port latency, and no unit has been taken through the whole chip's clock tree. ovf_cluster's layout keeps the default 60 ps while its per-slot gated tree reaches its sinks 208 to 492 ps from the clock port (5,631 hold buffers), ovf_state_mem keeps 600 ps, chosen for the four-beam tree, while its two-beam tree reaches 355 to 446 ps (WC) and 196 to 274 ps (BC), and the gated-macro modules use 380 ps and ovf_rfi 300 ps.
 21. The state memory is laid out at two beams, two lanes, four banks and write buffers of four entries. `make formal` proves it at those lanes and that depth with two rows per bank, because the bank proof cannot look into the fakeram7_2048x39 macros of the layout's depth, and `make test` runs the layout size in the flop mapping of the RAM wrapper.
 22. Power comes from netlists before placement for every unit but ovf_peak, so their switching and clock power is low, and the chip-size figure is an estimate from the test-size dump and the synthesis counts. ovf_peak's figure is of its old-SDC layout, and in the dump's window only four records reach the DMA.
@@ -194,4 +198,4 @@ Each line gives an issue and its reason. The top-level scenarios that miss a det
 32. The peak finder's previous-S/N RAMs are not reset, because the specification has every stream run a blanked step before its first live one.
 33. The idle close counts owed closes in 9 bits. If closes stayed owed through several idle stretches with the output held throughout, the count could pass IDLE_FILL_MAX, which ovf_ingest_chk asserts against rather than saturating, because saturating would drop closes.
 34. The engine tells rings apart by their base, so its hold of a LAG-0 read relies on the rings of a stream not overlapping, which the plan format states and the plan compiler ensures.
-35. Bright wide pulses at high DM are reported well below the float64 optimum. On the model, which the RTL equals, the four 32-sample pulses of test_wide_pulse_position (2.1 to 2.3 sigma a channel-sample on trials 105 to 123, optimum 77 to 87) reach 0.77 to 0.82 of it, and a sweep of such pulses on trials 96 to 127 went as low as 0.73. The normalizer, still at its warm-up shift of 8 some 400 spectra after the blank, takes the pulse into each channel's mean and variance and passes about 84% of its amplitude, and the negative wing that zero-DM subtraction leaves on the pulse's own trial before the pulse enters the matched filter's mean and variance, because those steps are no crossings. With both exact the chain reaches 0.97. test_wide_pulse_position does not judge sensitivity, and the sensitivity grid (S/N 20 and 40) is not measurably affected.
+35. Bright wide pulses at high DM are reported well below the float64 optimum. On the model, which the RTL equals, the four 32-sample pulses of test_wide_pulse_position (2.1 to 2.3 sigma a channel-sample on trials 105 to 123, optimum 77 to 87) reach 0.77 to 0.82 of it, and such pulses on trials 96 to 127 reach as little as 0.73. The normalizer, still at its warm-up shift of 8 some 400 spectra after the blank, takes the pulse into each channel's mean and variance and passes about 84% of its amplitude. The negative wing that zero-DM subtraction leaves on the pulse's own trial ahead of the pulse enters the matched filter's mean and variance, because those steps are not crossings. With both steps exact, the chain reaches 0.97. test_wide_pulse_position does not judge sensitivity, and the sensitivity grid (S/N 20 and 40) is not measurably affected.
