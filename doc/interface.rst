@@ -381,9 +381,13 @@ Points leave in the order of their trials within each beam of a job, and the job
 Clustering
 ----------
 
-The clusterer works in base units: a point's time is its job's round index R and its delay is D = d x 2^r. Its box of w samples covers the b = w x 2^r base rounds that end at R, so the box starts at round B = R - b + 1. Per beam the clusterer keeps up to CLUSTER_SLOTS open clusters. Each cluster keeps its widest box W_C, the largest b of its members (at most 32 x 16 = 512). A new cluster takes the b of its point, a joining point raises W_C to its own b where that is larger, and a merge keeps the largest W_C of the merging clusters.
+The clusterer works in base units. A point's time is its job's round index R, and its delay is D = d x 2^r. Its box of w samples covers the b = w x 2^r base rounds that end at R, so the box starts at round B = R - b + 1. Per beam the clusterer keeps up to CLUSTER_SLOTS open clusters. Each cluster keeps its widest box W_C, the largest b of its members (at most 32 x 16 = 512). A new cluster takes the b of its point, a joining point raises W_C to its own b where that is larger, and a merge keeps the largest W_C of the merging clusters.
 
-A point links to an open cluster of its beam when the cluster's round span, widened by LINK_T on each side, contains R, and D lies within the cluster's delay span widened by LINK_DELAY + K below it and by LINK_DELAY + K + max(0, R - L) above it, where K = min(b, W_C) and L is the cluster's last round. With K the smaller of the two boxes, a point and a cluster link across a wide delay gap only when both carry wide boxes, so a narrow event beside a wide pulse keeps its own cluster. A box of b base rounds absorbs a delay error of up to about b, so the local maxima of one wide pulse in one round spread over about that much delay, but all of them carry wide boxes and still link. For example, one wide pulse has local maxima in round 707 at x4 trials 50, 59 and 66 (delays 200, 236 and 264) with boxes of 24, 12 and 6 samples (b = 96, 48 and 24). The point at delay 200 opens a cluster with W_C = 96, the point at 236 links with K = 48, and the point at 264 links with K = 24 to the span 200 to 236, so the pulse forms one cluster. A narrow point (b of 1 to 32 at x1) reaches at most LINK_DELAY plus its own box, whatever the W_C of the cluster. A pulse that ends at delay D_P in round L reaches a larger delay D at most D - D_P rounds later, so the wider boxes of one pulse at larger trials, which end a few rounds after its other members, still link to its cluster. Points arrive in round order, so R is never before L.
+A point links to an open cluster of its beam when the cluster's round span, widened by LINK_T on each side, contains R, and D lies within the cluster's delay span widened by LINK_DELAY + K below it and by LINK_DELAY + K + max(0, R - L) above it, where K = min(b, W_C) and L is the cluster's last round. With K the smaller of the two boxes, a point and a cluster link across a wide delay gap only when both carry wide boxes, so a narrow event beside a wide pulse keeps its own cluster. A box of b base rounds absorbs a delay error of up to about b, so the local maxima of one wide pulse in one round spread over about that much delay, but all of them carry wide boxes and still link.
+
+For example, one wide pulse has local maxima in round 707 at x4 trials 50, 59 and 66 (delays 200, 236 and 264) with boxes of 24, 12 and 6 samples (b = 96, 48 and 24). The point at delay 200 opens a cluster with W_C = 96, the point at 236 links with K = 48, and the point at 264 links with K = 24 to the span 200 to 236, so the pulse forms one cluster.
+
+A narrow point (b of 1 to 32 at x1) reaches at most LINK_DELAY plus its own box, whatever the W_C of the cluster. A pulse that ends at delay D_P in round L reaches a larger delay D at most D - D_P rounds later, so the wider boxes of one pulse at larger trials, which end a few rounds after its other members, still link to its cluster. Points arrive in round order, so R is never before L.
 
 A cluster that has triggered takes one more test. With P the round and D_P the delay of its peak point, the point links to it only when B <= P + max(0, D - D_P). A pulse that ends at round P at delay D_P reaches a trial of larger delay D at most D - D_P rounds later, so a box that starts after that round holds a later event. A point that passes the round and delay tests of a triggered cluster but fails this one is late, and every cluster that a late point opens or joins becomes a follower. The point then joins clusters by these rules:
 

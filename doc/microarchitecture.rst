@@ -389,7 +389,13 @@ The slots of each beam sit in their own ``ovf_cluster_slots`` behind a clock gat
 
 Every select and strobe that reaches the slots of all beams starts at a flop. The beam view, the emission select (one bit per slot of every beam), the trigger and record strobes, the point FIFO's pop slot and the per-slot write, trigger-set and creation-order strobes are decoded a cycle early from the next state and the inputs that decide it, and registered. Each register holds exactly the value that the decode of the current state would give, so the cycle behaviour at the ports is that of the decoded state. MERGE always follows SELECT and WRITE always follows MERGE, so the trigger of an early-close victim is decided in SELECT and the slot write in MERGE. The beam view (``ovf_cluster_view``) has its own registered select for every slot of every beam, which also carries the slot's valid bit, so an invalid slot reads as zero in the view. No stage uses the fields of an invalid slot. The select is held in eight equal copies, each driving the AND-OR of one eighth of the slot entry's bits, so that no select flop fans out over a whole entry on its way into the merge. The copies carry the keep attribute, because synthesis would otherwise merge them into one.
 
-COMPARE holds no adder chain. When the item register is loaded, it also takes the point's delay D, its box length b = w x 2^r, the window R - LINK_T on the last round, D + LINK_DELAY and D + LINK_DELAY + b for the low end of the delay span, the link keys R + LINK_DELAY - D and R + LINK_DELAY + b - D, the point's reach b - 1 and its extent reach + D. The reach and the extent are both (x << r) OR (2^r - 1), so only the extent needs a small adder. The round window holds when the last round less R - LINK_T is not negative. Each slot holds its widest box W_C and its link key L - DELAY_MAX, which WRITE forms with one 24-bit subtraction from the point's round, the merged cluster's last round L. The delay window widens the span by K = min(b, W_C). Both of its ends move outwards as K grows, so each end holds when it holds for K = b and for K = W_C. The low end holds when D + LINK_DELAY + b is at least DELAY_MIN and D + LINK_DELAY + W_C - DELAY_MIN is not negative. Because R is never before L, the high end, D <= DELAY_MAX + LINK_DELAY + K + (R - L), holds when the point's link key with b less the slot's is not negative and its plain link key plus W_C less the slot's is not negative. Each slot therefore takes a comparison and a three-input sum for the low end and a subtraction and a three-input sum of 24 bits for the high end, in parallel with the round window's subtraction. LINK_DELAY stays on the point's side, because a configuration marker can change it while clusters are open. SELECT reduces the widest boxes of the joined slots over pairs, and MERGE takes the largest of them and b. Each slot holds its peak's round P and key P - D_P, written with the peak. The box starts after P when P + reach - R is negative, and after P + max(0, D - D_P) when that holds and P - D_P + extent - R is negative as well, so each slot takes two three-input sums in parallel with the linking test. The linked slots then split into those that have not triggered and those that have, an ``ovf_oldest`` under the creation order picks the earliest triggered one, and a follower among the untriggered ones drops the triggered ones. The follower bit of a slot is written with the entry, set when the point was late for any triggered slot or a joined slot was a follower.
+COMPARE holds no adder chain. When the item register is loaded, it also takes the point's delay D, its box length b = w x 2^r, the window R - LINK_T on the last round, D + LINK_DELAY and D + LINK_DELAY + b for the low end of the delay span, the link keys R + LINK_DELAY - D and R + LINK_DELAY + b - D, the point's reach b - 1 and its extent reach + D. The reach and the extent are both (x << r) OR (2^r - 1), so only the extent needs a small adder. The round window holds when the last round less R - LINK_T is not negative.
+
+Each slot holds its widest box W_C and its link key L - DELAY_MAX, which WRITE forms with one 24-bit subtraction from the point's round, the merged cluster's last round L. The delay window widens the span by K = min(b, W_C). Both of its ends move outwards as K grows, so each end holds when it holds for K = b and for K = W_C. The low end holds when D + LINK_DELAY + b is at least DELAY_MIN and D + LINK_DELAY + W_C - DELAY_MIN is not negative. Because R is never before L, the high end, D <= DELAY_MAX + LINK_DELAY + K + (R - L), holds when the point's link key with b less the slot's is not negative and its plain link key plus W_C less the slot's is not negative. Each slot therefore takes a comparison and a three-input sum for the low end and a subtraction and a three-input sum of 24 bits for the high end, in parallel with the round window's subtraction. LINK_DELAY stays on the point's side, because a configuration marker can change it while clusters are open.
+
+SELECT reduces the widest boxes of the joined slots over pairs, and MERGE takes the largest of them and b.
+
+Each slot holds its peak's round P and key P - D_P, written with the peak. The box starts after P when P + reach - R is negative, and after P + max(0, D - D_P) when that holds and P - D_P + extent - R is negative as well, so each slot takes two three-input sums in parallel with the linking test. The linked slots then split into those that have not triggered and those that have, an ``ovf_oldest`` under the creation order picks the earliest triggered one, and a follower among the untriggered ones drops the triggered ones. The follower bit of a slot is written with the entry, set when the point was late for any triggered slot or a joined slot was a follower.
 
 Each slot holds an estimate point (S/N, resolution, own trial, run ends, width, round, time and epoch), its ridge ends and its reported trial beside its peak. A point's run ends travel with it through the point FIFO and reach only the ridge ends, because the linking test and the delay span use the point's own trial. COMPARE ranks the estimates of the beam's slots pairwise, the coarser resolution first, then the higher S/N, then the earlier opening, and ranks each against the point, which loses a tie. SELECT registers the floor S - (S >> EST_SHIFT) of the merged peak's S/N and the peak's resolution. MERGE takes the best-ranked of the joined estimates and the point among those at or above the floor, and keeps it only when its resolution is coarser than the peak's. Otherwise the estimate is the peak. Neither an estimate nor the point can have a higher S/N than the merged peak, so the result equals that of the ordered rule in the interface specification. The trigger and the record take their position from the estimate and their S/N from the peak.
 
