@@ -255,6 +255,7 @@ module ovf_dd_bank_fifo_formal #(
           assert (fill_n == {CNT_W{1'b0}});
         end
         assert (u_fifo.bf_fill_bank == u_fifo.bf_rd_idx[BSEL_W-1:0] - u_fifo.bf_fill_n[BSEL_W-1:0]);
+        assert (u_fifo.bf_pf_avail == u_fifo.bf_pf_wp - u_fifo.bf_pf_rp);
       end
 
       if (CHECK_ORDER != 0) begin

@@ -319,6 +319,8 @@ module ovf_dd_engine_chk #(
   wire  [        2:0] lf_push_drop = ovf_dd_engine.u_level_fifo.push_drop;
   wire  [        2:0] lf_pop_count = ovf_dd_engine.u_level_fifo.pop_count;
   wire  [        4:0] lf_avail = ovf_dd_engine.u_level_fifo.avail;
+  wire  [        4:0] lf_pf_span = ovf_dd_engine.u_level_fifo.bf_pf_wp -
+      ovf_dd_engine.u_level_fifo.bf_pf_rp;
   wire                lf_flush = ovf_dd_engine.u_level_fifo.flush;
   int                 lf_total;
 
@@ -364,6 +366,9 @@ module ovf_dd_engine_chk #(
 
   a_level_fill :
   assert property (lf_starve < LF_FILL_BOUND);
+
+  a_level_avail :
+  assert property (lf_avail == lf_pf_span);
 
   generate
     for (genvar head_g = 0; head_g < LANES; head_g = head_g + 1) begin : g_level_head

@@ -68,6 +68,7 @@ module ovf_dd_bank_fifo #(
   reg     [        WIDTH-1:0] bf_pf        [0:PF_DEPTH-1];
   reg     [           PF_W:0] bf_pf_wp;
   reg     [           PF_W:0] bf_pf_rp;
+  reg     [           PF_W:0] bf_pf_avail;
   reg     [       BCNT_W-1:0] bf_fill_n;
   reg     [       BSEL_W-1:0] bf_fill_bank;
 
@@ -154,7 +155,7 @@ module ovf_dd_bank_fifo #(
     bf_wr_n = {{(BCNT_W - LCNT_W) {1'b0}}, bf_stage_n} + {{(BCNT_W - LCNT_W) {1'b0}}, bf_push_acc};
     bf_ram_fill = bf_wr_idx - bf_rd_idx;
     bf_rd_n = {BCNT_W{1'b0}};
-    if (!bf_wr_phase && (bf_pf_wp - bf_pf_rp) <= PF_REFILL) begin
+    if (!bf_wr_phase && bf_pf_avail <= PF_REFILL) begin
       if (bf_ram_fill >= IDX_BANKS) begin
         bf_rd_n = CNT_BANKS;
       end else begin
@@ -216,6 +217,7 @@ module ovf_dd_bank_fifo #(
       bf_stage_n   <= {LCNT_W{1'b0}};
       bf_pf_wp     <= {(PF_W + 1) {1'b0}};
       bf_pf_rp     <= {(PF_W + 1) {1'b0}};
+      bf_pf_avail  <= {(PF_W + 1) {1'b0}};
       bf_fill_n    <= {BCNT_W{1'b0}};
       bf_fill_bank <= {BSEL_W{1'b0}};
       total        <= {CNT_W{1'b0}};
@@ -226,6 +228,7 @@ module ovf_dd_bank_fifo #(
       bf_stage_n   <= {LCNT_W{1'b0}};
       bf_pf_wp     <= {(PF_W + 1) {1'b0}};
       bf_pf_rp     <= {(PF_W + 1) {1'b0}};
+      bf_pf_avail  <= {(PF_W + 1) {1'b0}};
       bf_fill_n    <= {BCNT_W{1'b0}};
       bf_fill_bank <= {BSEL_W{1'b0}};
       total        <= {CNT_W{1'b0}};
@@ -242,6 +245,8 @@ module ovf_dd_bank_fifo #(
       bf_fill_bank <= bf_rd_idx[BSEL_W-1:0];
       bf_pf_wp <= bf_pf_wp + {{(PF_W + 1 - BCNT_W) {1'b0}}, bf_fill_n};
       bf_pf_rp <= bf_pf_rp + {{(PF_W + 1 - LCNT_W) {1'b0}}, pop_count};
+      bf_pf_avail <= bf_pf_avail + {{(PF_W + 1 - BCNT_W) {1'b0}}, bf_fill_n} -
+          {{(PF_W + 1 - LCNT_W) {1'b0}}, pop_count};
       total        <= total + {{(CNT_W - LCNT_W) {1'b0}}, bf_push_acc} -
           {{(CNT_W - LCNT_W) {1'b0}}, pop_count};
     end
@@ -264,7 +269,9 @@ module ovf_dd_bank_fifo #(
     end
   end
 
-  assign avail = bf_pf_wp - bf_pf_rp;
+  // The prefetch count is kept as a register of its own, equal to wp - rp,
+  // to take the pointer subtraction out of the issue stage's pop loop.
+  assign avail = bf_pf_avail;
 
   always @* begin
     bf_pf_idx = {PF_W{1'b0}};
