@@ -156,26 +156,24 @@ ovf_mf picks its best width on the ten numerator-by-factor products and multipli
 Whole chip
 ----------
 
-The whole chip was synthesized at the chip size on older RTL, before the idle close of ovf_ingest, the hold of LAG-0 ring reads in ovf_dd_issue and the link reach and ridge rules of ovf_cluster. The three units meet on the present RTL in their own syntheses (table above). The table below gives both runs.
+The whole chip is synthesized at the chip size with the hierarchy kept, which is the block's sign-off figure before layout, and timed at the slow corner on data pins. The table below gives the run on the present RTL.
 
-========================  =============================================  ==============================================
-Figure                    With the hierarchy kept                        Flat
-                          (``make synth SYNTH_HIERARCHICAL=1``)          (``make synth``)
-========================  =============================================  ==============================================
-cells                     967,297 with 3,835 macros                      956,078
-area                      11,861,864 um^2
-worst slack               +34.95 ps, no failing endpoint                 -197.58 ps
-total negative slack      0                                              -174,431 ps
-minimum period            1,632.05 ps                                    1,864.58 ps
-worst path                ``u_dd_engine/g_lane[1].u_lane/wb_valid`` to   inside ovf_ingest's time accumulator
-                          ``u_dd_engine/ev_err_pend[8]``, 34 cells       (``em_time`` to ``nx_time``), 35 cells
-run time                  1 h 23 min, of which 1 h 8 min in Yosys and    1 h 8 min
-                          ABC, peak 6.3 GB
-========================  =============================================  ==============================================
+========================  ==============================================================
+Figure                    ``make synth SYNTH_HIERARCHICAL=1``
+========================  ==============================================================
+cells                     989,005 with 3,835 macros (279,293,440 bits)
+area                      11,864,452.8 um^2
+worst slack               +70.78 ps, no failing endpoint
+total negative slack      0
+minimum period            1,596.22 ps
+worst path                ``u_dd_engine/u_level_fifo/bf_rd_idx[2]`` to
+                          ``u_dd_engine/ev_err_pend[8]``, 32 cells
+run time                  about 1 h of work on a shared machine, peak 6.48 GB
+========================  ==============================================================
 
-The run with the hierarchy kept is the block's sign-off figure before layout. In it ovf_ingest has 530 ps of slack, ovf_norm_stats 351 ps, ovf_rfi 108 ps, ovf_decimator 421 ps (20,840 cells), ovf_mf 328 ps (315,349 cells) and ovf_cluster 231 ps (68,490 cells), the clusterer's worst path starting at a registered view copy (231 ps over 30 cells) and the RFI stage's at the write-window valid into the spectral-kurtosis RAM's macro pins.
+The worst path runs from the level FIFO's bank read index through its drop decision into the engine's plan-error count. The level FIFO keeps its prefetch count in a register of its own, equal to the difference of its prefetch pointers, because the issue stage's pop decision reads the count and writes the pointers in the same cycle, and a count formed from the pointers put the pointer subtraction into that loop.
 
-The flat run is reported for information. Its worst path lies inside ovf_ingest's time accumulator, which has 524 ps of slack in ovf_ingest's own synthesis on the same RTL. ABC maps the flat top as one network with one delay budget and recovers area on every path that is not its critical one, up to that budget, and OpenSTA then times those paths later than ABC estimated, so the flat figure follows the mapping more than the RTL. The failing endpoints of the flat run were not grouped by unit.
+The flat run (``make synth``) is reported for information and was made on older RTL (README, known issue 18). Its worst path, -197.58 ps inside ovf_ingest's time accumulator, has 524 ps of slack in ovf_ingest's own synthesis. ABC maps the flat top as one network with one delay budget and recovers area on every path that is not its critical one, up to that budget, and OpenSTA then times those paths later than ABC estimated, so the flat figure follows the mapping more than the RTL.
 
 Macro memory
 ------------

@@ -126,7 +126,7 @@ Every figure below names the make target or test that measured it, and the targe
 | mutants | every mutant killed or proved equivalent | 27 killed, 1 proved equivalent by eqy, 2 waived with reasons (`dv/mutants/waivers.tsv`), 333 s | `make mutants` |
 | targeted faults outside the drawn 30 | information | 24 of 25 killed, T27 survives (known issue 26) | `scripts/run_mutants.py --table dv/mutants/targeted.tsv --all` |
 | unit timing at 1,667 ps, slow corner, chip size | no negative slack | every unit meets, the tightest ovf_mf with 26 ps and ovf_state_mem with 46 ps. ovf_regs was synthesized before an access without a setup phase got its second wait state, and every unit but ovf_dd_engine and ovf_cluster without the port drive and load | `make synth TOP=<unit> FILELIST=<its file list>` |
-| whole-chip timing at 1,667 ps, chip size | no negative slack | met on older RTL with the hierarchy kept, +34.95 ps with 967,297 cells and 3,835 macros, and missed flat by 197.58 ps, for information (known issue 18) | `make synth SYNTH_HIERARCHICAL=1`, `make synth` |
+| whole-chip timing at 1,667 ps, chip size | no negative slack | met with the hierarchy kept, +70.78 ps with 989,005 cells and 3,835 macros, worst path from the level FIFO's bank read index into the engine's plan-error count. Missed flat by 197.58 ps on older RTL, for information (known issue 18) | `make synth SYNTH_HIERARCHICAL=1`, `make synth` |
 | layout | every unit routed, no DRC, slew or capacitance violation, no negative slack at WC and BC | 11 units and modules clean with the present SDC. The others were laid out with the old SDC only, and of them one misses and three are clean only through global routing (table below, known issue 19) | `make pnr-<unit>` |
 | power at WC, activity of test_pulses_full_rate from 0 to 2,700.5 us | reported | 174.674 mW for the 13 units at the test size on older RTL (ovf_peak from its layout and the others from netlists before placement), and about 764 mW estimated at the chip size (known issues 18 and 22) | `make power` |
 | gate-level test from X | control outputs known after reset, one top-level test on the netlist | passed on the test-size netlist of older RTL (known issue 18). Every control output is known from the first cycle of reset in Icarus, and the whole test runs in Verilator on the same netlist with trials, trigger, record and 11 counters equal to the model (known issue 23) | `make gls`, `make gls-sim GLS_ARGS=--verilator` |
@@ -181,7 +181,7 @@ Each line gives an issue and its reason. The top-level scenarios that miss a det
 15. When a beam or resolution is enabled again in the middle of an x2 to x16 sample, the first job's samples differ from the model, because the RTL's accumulators are clock gated and the model's are not. That job is blanked, so no output changes, and the scenario that tests the wake is aligned to x16 boundaries.
 16. The normalizer holds the ingest's output briefly at an epoch change, so a source running ahead of the ingest's pace at a commit can count a few cycles in CNT_STALL although the job queue is not full.
 17. The top level simulates at 19,400 cycles per CPU second in a plain build of older RTL (known issue 18), short of the 50,000 aim, and `make test` builds with coverage, which is 3% to 35% slower and needs about 2.8 times the memory per build.
-18. Older RTL in this README means RTL from before the idle close, the LAG-0 hold, the own run ends of ridge rule 2 and both delay reaches of the link test (LC-8 and LC-10). The whole chip has been synthesized only on older RTL, and the units changed since meet in their own chip-size syntheses. With the hierarchy kept it meets, which is the sign-off figure before layout. Flat it misses by 197.58 ps inside ovf_ingest's time accumulator, because ABC maps the flat top as one network and recovers area on paths that OpenSTA then times later than ABC estimated.
+18. Older RTL in this README means RTL from before the idle close, the LAG-0 hold, the own run ends of ridge rule 2 and both delay reaches of the link test (LC-8 and LC-10). The flat whole-chip synthesis was run only on older RTL and misses by 197.58 ps inside ovf_ingest's time accumulator, because ABC maps the flat top as one network and recovers area on paths that OpenSTA then times later than ABC estimated. The run with the hierarchy kept, which is the sign-off figure before layout, meets on the present RTL.
 19. `make pnr` does not pass. Only the 11 units and modules laid out with the present SDC are signed off. ovf_ingest and ovf_cluster were laid out on older RTL (known issue 18). ovf_rfi misses BC hold at a port latency of 380 ps, and its present latency of 300 ps, set by re-timing that layout, has not been run through the flow. ovf_state_mem, ovf_mf_ram and ovf_mf_tables have not finished detailed routing within the memory left beside other jobs. The old-SDC layouts of ovf_dd_plan, ovf_decimator, ovf_mf_ram, ovf_mf_tables and ovf_state_mem have ICGx1 gates in front of their macros, where the present flow puts ICGx4.
 20. The port timing of a unit stands for a neighbour whose tree has the unit's port latency, and no unit has been taken through the whole chip's clock tree. ovf_cluster's layout keeps the default 60 ps while its per-slot gated tree reaches its sinks 208 to 492 ps from the clock port (5,631 hold buffers), ovf_state_mem keeps 600 ps, chosen for the four-beam tree, while its two-beam tree reaches 355 to 446 ps (WC) and 196 to 274 ps (BC), and the gated-macro modules use 380 ps and ovf_rfi 300 ps.
 21. The state memory is laid out at two beams, two lanes, four banks and write buffers of four entries. `make formal` proves it at those lanes and that depth with two rows per bank, because the bank proof cannot look into the fakeram7_2048x39 macros of the layout's depth, and `make test` runs the layout size in the flop mapping of the RAM wrapper.
