@@ -117,10 +117,20 @@ endif
 # at the fast one, and at the default 60 ps hold repair ran out of buffers on
 # the inputs. 380 ps lies below every slow-corner span and above every
 # fast-corner span.
-OVF_GATED_MACRO_UNITS = ovf_mf_ram ovf_mf_tables ovf_dd_plan
+OVF_GATED_MACRO_UNITS = ovf_mf_ram ovf_mf_tables
 
 ifneq ($(filter $(OVF_TOP),$(OVF_GATED_MACRO_UNITS)),)
 export OVF_IO_LATENCY = 380
+endif
+
+# With its macro clock gates resized to ICGx4, ovf_dd_plan's tree is no longer
+# delayed to the gated branches, and its flops sit 248 to 316 ps from the port
+# at the slow corner and 173 to 227 ps at the fast one. At 380 ps hold repair
+# chained buffers on the outputs, and hdr_level_end, which also takes act_bank
+# through a multiplexer, missed setup by 23.9 ps after global routing. 240 ps
+# lies below the slow-corner span and above the fast-corner span.
+ifeq ($(OVF_TOP),ovf_dd_plan)
+export OVF_IO_LATENCY = 240
 endif
 
 # ovf_rfi's tree is not delayed to its gated macros, and its routed layout
