@@ -4,7 +4,8 @@
 # ----------------------------------------------------------------------------
 """Summarize an OpenROAD flow synthesis run from its reports.
 
-Usage: synth_summary.py REPORT_DIR. A missing report or value is an error.
+Usage: synth_summary.py REPORT_DIR. A missing report or value, or a negative worst
+slack, is an error.
 """
 import re
 import sys
@@ -93,6 +94,9 @@ def main(report_dir):
     print(f"minimum period   {period} ps")
     print(f"worst path       {start} to {end}")
     print(f"path cells       {path_cells}, widest net {widest_net} with {widest} loads")
+    if float(slack) < 0:
+        print("synth_summary: negative slack")
+        return 1
     return 0
 
 

@@ -48,9 +48,9 @@ The layout sizes of the larger units are listed below.
 
 | Unit | Layout parameters |
 |---|---|
-| ovf_decimator | N_BEAM 4, N_CHAN 128, N_DM 128, STREAM_WORDS 6,144 |
+| ovf_decimator | layout | 94.2 / 57.8 | 647.2 / 13.0 | clean, present SDC |
 | ovf_state_mem | N_BEAM 2, N_CHAN 64, N_DM 64, STREAM_WORDS 1,536, SM_LANES 2, SM_BANKS 4, SM_WBUF_DEPTH 4 |
-| ovf_cluster | N_BEAM 2, N_CHAN 64, N_DM 128, STREAM_WORDS 6,144 |
+| ovf_cluster | layout | 20.3 / 64.6 | 691.5 / 8.7 | clean, present SDC |
 | ovf_dd_engine (as modules) | N_BEAM 2, N_CHAN 32, N_DM 64, STREAM_WORDS 1,536 |
 | ovf_mf (as modules) | N_BEAM 2, N_CHAN 32, N_DM 32, STREAM_WORDS 512, and N_DM 512 for ovf_mf_tables |
 
@@ -78,7 +78,7 @@ The make targets are listed below.
 | `make coverage` | merges the coverage data of the last `make test` and fails below 90% of lines or branches or on a missed cover point |
 | `make formal` | the SymbiYosys proofs of `dv/formal`, failing on any result other than a pass |
 | `make mutants` | the 30 drawn mutants of `dv/mutants/mutants.tsv` against their unit tests |
-| `make synth` | chip-size synthesis (`TOP` and `FILELIST` select one unit, `SYNTH_HIERARCHICAL=1` keeps the hierarchy) |
+| `make synth` | chip-size synthesis (`TOP` and `FILELIST` select one unit, `SYNTH_HIERARCHICAL=1` keeps the hierarchy), failing on negative slack |
 | `make pnr` | the layout of every unit, or of the modules of a split unit (`make pnr-<unit>`, `make pnr-sub-<unit>`, `make pnr-synth-<unit>`) |
 | `make power` | switching activity of test_pulses_full_rate and report_power of each unit (`make power-activity`, `make power-<unit>`, `make power-summary`) |
 | `make gls` | test-size synthesis of `ovf_top` and the gate-level test from X (`make gls-sim` on a netlist already built, `make gls-rtl` on the RTL) |
@@ -108,7 +108,7 @@ Every figure below names the make target or test that measured it, and the targe
 | lint at both sizes | clean | clean | `make lint` |
 | elaboration | no unintended latch, loop, undriven or multiply driven net | 45 latches, all in clock gates, 0 problems | `make elab` |
 | tests | pass | 241 passed and 16 strict expected failures (the scenarios of known issues 3 to 9 and eight model tests of known issue 10), 1,641 s in the CI run | `make test` |
-| CI run | about half an hour | 3,137 s, passed (tools 9, lint 46, test 1,641, elab 10, coverage 10, formal 460, mutants 961), on a fresh clone with an empty HOME on 8 cores shared with two layouts, a gate-level synthesis and a whole-chip synthesis, which put it above the aim (the previous run on a less loaded machine took 1,571 s). The tree differed from the present one in documents only | `.ci/run` |
+| CI run | about half an hour | 3,137 s, passed (tools 9, lint 46, test 1,641, elab 10, coverage 10, formal 460, mutants 961), on a fresh clone with an empty HOME on 8 cores shared with two layouts, a gate-level synthesis and a whole-chip synthesis, which put it above the aim (the previous run on a less loaded machine took 1,571 s). The tree differed from the present one in documents, the layout configuration of ovf_dd_plan and the synthesis summary script only | `.ci/run` |
 | top-level simulation speed | 50,000 cycles per second (aim) | 19,400 cycles per CPU second at full rate, plain build of older RTL (known issue 17) | test_top.test_sim_speed |
 | spectra dropped, four beams at full rate, random AW, W and B backpressure | none | none (input stall, late, bad-packet and gap counters zero) | test_top.test_pulses_full_rate |
 | host ring under random AW, W and B stalls with software service over APB | every record once in ring order, ring full honoured, at most four outstanding | met, seeds 1 and 2 in `make test`, seeds 3 to 6 in `make test-long` | test_top_host.test_host_ring_stress |
@@ -127,12 +127,12 @@ Every figure below names the make target or test that measured it, and the targe
 | targeted faults outside the drawn 30 | information | 24 of 25 killed, T27 survives (known issue 26) | `scripts/run_mutants.py --table dv/mutants/targeted.tsv --all` |
 | unit timing at 1,667 ps, slow corner, chip size | no negative slack | every unit meets, the tightest ovf_mf with 26 ps and ovf_state_mem with 46 ps. ovf_regs was synthesized before an access without a setup phase got its second wait state, and every unit but ovf_dd_engine and ovf_cluster without the port drive and load | `make synth TOP=<unit> FILELIST=<its file list>` |
 | whole-chip timing at 1,667 ps, chip size | no negative slack | met with the hierarchy kept, +70.78 ps with 989,005 cells and 3,835 macros, worst path from the level FIFO's bank read index into the engine's plan-error count. Missed flat by 197.58 ps on older RTL, for information (known issue 18) | `make synth SYNTH_HIERARCHICAL=1`, `make synth` |
-| layout | every unit routed, no DRC, slew or capacitance violation, no negative slack at WC and BC | 11 units and modules clean with the present SDC. The others were laid out with the old SDC only, and of them one misses and three are clean only through global routing (table below, known issue 19) | `make pnr-<unit>` |
+| layout | every unit routed, no DRC, slew or capacitance violation, no negative slack at WC and BC | 20 units and modules clean with the present SDC. ovf_state_mem, ovf_mf_ram and ovf_mf_tables are misses, clean through global routing with the old SDC only (table below, known issue 19) | `make pnr-<unit>` |
 | power at WC, activity of test_pulses_full_rate from 0 to 2,700.5 us | reported | 174.674 mW for the 13 units at the test size on older RTL (ovf_peak from its layout and the others from netlists before placement), and about 764 mW estimated at the chip size (known issues 18 and 22) | `make power` |
-| gate-level test from X | control outputs known after reset, one top-level test on the netlist | passed on the test-size netlist of older RTL (known issue 18). Every control output is known from the first cycle of reset in Icarus, and the whole test runs in Verilator on the same netlist with trials, trigger, record and 11 counters equal to the model (known issue 23) | `make gls`, `make gls-sim GLS_ARGS=--verilator` |
+| gate-level test from X | control outputs known after reset, one top-level test on the netlist | passed on the test-size netlist of the present RTL (1,016,160 cells with 272 macros). Every control output is known from the first cycle of reset in Icarus, and the whole test runs in Verilator on the same netlist (250,177 ns simulated in 1,191 s) with 336 warm trial blocks, the trigger, the record and 11 counters equal to the model (known issue 23) | `make gls`, `make gls-sim GLS_ARGS=--verilator` |
 | macro memory at the chip size | reported | 278.4 Mbit in 3,809 fakeram macros, of which 3,321 fakeram7_2048x39 | `make synth` |
 
-The layouts are summarized below (`make pnr-<unit>`, slack in ps at 1,667 ps). The present SDC drives every input but the clock from a BUFx2_ASAP7_75t_R and loads every output with 4 fF. A row with the old SDC was timed with ideal input edges and unloaded outputs, so it does not sign the unit off, and of those rows only ovf_rfi and ovf_cluster were checked for slew and capacitance. Cells, area, run times and memory are given in the implementation document (section Layout).
+The layouts are summarized below (`make pnr-<unit>`, slack in ps at 1,667 ps). The present SDC drives every input but the clock from a BUFx2_ASAP7_75t_R and loads every output with 4 fF. The three rows with the old SDC were timed with ideal input edges and unloaded outputs and did not finish detailed routing, so they do not sign their units off. Cells, area, run times and memory are given in the implementation document (section Layout).
 
 | Unit | Size | WC setup / hold | BC setup / hold | State |
 |---|---|---|---|---|
@@ -147,18 +147,18 @@ The layouts are summarized below (`make pnr-<unit>`, slack in ps at 1,667 ps). T
 | ovf_dd_issue | engine layout | 22.0 / 51.1 | 325.1 / 27.2 | clean, present SDC |
 | ovf_mf_box | mf layout | 274.9 / 29.9 | 702.6 / 21.6 | clean, present SDC |
 | ovf_mf_snr | mf layout | 86.8 / 50.8 | 600.4 / 19.6 | clean, present SDC |
-| ovf_ingest | test | 210.4 / 71.4 | 470.0 / 26.8 | clean, old SDC, older RTL |
-| ovf_cluster | layout | 27.5 / 57.8 | 682.0 / 24.9 | clean, old SDC, older RTL |
-| ovf_decimator | layout | 118.6 / 58.5 | 657.6 / 17.9 | clean, old SDC |
-| ovf_rfi | test | 89.6 / 46.7 | 380.5 / -39.7 | miss (BC hold), old SDC |
-| ovf_state_mem | layout | 276.5 / 30.8 | 435.7 / 20.1 | clean through global routing, old SDC |
-| ovf_dd_jobbuf | engine layout | 300.7 / 51.5 | 722.3 / 37.3 | clean, old SDC |
-| ovf_dd_plan | engine layout | 32.3 / 131.7 | 326.9 / 27.5 | clean, old SDC |
-| ovf_dd_bank_fifo | engine layout | 42.0 / 60.9 | 349.9 / 41.0 | clean, old SDC |
-| ovf_dd_trial_out | engine layout | 183.8 / 65.5 | 479.7 / 39.6 | clean, old SDC |
-| ovf_mf_stats | mf layout | 17.7 / 49.2 | 587.5 / 18.2 | clean, old SDC |
-| ovf_mf_ram | mf layout | 536.7 / 39.2 | 624.0 / 18.1 | clean through global routing, old SDC |
-| ovf_mf_tables | N_DM 512 | 448.9 / 31.9 | 601.4 / 20.2 | clean through global routing, old SDC |
+| ovf_ingest | test | 225.0 / 70.8 | 433.8 / 25.5 | clean, present SDC |
+| ovf_cluster | layout | 20.3 / 64.6 | 691.5 / 8.7 | clean, present SDC |
+| ovf_decimator | layout | 94.2 / 57.8 | 647.2 / 13.0 | clean, present SDC |
+| ovf_rfi | test | 58.0 / 53.0 | 355.6 / 0.01 | clean, present SDC |
+| ovf_state_mem | layout | 276.5 / 30.8 | 435.7 / 20.1 | miss, clean through global routing, old SDC |
+| ovf_dd_jobbuf | engine layout | 256.4 / 49.8 | 703.4 / 36.7 | clean, present SDC |
+| ovf_dd_plan | engine layout | 199.9 / 134.3 | 407.6 / 28.7 | clean, present SDC |
+| ovf_dd_bank_fifo | engine layout | 38.9 / 55.6 | 354.9 / 36.5 | clean, present SDC |
+| ovf_dd_trial_out | engine layout | 244.6 / 78.5 | 533.5 / 40.3 | clean, present SDC |
+| ovf_mf_stats | mf layout | 20.6 / 49.9 | 588.5 / 18.4 | clean, present SDC |
+| ovf_mf_ram | mf layout | 536.7 / 39.2 | 624.0 / 18.1 | miss, clean through global routing, old SDC |
+| ovf_mf_tables | N_DM 512 | 448.9 / 31.9 | 601.4 / 20.2 | miss, clean through global routing, old SDC |
 
 ## 7. Known issues
 
@@ -182,11 +182,11 @@ Each line gives an issue and its reason. The top-level scenarios that miss a det
 16. The normalizer holds the ingest's output briefly at an epoch change, so a source running ahead of the ingest's pace at a commit can count a few cycles in CNT_STALL although the job queue is not full.
 17. The top level simulates at 19,400 cycles per CPU second in a plain build of older RTL (known issue 18), short of the 50,000 aim, and `make test` builds with coverage, which is 3% to 35% slower and needs about 2.8 times the memory per build.
 18. Older RTL in this README means RTL from before the idle close, the LAG-0 hold, the own run ends of ridge rule 2 and both delay reaches of the link test (LC-8 and LC-10). The flat whole-chip synthesis was run only on older RTL and misses by 197.58 ps inside ovf_ingest's time accumulator, because ABC maps the flat top as one network and recovers area on paths that OpenSTA then times later than ABC estimated. The run with the hierarchy kept, which is the sign-off figure before layout, meets on the present RTL.
-19. `make pnr` does not pass. Only the 11 units and modules laid out with the present SDC are signed off. ovf_ingest and ovf_cluster were laid out on older RTL (known issue 18). ovf_rfi misses BC hold at a port latency of 380 ps, and its present latency of 300 ps, set by re-timing that layout, has not been run through the flow. ovf_state_mem, ovf_mf_ram and ovf_mf_tables have not finished detailed routing within the memory left beside other jobs. The old-SDC layouts of ovf_dd_plan, ovf_decimator, ovf_mf_ram, ovf_mf_tables and ovf_state_mem have ICGx1 gates in front of their macros, where the present flow puts ICGx4.
-20. The port timing of a unit stands for a neighbour whose tree has the unit's port latency, and no unit has been taken through the whole chip's clock tree. ovf_cluster's layout keeps the default 60 ps while its per-slot gated tree reaches its sinks 208 to 492 ps from the clock port (5,631 hold buffers), ovf_state_mem keeps 600 ps, chosen for the four-beam tree, while its two-beam tree reaches 355 to 446 ps (WC) and 196 to 274 ps (BC), and the gated-macro modules use 380 ps and ovf_rfi 300 ps.
+19. `make pnr` does not pass, because ovf_state_mem, ovf_mf_ram and ovf_mf_tables have not finished detailed routing. Their routers ran out of 5 to 9 GB limits in earlier attempts, because the macros that fill their cores make them need more memory than their cells suggest, and no third attempt with 10 to 15 GB fitted beside the other runs. Their rows are clean through global routing with the old SDC and ICGx1 gates in front of their macros, where the present flow puts ICGx4. Every other unit and module is clean at WC and BC with the present SDC, among them ovf_rfi at its port latency of 300 ps with a BC hold slack of 0.01 ps on the output rfi_valid.
+20. The port timing of a unit stands for a neighbour whose tree has the unit's port latency, and no unit has been taken through the whole chip's clock tree. ovf_cluster's layout keeps the default 60 ps while its per-slot gated tree reaches its sinks 221 to 527 ps from the clock port (5,697 hold buffers after clock tree synthesis). ovf_state_mem keeps 600 ps, chosen for the four-beam tree, while its two-beam tree reaches 355 to 446 ps (WC) and 196 to 274 ps (BC). ovf_mf_ram and ovf_mf_tables use 380 ps, chosen for trees built before their macro clock gates became ICGx4. ovf_dd_plan, whose present tree reaches its flops 248 to 316 ps (WC) and 173 to 227 ps (BC) from the port, uses 240 ps, and ovf_rfi uses 300 ps.
 21. The state memory is laid out at two beams, two lanes, four banks and write buffers of four entries. `make formal` proves it at those lanes and that depth with two rows per bank, because the bank proof cannot look into the fakeram7_2048x39 macros of the layout's depth, and `make test` runs the layout size in the flop mapping of the RAM wrapper.
 22. Power comes from netlists before placement for every unit but ovf_peak, so their switching and clock power is low, and the chip-size figure is an estimate from the test-size dump and the synthesis counts. ovf_peak's figure is of its old-SDC layout, and in the dump's window only four records reach the DMA.
-23. The gate-level test has not run on the present RTL, so the idle close and the present link and ridge logic have not run as gates. It runs one resolution on the 31-sample plan, so the other four resolutions, the RFI flags and DMA backpressure have not run as gates. Icarus checks only reset on the netlist, because it runs about one cycle per second there. Verilator settles a combinational loop across the library wrappers of ovf_dd_engine and ovf_state_mem (eng_sm_rd_valid to sm_rd_stall) by iterating, because a wrapper hides that sm_rd_stall is a register.
+23. The gate-level test runs one resolution on the 31-sample plan, so the other four resolutions, the RFI flags and DMA backpressure have not run as gates. Icarus checks only reset on the netlist, because it runs about one cycle per second there. Verilator settles a combinational loop across the library wrappers of ovf_dd_engine and ovf_state_mem (eng_sm_rd_valid to sm_rd_stall) by iterating, because a wrapper hides that sm_rd_stall is a register.
 24. The X check of test_reset_release cannot fire in Verilator, which is two-state, so only the gate-level test in Icarus checks the control outputs from X.
 25. The state-memory stall bound is proved at two lanes, because at four lanes abc pdr gave no result in 8 minutes, so there it is checked only in simulation (`a_stall_bounded`). That the bank proof justifies the slots proof's bank contract is argued, not machine-checked. The level FIFO order and hazard scoreboard proofs are bounded at 8 cycles.
 26. Targeted fault T27 (ovf_mf_tables takes its factor bank one stage early) survives every matched-filter test and test_plan_change_in_flight. The rule that makes it harmless is proved by `make formal` (job mf_bank) and asserted in ovf_mf_chk, but that the rule leaves the ports unchanged is argued from the RTL, and eqy cannot decide it because the bank select is a free input of ovf_mf_tables, so T27 is neither proved equivalent nor waived.
