@@ -54,17 +54,18 @@ The ports of a unit face flops of a neighbouring unit, and those flops sit behin
 
 ovf_state_mem uses 600 ps, because clock tree synthesis balances its flops against the clock pins of its macro row. The value was set on a layout of four beams and 16 macros, whose tree reached the sinks 668 to 847 ps from the port at the slow corner and 462 to 614 ps at the fast corner, and where 60 ps left the inputs needing 4,171 hold buffers. On that layout port slack followed the latency one for one from 450 to 700 ps, and a neighbouring flop anywhere on the slow-corner span left the inputs at least 55 ps of setup slack and the outputs at least 82 ps of hold slack. The present two-beam layout's tree reaches its sinks 355 to 446 ps (WC) and 196 to 274 ps (BC) from the port, so 600 ps does not stand for a neighbour on a tree like this one (README, known issues).
 
-ovf_mf_ram, ovf_mf_tables and ovf_dd_plan use 380 ps (``OVF_GATED_MACRO_UNITS`` in the configuration). Their macros are clocked through the macro clock gates, and clock tree synthesis balances the flops against the gated macro branches by delaying the whole flop tree at its root. The table below gives the latencies of their flops after clock tree synthesis and before hold repair. At 60 ps the inputs of ovf_mf_ram and ovf_mf_tables miss hold by up to 354 and 459 ps, more than hold repair can buffer. A neighbouring unit on a tree like this one sees the same delay, and 380 ps lies below every slow-corner span and above every fast-corner span.
+ovf_mf_ram and ovf_mf_tables use 380 ps (``OVF_GATED_MACRO_UNITS`` in the configuration). Their macros are clocked through the macro clock gates, and on their layouts, made before the macro clock gates were resized to ICGx4, clock tree synthesis balanced the flops against the gated macro branches by delaying the whole flop tree at its root. The table below gives the latencies of their flops after clock tree synthesis and before hold repair on those layouts. At 60 ps the inputs of ovf_mf_ram and ovf_mf_tables miss hold by up to 354 and 459 ps, more than hold repair can buffer, and 380 ps lies below every slow-corner span and above every fast-corner span. With the gates resized the trees may no longer be delayed in this way, which the next layouts of the two modules must check.
 
 =============  ===================  ===================
 Module         Flops, slow corner   Flops, fast corner
 =============  ===================  ===================
 ovf_mf_ram     460 to 521 ps        285 to 333 ps
 ovf_mf_tables  484 to 583 ps        291 to 369 ps
-ovf_dd_plan    387 to 454 ps        232 to 285 ps
 =============  ===================  ===================
 
-ovf_rfi also clocks its ten macros through the gates, but clock tree synthesis does not delay its flop tree to them, and its routed layout reaches the sinks 149 to 337 ps from the port at the slow corner and 149 to 215 ps at the fast corner. At 60 ps its output ``nst_ready`` misses setup by 104 ps after clock tree synthesis and hold repair takes 3,624 buffers, and at 380 ps its outputs miss hold at the fast corner by up to 39.7 ps. Re-timed with the same routed parasitics, the layout meets setup and hold at both corners from 260 to 300 ps, so the unit uses 300 ps, which has not yet been run through the flow.
+ovf_rfi also clocks its ten macros through the gates, but clock tree synthesis does not delay its flop tree to them, and its routed layout reaches the sinks 149 to 337 ps from the port at the slow corner and 149 to 215 ps at the fast corner. At 60 ps its output ``nst_ready`` misses setup by 104 ps after clock tree synthesis and hold repair takes 3,624 buffers, and at 380 ps its outputs miss hold at the fast corner by up to 39.7 ps. The unit therefore uses 300 ps, at which its layout meets setup and hold at both corners, with 0.01 ps of hold slack on the output ``rfi_valid`` at the fast corner.
+
+ovf_dd_plan uses 240 ps. With its macro clock gates resized to ICGx4, clock tree synthesis no longer delays its flops to the gated branches, and its tree reaches the flops 248 to 316 ps from the port at the slow corner and 173 to 227 ps at the fast corner. At 380 ps hold repair chained buffers on the outputs, and ``hdr_level_end``, which also takes ``act_bank`` through its read multiplexer, missed setup after global routing. 240 ps lies below the slow-corner span and above the fast-corner span.
 
 Three timing exceptions are stated, each with its reason in the SDC:
 
@@ -101,7 +102,7 @@ macro clock gates         ICGx4 before clock tree synthesis (``syn/macro_clock_g
 
 At its layout size the state memory holds 8 fakeram7_2048x39 macros, which are 166.6 um high. Its core of about 216 um by 194 um (42,275 um^2) takes them in one row on its bottom edge and leaves a band of about 22 um for the cells above them (section Router memory). Banks 0 and 1 sit left of a channel of cells in the middle and banks 2 and 3 right of it, with the right group against the right edge of the core. Every macro stands upright or mirrored left to right, so that its clock, enable and address pins, which sit at the top of its pin edge, face the cells. The row is placed by hand because the macro placer turns macros upside down to bring their read data pins up, which leaves their clock pins far from the nearest cell row and breaks hold at the address pins.
 
-The clock gate wrapper instantiates ICGx1, the smallest gate, because clock tree synthesis buffers the fan-out of a gate that clocks flops. A gate in front of a macro drives the macro's clock pin alone (25 fF), and clock tree synthesis adds no buffer after it, so an ICGx1 there reaches 514 ps of slew at WC against the library's limit of 320 ps. Before clock tree synthesis the flow therefore resizes every ICGx1 whose gated clock reaches macro pins only to ICGx4, which stays within the limit up to 92 fF, and the detailed placement after clock tree synthesis legalizes the wider cells. The netlist of synthesis and the gate-level test keep ICGx1, which has the same function. The old-SDC layouts of ovf_dd_plan, ovf_decimator, ovf_mf_ram, ovf_mf_tables and ovf_state_mem were made without this step and keep ICGx1 in front of their macros.
+The clock gate wrapper instantiates ICGx1, the smallest gate, because clock tree synthesis buffers the fan-out of a gate that clocks flops. A gate in front of a macro drives the macro's clock pin alone (25 fF), and clock tree synthesis adds no buffer after it, so an ICGx1 there reaches 514 ps of slew at WC against the library's limit of 320 ps. Before clock tree synthesis the flow therefore resizes every ICGx1 whose gated clock reaches macro pins only to ICGx4, which stays within the limit up to 92 fF, and the detailed placement after clock tree synthesis legalizes the wider cells. The netlist of synthesis and the gate-level test keep ICGx1, which has the same function. The old-SDC layouts of ovf_mf_ram, ovf_mf_tables and ovf_state_mem were made without this step and keep ICGx1 in front of their macros.
 
 ovf_dd_issue is laid out with the LVT cells of the platform beside the RVT cells. Laid out alone, the module holds a combinational path from ``lf_total`` to ``lf_pop``, and the SDC charges it with both port delays, which leaves 617 ps for its logic. In the engine this path runs from register to register through the level FIFO. With RVT cells only, the repairs after clock tree synthesis and global routing find no move on its chain of OR gates and the routed layout misses setup on it. With LVT cells available the routed layout meets at both corners. The LVT cells add leakage to this module only.
 
@@ -183,7 +184,7 @@ At the chip size the block holds 278.4 Mbit in 3,809 fakeram macros, of which 3,
 Layout
 ======
 
-``make pnr-<unit>`` lays out one unit at its size of section Layout sizes, and ``make pnr-sub-<unit>`` the modules of a split unit. The table below gives the best layout of each unit and module, with the slack in ps at 1,667 ps and the cell count after layout, or after global routing where detailed routing did not finish. The SDC column says whether the layout was made with the present SDC or with the old SDC, which timed every input with an ideal edge and every output with no load, so an old-SDC row does not sign the unit off. The layouts with the present SDC and those of ovf_peak, ovf_rfi and ovf_cluster with the old SDC were checked for slew and capacitance and have no violation. The other old-SDC layouts were not checked for them.
+``make pnr-<unit>`` lays out one unit at its size of section Layout sizes, and ``make pnr-sub-<unit>`` the modules of a split unit. The table below gives the best layout of each unit and module, with the slack in ps at 1,667 ps and the cell count after layout, or after global routing where detailed routing did not finish. The SDC column says whether the layout was made with the present SDC or with the old SDC, which timed every input with an ideal edge and every output with no load, so an old-SDC row does not sign the unit off. Every layout with the present SDC was checked for slew and capacitance and has no violation.
 
 ======================  ==========  ===========  ==============  ================  ================  ===  =======  ======================
 Unit                    Size        Cells        Cell area       WC setup / hold   BC setup / hold   DRC  SDC      State
@@ -196,23 +197,23 @@ ovf_norm_stats          test        23,427       3,984           13.6 / 54.5    
 ovf_peak                test        6,400        4,409 with 10   168.1 / 58.4      407.8 / 14.8      0    present  clean
                                                  macros
 ovf_dma                 test        10,861       2,239           264.1 / 45.5      690.3 / 17.2      0    present  clean
-ovf_ingest              test        27,195       4,146           210.4 / 71.4      470.0 / 26.8      0    old      clean, older RTL
-ovf_decimator           layout      21,845       3,849 with 2    118.6 / 58.5      657.6 / 17.9      0    old      clean
+ovf_ingest              test        28,979       4,319           225.0 / 70.8      433.8 / 25.5      0    present  clean
+ovf_decimator           layout      21,827       3,848 with 2    94.2 / 57.8       647.2 / 13.0      0    present  clean
                                                  macros
 ovf_state_mem           layout      13,555                       276.5 / 30.8      435.7 / 20.1           old      clean through global
                                                                                                                    routing
-ovf_rfi                 test        46,607       10,080 with 10  89.6 / 46.7       380.5 / -39.7     0    old      miss (BC hold)
+ovf_rfi                 test        47,214       10,119 with 10  58.0 / 53.0       355.6 / 0.01      0    present  clean
                                                  macros
-ovf_cluster             layout      55,842       8,241           27.5 / 57.8       682.0 / 24.9      0    old      clean, older RTL
+ovf_cluster             layout      61,049       9,098           20.3 / 64.6       691.5 / 8.7       0    present  clean
 ovf_dd_seq              layout      3,600        470             21.9 / 23.1       336.1 / 26.3      0    present  clean
 ovf_dd_lane             layout      2,479        393             358.3 / 21.9      746.6 / 19.8      0    present  clean
-ovf_dd_jobbuf           layout      11,859       1,883           300.7 / 51.5      722.3 / 37.3      0    old      clean
-ovf_dd_plan             layout      4,506        6,057 with 16   32.3 / 131.7      326.9 / 27.5      0    old      clean
+ovf_dd_jobbuf           layout      11,821       1,879           256.4 / 49.8      703.4 / 36.7      0    present  clean
+ovf_dd_plan             layout      4,066        6,023 with 16   199.9 / 134.3     407.6 / 28.7      0    present  clean
                                                  macros
-ovf_dd_trial_out        layout      20,885       2,818           183.8 / 65.5      479.7 / 39.6      0    old      clean
-ovf_dd_bank_fifo        layout      17,349       2,395           42.0 / 60.9       349.9 / 41.0      0    old      clean
+ovf_dd_trial_out        layout      20,979       2,827           244.6 / 78.5      533.5 / 40.3      0    present  clean
+ovf_dd_bank_fifo        layout      17,565       2,414           38.9 / 55.6       354.9 / 36.5      0    present  clean
 ovf_dd_issue            layout      23,195       2,748           22.0 / 51.1       325.1 / 27.2      0    present  clean
-ovf_mf_stats            layout      14,630       2,212           17.7 / 49.2       587.5 / 18.2      0    old      clean
+ovf_mf_stats            layout      14,524       2,203           20.6 / 49.9       588.5 / 18.4      0    present  clean
 ovf_mf_box              layout      2,796        412             274.9 / 29.9      702.6 / 21.6      0    present  clean
 ovf_mf_snr              layout      28,101       3,980           86.8 / 50.8       600.4 / 19.6      0    present  clean
 ovf_mf_ram              layout      23,833       11,934 with 24  536.7 / 39.2      624.0 / 18.1           old      clean through global
@@ -221,7 +222,7 @@ ovf_mf_tables           N_DM 512    11,159       16,575 with 44  448.9 / 31.9   
                                                  macros                                                            routing
 ======================  ==========  ===========  ==============  ================  ================  ===  =======  ======================
 
-The notes below give the run of each row. The runs with the present SDC shared the machine with up to three other layouts and six simulation jobs, at a load of 2 to 11 on eight cores, and the old-SDC runs shared it with whole-chip and unit syntheses, up to four layouts and up to six simulation jobs, at a load of 2 to 26. Each peak is that of the run's largest process.
+The notes below give the run of each row. The runs shared the machine with other layouts, syntheses and simulations, so their wall times are longer than on an idle machine. Each peak is that of the run's largest process.
 
 ================  ==============================================================================================
 Unit              Run
@@ -237,31 +238,30 @@ ovf_peak          ten macro clock gates resized to ICGx4 by the flow. 24.7 min i
 ovf_dma           full hold-buffer allowance, 2,247 hold buffers after layout. 37.4 min in all, run as the flow
                   to global routing and then ``make pnr-ovf_dma``, detailed routing 29.7 min and 3.50 GB at one
                   thread
-ovf_ingest        RTL before the registered input stage and the idle close, 11.7 GB
-ovf_decimator     1,394 hold buffers after clock tree synthesis. Detailed routing 31.5 min and 7.4 GB at two
-                  threads
+ovf_ingest        4 router threads. Detailed routing 34.8 min, 43.8 min in all, 11.07 GB
+ovf_decimator     1,381 hold buffers after clock tree synthesis. Global routing on two threads, then detailed
+                  routing 26.5 min on three threads, 7.47 GB
 ovf_state_mem     two beams and 8 macros on a compact core, clean at both corners through global routing.
                   Detailed routing ran out of a 5 GB limit at about 21% of its first pass on one thread
                   (4.95 GB at 20%)
-ovf_rfi           whole unit at a port latency of 380 ps. Routed with no DRC, slew or capacitance violation
-                  and met setup at both corners, but eight outputs (``rfi_epoch``, ``rfi_chan``, ``nst_ready``
-                  and others) miss hold at BC by up to 39.7 ps (TNS -718.4 ps). The same routed layout
-                  re-timed at 300 ps, the unit's present setting, meets setup and hold at both corners (BC
-                  hold 18.3 ps). Through global routing 31.6 min at four threads, detailed routing 34.5 min
-                  at four threads with a peak of 16.3 GB
-ovf_cluster       whole unit, RTL before the link reach. 5,631 hold buffers after clock tree synthesis.
-                  Through global routing 40.4 min at three threads, detailed routing 1 h 6 min at four
-                  threads with a peak of 19.4 GB, 1 h 23 min from global routing to the end
+ovf_rfi           whole unit at a port latency of 300 ps. Its output rfi_valid keeps 0.01 ps of BC hold slack
+                  (flop out_valid at 187 ps on the BC tree against 300 ps latency and a 40 ps minimum output
+                  delay). Global routing 16 min at four threads, detailed routing 47.2 min at three threads with
+                  a peak of 15.04 GB
+ovf_cluster       whole unit. 5,697 hold buffers after clock tree synthesis, WC setup 0.19 ps after global
+                  routing and 20.3 ps routed. Worst WC path from a beam view copy to the merge stage's estimate
+                  register, worst BC hold into the same register. Global routing 27 min at four threads,
+                  detailed routing 1 h 34 min at four threads (a first pass with 17,270 violations and four
+                  optimization iterations) with a peak of 19.50 GB
 ovf_dd_seq        16.0 min, 1.54 GB at one thread
 ovf_dd_lane       four instances, laid out once. 14.8 min, 1.32 GB at one thread
-ovf_dd_jobbuf     50.7 min, detailed routing 38.7 min and 4.48 GB at one thread
-ovf_dd_plan       port latency 380 ps, hold margin 70 ps and the full hold-buffer allowance, 1,713 hold
-                  buffers. 21.8 min, 4.54 GB at two threads
-ovf_dd_trial_out  resumed from the global routing of a tree whose engine RTL and flow settings equal the
-                  present ones. Detailed routing 1 h 2 min and 6.53 GB at one thread
-ovf_dd_bank_fifo  34.2 min in all, detailed routing 32.9 min and 6.08 GB at two threads
+ovf_dd_jobbuf     detailed routing 48.5 min and 4.33 GB at one thread
+ovf_dd_plan       port latency 240 ps, hold margin 70 ps and the full hold-buffer allowance, 842 hold buffers
+                  after clock tree synthesis and 439 after global routing. 28.7 min, 4.25 GB at two threads
+ovf_dd_trial_out  detailed routing 51.3 min and 6.77 GB at two threads
+ovf_dd_bank_fifo  detailed routing 37.1 min and 5.78 GB at two threads
 ovf_dd_issue      LVT cells beside RVT. 43.6 min in all, 7.45 GB at two threads
-ovf_mf_stats      1 h 47 min, 4.86 GB at one thread
+ovf_mf_stats      detailed routing 42.4 min and 4.54 GB at one thread
 ovf_mf_box        11.1 min, 1.33 GB at one thread
 ovf_mf_snr        LVT cells beside RVT, 2,409 LVT cells after layout, worst WC path from the input port
                   ``sn_factors`` into width 6's first multiplier stage. 43.0 min in all, detailed routing
@@ -552,12 +552,12 @@ Verilator needs about 6 kB for every statement of the two-state netlist, which p
 Results
 -------
 
-The gate-level test passed on the test-size netlist of older RTL, before the idle close of ovf_ingest, the hold of LAG-0 ring reads in ovf_dd_issue and the link reach of ovf_cluster. The netlist keeps the hierarchy and has 1,004,099 cells with 272 macros, and its synthesis took 1 h 8 min. Started from X in Icarus, every control output was known from the first cycle of reset. The whole test then passed in Verilator on the two-state form of the same netlist, with register reads and errors, 2,250 plan writes, the commit and 116 rounds of spectra at 1,200 cycles a round. The 336 warm trial blocks at the engine's output, the trigger (beam 0, x1, trial 82, width 2) and its record equal the model's, in the same cycles as on the RTL, and 11 counters equal the model's (CNT_JOBS 116, CNT_POINTS 67, CNT_PLAN_ERR 0). A run of the whole target, with four of its five libraries built again, took 25.5 minutes on the shared machine. The table below gives the runs of the whole test.
+The gate-level test passes on the test-size netlist of the present RTL. The netlist keeps the hierarchy and has 1,016,160 cells with 272 macros, and its synthesis took 33 min on the shared machine (peak 3.63 GB). Started from X in Icarus, every control output was known from the first cycle of reset. The whole test then passed in Verilator on the two-state form of the same netlist, with register reads and errors, 2,250 plan writes, the commit and 116 rounds of spectra at 1,200 cycles a round. The 336 warm trial blocks at the engine's output, the trigger (beam 0, x1, trial 82, width 2) and its record equal the model's, and 11 counters equal the model's (CNT_JOBS 116, CNT_POINTS 67, CNT_PLAN_ERR 0). ``make gls-sim`` took 38.5 minutes for the whole target, with its libraries built again, and peaked at 4.30 GB in the Icarus build. The table below gives the runs of the whole test.
 
 =====================================  ========  ===============  ==========  ==================================================================================
 Target                                 Design    Cycles           Simulation  Result
 =====================================  ========  ===============  ==========  ==================================================================================
 ``make gls-rtl``                       RTL       150,074          13 s        passed: 336 warm trial blocks, 1 trigger, 1 record and the counters equal
-``make gls-sim GLS_ARGS=--verilator``  netlist   about 150,000    783 s       passed: the same comparisons, with the trigger and the record in the RTL's cycles
+``make gls-sim GLS_ARGS=--verilator``  netlist   about 150,000    1,191 s     passed: the same comparisons, with the trigger in the RTL's cycle
                                                  (250,177 ns)
 =====================================  ========  ===============  ==========  ==================================================================================
