@@ -24,8 +24,8 @@ DR-3   A 20% level step gives z = 12 against a 6-sigma clip, the     high      U
        statistics freeze and the channel outputs zeros for good                per beam with clipping off after reset, enable and            test_norm.stats_reset_mid_traffic (random RAM start)
                                                                                resynchronization
 DR-4   After a wake from sleep the first steps sum unknown ring      high      No statistics update before the warm-up has passed, seed      test_mf.mf_sleep_wake;
-       words, the running variance takes them in and X reaches the             from the plan, and blanking keeps unknown data away from      test_top.test_beam_sleep_and_wake; make gls (on
-       trigger                                                                 control outputs                                               older RTL, README known issue 18)
+       words, the running variance takes them in and X reaches the             from the plan, and blanking keeps unknown data away from      test_top.test_beam_sleep_and_wake; make gls
+       trigger                                                                 control outputs
 DR-5   A width-32 pulse at S/N 30 reports 45% of its S/N because     high      Statistics are updated from the value leaving the 31-deep     test_mf.mf_bright_pulse;
        the noise estimate absorbs the pulse before its box closes              history, limited to mean +/- T sigma                          test_top_detect.test_sensitivity_grid (make
                                                                                                                                              test-long)

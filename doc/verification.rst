@@ -140,7 +140,7 @@ full rate                  shuffled      0.914  0.792   0 of 38     3    2      
 
 Every trigger of both grids came within 19.9 spectra of its cluster's peak. Both grids break the third invariant for 223 of 31,688 crossings (narrow first) and 218 of 30,550 (shuffled), the latest 76.9 spectra after its crossing, because the hold counts from the peak (R-5). The exact-template ratio is 0.881 narrow first and 0.872 shuffled.
 
-The latency from the completing round to the matching trigger was measured in the short scenarios on the older RTL of the README's known issue 18. The largest values were 21.7 spectra in test_repeat_pulse, 20.9 in test_pulses_full_rate, 20.8 in test_beams_without_plan, 20.7 in test_dm0_burst_on_pulse, 19.9 in test_beam_sleep_and_wake, 18.9 in test_gaps_and_restart, 18.7 in test_plan_change_in_flight and 17.6 in test_decimation_boundary. On the same RTL the largest latency from a crossing to its trigger was 48.3 spectra in test_repeat_pulse, 45.2 in test_beam_sleep_and_wake, 37.4 in test_beams_without_plan and 34.6 or less in the others, and 41.7 in test_false_alarm_rate. The short scenarios pass the same checks on the present RTL, apart from the targets that their marks excuse (section Checks).
+The latency from the completing round to the matching trigger was measured in the short scenarios on the present RTL. The largest values were 48.4 spectra in test_input_stops_after_pulse, where idle closes stand in for the rounds after the pulse, 23.8 in test_input_stops_at_end_of_scan, 21.8 in test_repeat_pulse, 20.9 in test_pulses_full_rate, 20.8 in test_dm0_burst_on_pulse and test_one_record_per_pulse, 20.7 in test_beams_without_plan, 19.9 in test_beam_sleep_and_wake, 18.9 in test_gaps_and_restart, 18.7 in test_plan_change_in_flight and 17.6 in test_decimation_boundary. The largest latency from a crossing to its trigger was 55.4 spectra in test_input_stops_after_pulse, 48.4 in test_repeat_pulse, 45.2 in test_beam_sleep_and_wake, 37.3 in test_beams_without_plan and 34.6 or less in the other scenarios without a mark for the third invariant, and 41.8 in test_false_alarm_rate.
 
 A triggered cluster takes a point only when the point's box starts by the peak round plus the delay difference, and a later point opens a follower cluster that the triggered one cannot absorb. A pulse that follows a bright or wide pulse on its beam therefore gets its own record and trigger, although the widest box of the coarse resolution that found the first pulse holds it for 32 of its samples (256 rounds at x8). The shuffled order tests this, because it puts a delay-30 and a delay-6 pulse of beam 2 behind the delay-90 bright pulse, and the low-DM pulse of delay 16 on beam 1 behind the delay-40 bright pulse.
 

@@ -112,7 +112,7 @@ Every figure below names the make target or test that measured it, and the targe
 | top-level simulation speed | 50,000 cycles per second (aim) | 19,400 cycles per CPU second at full rate, plain build of older RTL (known issue 17) | test_top.test_sim_speed |
 | spectra dropped, four beams at full rate, random AW, W and B backpressure | none | none (input stall, late, bad-packet and gap counters zero) | test_top.test_pulses_full_rate |
 | host ring under random AW, W and B stalls with software service over APB | every record once in ring order, ring full honoured, at most four outstanding | met, seeds 1 and 2 in `make test`, seeds 3 to 6 in `make test-long` | test_top_host.test_host_ring_stress |
-| trigger after the spectrum that completes the pulse at its widest box | within 64 spectra | every matching trigger within the bound, at most 21.7 spectra in the short scenarios on older RTL (known issue 18) and 20.9 in both grids. Pulses without a matching trigger are listed in known issues 1, 3, 4 and 5 | every top-level scenario with pulses and `make test-long` |
+| trigger after the spectrum that completes the pulse at its widest box | within 64 spectra | every matching trigger within the bound, at most 48.4 spectra in test_input_stops_after_pulse, whose last rounds are idle closes, 23.8 in the other short scenarios and 20.9 in both grids. Pulses without a matching trigger are listed in known issues 1, 3, 4 and 5 | every top-level scenario with pulses and `make test-long` |
 | trigger after every S/N at or above THRESH.TRIG at the matched filter (third invariant) | within 64 spectra of the crossing's round | missed in test_wide_pulse_position, test_wide_pulses_x4 and test_wide_pulses_x1_to_x8 (known issues 7 and 9) and in both grids (known issue 2). No breach in any other short scenario, the false-alarm run or host-ring seeds 3 to 6, the largest 48.3 spectra in test_repeat_pulse and 41.7 in the false-alarm run, both on older RTL (known issue 18) | every top-level scenario but test_sim_speed |
 | sensitivity, 38 pulses over DM, width and phase | mean at least 0.90 of the float64 optimum, none below 0.75 | mean 0.920 and lowest 0.777 narrow first, and mean 0.914 and lowest 0.792 shuffled | test_top_detect.test_sensitivity_grid and test_sensitivity_grid_shuffled (`make test-long`) |
 | ratio to the exact-template matched filter | information | mean 0.881 narrow first, 0.872 shuffled | test_top_detect.test_sensitivity_grid |
