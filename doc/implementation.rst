@@ -134,7 +134,7 @@ ovf_rfi           41,846   71,423       25      222          present            
                                                                                                      and load
 ovf_decimator     20,995   9,670        2       277          present                                 without drive
                                                                                                      and load
-ovf_dd_engine     92,150   140,915      96      93           present                                 present
+ovf_dd_engine     92,181   140,934      96      118          present                                 present
 ovf_state_mem     331,805  10,990,266   3,264   46           present                                 without drive
                                                                                                      and load
 ovf_mf            328,618  570,245      408     26           present                                 without drive
@@ -150,7 +150,7 @@ ovf_regs          9,274    1,288        0       563          older, before an ac
                                                              setup phase got its second wait state   and load
 ================  =======  ===========  ======  ===========  ======================================  ================
 
-The worst paths are the following. ovf_mf's runs inside the squarer of its statistics (26 ps over 33 cells), and the state memory's on the input path from ``eng_sm_wr_addr`` to ``sm_rd_stall``, which starts at the engine's registered head row (46 ps). In ovf_dd_engine the unit's worst path (93 ps) runs from the state memory's read data into a lane's write-back value, and the issue queue's worst register path has 368 ps of slack over 24 gates. The clusterer's runs from a registered beam view copy (``u_view.g_copy[3].vw_reg[11]``) to the merge stage's estimate register (``u_merge.mg_est[100]``), with 223 ps of slack over 29 cells and a minimum period of 1,443.97 ps, and no select or strobe decoded from its state drives the slots. Apart from the clock, the gated slot clocks, the reset and the tie cells, no net of the clusterer drives more than 38 loads. ovf_ingest's runs from the epoch input into the emitter's time multiplier (409 ps), ovf_norm_stats's from the epoch input into the seeding count, and ovf_rfi's through a stage inside its reciprocal square root.
+The worst paths are the following. ovf_mf's runs inside the squarer of its statistics (26 ps over 33 cells), and the state memory's on the input path from ``eng_sm_wr_addr`` to ``sm_rd_stall``, which starts at the engine's registered head row (46 ps). In ovf_dd_engine the unit's worst path (118 ps over 22 cells, minimum period 1,463.58 ps) runs from the state memory's read data into a lane's write-back value. With the hierarchy kept (``SYNTH_HIERARCHICAL=1``) the engine alone has 10.14 ps, on a path from the level FIFO's bank write index through its drop decision into the plan-error count. The clusterer's runs from a registered beam view copy (``u_view.g_copy[3].vw_reg[11]``) to the merge stage's estimate register (``u_merge.mg_est[100]``), with 223 ps of slack over 29 cells and a minimum period of 1,443.97 ps, and no select or strobe decoded from its state drives the slots. Apart from the clock, the gated slot clocks, the reset and the tie cells, no net of the clusterer drives more than 38 loads. ovf_ingest's runs from the epoch input into the emitter's time multiplier (409 ps), ovf_norm_stats's from the epoch input into the seeding count, and ovf_rfi's through a stage inside its reciprocal square root.
 
 ovf_mf picks its best width on the ten numerator-by-factor products and multiplies only the winner by the reciprocal sigma, which leaves 78 multiplier slices at the test size. ovf_peak holds the previous step's S/N of every stream and trial in two RAMs (10 macros at the chip size), and its window holds 25 trials for the run of 12 trials on each side. The other wide operators of the datapath were reviewed for area (section Wide operators).
 
