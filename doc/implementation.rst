@@ -54,7 +54,7 @@ The ports of a unit face flops of a neighbouring unit, and those flops sit behin
 
 ovf_state_mem uses 600 ps, because clock tree synthesis balances its flops against the clock pins of its macro row. The value was set on a layout of four beams and 16 macros, whose tree reached the sinks 668 to 847 ps from the port at the slow corner and 462 to 614 ps at the fast corner, and where 60 ps left the inputs needing 4,171 hold buffers. On that layout port slack followed the latency one for one from 450 to 700 ps, and a neighbouring flop anywhere on the slow-corner span left the inputs at least 55 ps of setup slack and the outputs at least 82 ps of hold slack. The present two-beam layout's tree reaches its sinks 355 to 446 ps (WC) and 196 to 274 ps (BC) from the port, so 600 ps does not stand for a neighbour on a tree like this one (README, known issues).
 
-ovf_mf_ram and ovf_mf_tables use 380 ps (``OVF_GATED_MACRO_UNITS`` in the configuration). Their macros are clocked through the macro clock gates, and on their layouts, made before the macro clock gates were resized to ICGx4, clock tree synthesis balanced the flops against the gated macro branches by delaying the whole flop tree at its root. The table below gives the latencies of their flops after clock tree synthesis and before hold repair on those layouts. At 60 ps the inputs of ovf_mf_ram and ovf_mf_tables miss hold by up to 354 and 459 ps, more than hold repair can buffer, and 380 ps lies below every slow-corner span and above every fast-corner span. With the gates resized the trees may no longer be delayed in this way, which the next layouts of the two modules must check.
+ovf_mf_ram uses 380 ps (``OVF_GATED_MACRO_UNITS`` in the configuration), as ovf_mf_tables did before its present layout. Their macros are clocked through the macro clock gates, and on their layouts, made before the macro clock gates were resized to ICGx4, clock tree synthesis balanced the flops against the gated macro branches by delaying the whole flop tree at its root. The table below gives the latencies of their flops after clock tree synthesis and before hold repair on those layouts. At 60 ps the inputs of ovf_mf_ram and ovf_mf_tables miss hold by up to 354 and 459 ps, more than hold repair can buffer, and 380 ps lies below every slow-corner span and above every fast-corner span. With the gates resized the trees may no longer be delayed in this way, which the next layouts of the two modules must check.
 
 =============  ===================  ===================
 Module         Flops, slow corner   Flops, fast corner
@@ -65,7 +65,7 @@ ovf_mf_tables  484 to 583 ps        291 to 369 ps
 
 ovf_rfi also clocks its ten macros through the gates, but clock tree synthesis does not delay its flop tree to them, and its routed layout reaches the sinks 149 to 337 ps from the port at the slow corner and 149 to 215 ps at the fast corner. At 60 ps its output ``nst_ready`` misses setup by 104 ps after clock tree synthesis and hold repair takes 3,624 buffers, and at 380 ps its outputs miss hold at the fast corner by up to 39.7 ps. The unit therefore uses 300 ps, at which its layout meets setup and hold at both corners, with 0.01 ps of hold slack on the output ``rfi_valid`` at the fast corner.
 
-ovf_dd_plan uses 240 ps. With its macro clock gates resized to ICGx4, clock tree synthesis no longer delays its flops to the gated branches, and its tree reaches the flops 248 to 316 ps from the port at the slow corner and 173 to 227 ps at the fast corner. At 380 ps hold repair chained buffers on the outputs, and ``hdr_level_end``, which also takes ``act_bank`` through its read multiplexer, missed setup after global routing. 240 ps lies below the slow-corner span and above the fast-corner span.
+ovf_dd_plan and ovf_mf_tables use 240 ps. ovf_mf_tables's present tree reaches its flops 150 to 359 ps from the port, and at 380 ps its outputs missed hold at the fast corner by 41.4 ps. With its macro clock gates resized to ICGx4, clock tree synthesis no longer delays its flops to the gated branches, and its tree reaches the flops 248 to 316 ps from the port at the slow corner and 173 to 227 ps at the fast corner. At 380 ps hold repair chained buffers on the outputs, and ``hdr_level_end``, which also takes ``act_bank`` through its read multiplexer, missed setup after global routing. 240 ps lies below the slow-corner span and above the fast-corner span.
 
 Three timing exceptions are stated, each with its reason in the SDC:
 
@@ -102,7 +102,7 @@ macro clock gates         ICGx4 before clock tree synthesis (``syn/macro_clock_g
 
 At its layout size the state memory holds 8 fakeram7_2048x39 macros, which are 166.6 um high. Its core of about 216 um by 194 um (42,275 um^2) takes them in one row on its bottom edge and leaves a band of about 22 um for the cells above them (section Router memory). Banks 0 and 1 sit left of a channel of cells in the middle and banks 2 and 3 right of it, with the right group against the right edge of the core. Every macro stands upright or mirrored left to right, so that its clock, enable and address pins, which sit at the top of its pin edge, face the cells. The row is placed by hand because the macro placer turns macros upside down to bring their read data pins up, which leaves their clock pins far from the nearest cell row and breaks hold at the address pins.
 
-The clock gate wrapper instantiates ICGx1, the smallest gate, because clock tree synthesis buffers the fan-out of a gate that clocks flops. A gate in front of a macro drives the macro's clock pin alone (25 fF), and clock tree synthesis adds no buffer after it, so an ICGx1 there reaches 514 ps of slew at WC against the library's limit of 320 ps. Before clock tree synthesis the flow therefore resizes every ICGx1 whose gated clock reaches macro pins only to ICGx4, which stays within the limit up to 92 fF, and the detailed placement after clock tree synthesis legalizes the wider cells. The netlist of synthesis and the gate-level test keep ICGx1, which has the same function. The old-SDC layouts of ovf_mf_ram, ovf_mf_tables and ovf_state_mem were made without this step and keep ICGx1 in front of their macros.
+The clock gate wrapper instantiates ICGx1, the smallest gate, because clock tree synthesis buffers the fan-out of a gate that clocks flops. A gate in front of a macro drives the macro's clock pin alone (25 fF), and clock tree synthesis adds no buffer after it, so an ICGx1 there reaches 514 ps of slew at WC against the library's limit of 320 ps. Before clock tree synthesis the flow therefore resizes every ICGx1 whose gated clock reaches macro pins only to ICGx4, which stays within the limit up to 92 fF, and the detailed placement after clock tree synthesis legalizes the wider cells. The netlist of synthesis and the gate-level test keep ICGx1, which has the same function. The old-SDC layout of ovf_mf_ram was made without this step and keeps ICGx1 in front of its macros.
 
 ovf_dd_issue is laid out with the LVT cells of the platform beside the RVT cells. Laid out alone, the module holds a combinational path from ``lf_total`` to ``lf_pop``, and the SDC charges it with both port delays, which leaves 617 ps for its logic. In the engine this path runs from register to register through the level FIFO. With RVT cells only, the repairs after clock tree synthesis and global routing find no move on its chain of OR gates and the routed layout misses setup on it. With LVT cells available the routed layout meets at both corners. The LVT cells add leakage to this module only.
 
@@ -200,8 +200,8 @@ ovf_dma                 test        10,861       2,239           264.1 / 45.5   
 ovf_ingest              test        28,979       4,319           225.0 / 70.8      433.8 / 25.5      0    present  clean
 ovf_decimator           layout      21,827       3,848 with 2    94.2 / 57.8       647.2 / 13.0      0    present  clean
                                                  macros
-ovf_state_mem           layout      13,555                       276.5 / 30.8      435.7 / 20.1           old      clean through global
-                                                                                                                   routing
+ovf_state_mem           layout      13,608       28,945 with 8   210.9 / 27.5      404.5 / -44.1     0    present  miss (BC hold)
+                                                 macros
 ovf_rfi                 test        47,214       10,119 with 10  58.0 / 53.0       355.6 / 0.01      0    present  clean
                                                  macros
 ovf_cluster             layout      61,049       9,098           20.3 / 64.6       691.5 / 8.7       0    present  clean
@@ -218,8 +218,8 @@ ovf_mf_box              layout      2,796        412             274.9 / 29.9   
 ovf_mf_snr              layout      28,101       3,980           86.8 / 50.8       600.4 / 19.6      0    present  clean
 ovf_mf_ram              layout      23,833       11,934 with 24  536.7 / 39.2      624.0 / 18.1           old      clean through global
                                                  macros                                                            routing
-ovf_mf_tables           N_DM 512    11,159       16,575 with 44  448.9 / 31.9      601.4 / 20.2           old      clean through global
-                                                 macros                                                            routing
+ovf_mf_tables           N_DM 512    8,664        16,521 with 44  449.0 / 60.5      672.9 / 14.3      0    present  clean
+                                                 macros
 ======================  ==========  ===========  ==============  ================  ================  ===  =======  ======================
 
 The notes below give the run of each row. The runs shared the machine with other layouts, syntheses and simulations, so their wall times are longer than on an idle machine. Each peak is that of the run's largest process.
@@ -241,9 +241,10 @@ ovf_dma           full hold-buffer allowance, 2,247 hold buffers after layout. 3
 ovf_ingest        4 router threads. Detailed routing 34.8 min, 43.8 min in all, 11.07 GB
 ovf_decimator     1,381 hold buffers after clock tree synthesis. Global routing on two threads, then detailed
                   routing 26.5 min on three threads, 7.47 GB
-ovf_state_mem     two beams and 8 macros on a compact core, clean at both corners through global routing.
-                  Detailed routing ran out of a 5 GB limit at about 21% of its first pass on one thread
-                  (4.95 GB at 20%)
+ovf_state_mem     two beams and 8 macros on a compact core, port latency 600 ps. Routed with no DRC, slew or
+                  capacitance violation and met setup at both corners, but its outputs miss hold at BC by 44.1
+                  ps (TNS -811 ps), because its tree reaches 163 to 336 ps. Detailed routing 41.8 min at two
+                  threads, 8.05 GB
 ovf_rfi           whole unit at a port latency of 300 ps. Its output rfi_valid keeps 0.01 ps of BC hold slack
                   (flop out_valid at 187 ps on the BC tree against 300 ps latency and a 40 ps minimum output
                   delay). Global routing 16 min at four threads, detailed routing 47.2 min at three threads with
@@ -268,9 +269,8 @@ ovf_mf_snr        LVT cells beside RVT, 2,409 LVT cells after layout, worst WC p
                   25.7 min and 8.46 GB at two threads
 ovf_mf_ram        port latency 380 ps, clean through global routing. The router ran out of a 7 GB limit just
                   past 10% of its first pass on one thread
-ovf_mf_tables     port latency 380 ps, clean through global routing. The router ran out of a 7.5 GB limit
-                  after 20% of its first pass on one thread, and a run on two threads reached 90% of its
-                  first pass at 8.75 GB and was stopped to free memory for the other layouts
+ovf_mf_tables     port latency 240 ps. 21.8 min in all, detailed routing 16.0 min at four threads, 11.4 GB. At
+                  380 ps the same layout missed hold at BC by 41.4 ps on its outputs
 ================  ==============================================================================================
 
 Each module of a split unit is timed against the SDC's port delays, so the paths between modules inside a unit are not timed at layout, and the glue of the split units' own top modules stays outside layout.

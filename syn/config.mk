@@ -117,19 +117,20 @@ endif
 # at the fast one, and at the default 60 ps hold repair ran out of buffers on
 # the inputs. 380 ps lies below every slow-corner span and above every
 # fast-corner span.
-OVF_GATED_MACRO_UNITS = ovf_mf_ram ovf_mf_tables
+OVF_GATED_MACRO_UNITS = ovf_mf_ram
 
 ifneq ($(filter $(OVF_TOP),$(OVF_GATED_MACRO_UNITS)),)
 export OVF_IO_LATENCY = 380
 endif
 
-# With its macro clock gates resized to ICGx4, ovf_dd_plan's tree is no longer
-# delayed to the gated branches, and its flops sit 248 to 316 ps from the port
-# at the slow corner and 173 to 227 ps at the fast one. At 380 ps hold repair
-# chained buffers on the outputs, and hdr_level_end, which also takes act_bank
-# through a multiplexer, missed setup by 23.9 ps after global routing. 240 ps
-# lies below the slow-corner span and above the fast-corner span.
-ifeq ($(OVF_TOP),ovf_dd_plan)
+# With their macro clock gates resized to ICGx4, the trees of ovf_dd_plan and
+# ovf_mf_tables are no longer delayed to the gated branches. ovf_dd_plan's
+# flops sit 248 to 316 ps from the port at the slow corner and 173 to 227 ps at
+# the fast one, and at 380 ps hold repair chained buffers on its outputs and
+# hdr_level_end, which also takes act_bank through a multiplexer, missed setup
+# after global routing. ovf_mf_tables's tree reaches 150 to 359 ps, and at
+# 380 ps its outputs missed hold at the fast corner by 41 ps.
+ifneq ($(filter $(OVF_TOP),ovf_dd_plan ovf_mf_tables),)
 export OVF_IO_LATENCY = 240
 endif
 

@@ -127,12 +127,12 @@ Every figure below names the make target or test that measured it, and the targe
 | targeted faults outside the drawn 30 | information | 24 of 25 killed, T27 survives (known issue 26) | `scripts/run_mutants.py --table dv/mutants/targeted.tsv --all` |
 | unit timing at 1,667 ps, slow corner, chip size | no negative slack | every unit meets, the tightest ovf_mf with 26 ps and ovf_state_mem with 46 ps. ovf_regs was synthesized before an access without a setup phase got its second wait state, and every unit but ovf_dd_engine and ovf_cluster without the port drive and load | `make synth TOP=<unit> FILELIST=<its file list>` |
 | whole-chip timing at 1,667 ps, chip size | no negative slack | met with the hierarchy kept, +70.78 ps with 989,005 cells and 3,835 macros, worst path from the level FIFO's bank read index into the engine's plan-error count. Missed flat by 197.58 ps on older RTL, for information (known issue 18) | `make synth SYNTH_HIERARCHICAL=1`, `make synth` |
-| layout | every unit routed, no DRC, slew or capacitance violation, no negative slack at WC and BC | 20 units and modules clean with the present SDC. ovf_state_mem, ovf_mf_ram and ovf_mf_tables are misses, clean through global routing with the old SDC only (table below, known issue 19) | `make pnr-<unit>` |
+| layout | every unit routed, no DRC, slew or capacitance violation, no negative slack at WC and BC | 21 units and modules clean with the present SDC. ovf_state_mem routes with no DRC, slew or capacitance violation but misses BC hold by 44.1 ps, and ovf_mf_ram is clean through global routing with the old SDC only (table below, known issue 19) | `make pnr-<unit>` |
 | power at WC, activity of test_pulses_full_rate from 0 to 2,700.5 us | reported | 174.674 mW for the 13 units at the test size on older RTL (ovf_peak from its layout and the others from netlists before placement), and about 764 mW estimated at the chip size (known issues 18 and 22) | `make power` |
 | gate-level test from X | control outputs known after reset, one top-level test on the netlist | passed on the test-size netlist of the present RTL (1,016,160 cells with 272 macros). Every control output is known from the first cycle of reset in Icarus, and the whole test runs in Verilator on the same netlist (250,177 ns simulated in 1,191 s) with 336 warm trial blocks, the trigger, the record and 11 counters equal to the model (known issue 23) | `make gls`, `make gls-sim GLS_ARGS=--verilator` |
 | macro memory at the chip size | reported | 278.4 Mbit in 3,809 fakeram macros, of which 3,321 fakeram7_2048x39 | `make synth` |
 
-The layouts are summarized below (`make pnr-<unit>`, slack in ps at 1,667 ps). The present SDC drives every input but the clock from a BUFx2_ASAP7_75t_R and loads every output with 4 fF. The three rows with the old SDC were timed with ideal input edges and unloaded outputs and did not finish detailed routing, so they do not sign their units off. Cells, area, run times and memory are given in the implementation document (section Layout).
+The layouts are summarized below (`make pnr-<unit>`, slack in ps at 1,667 ps). The present SDC drives every input but the clock from a BUFx2_ASAP7_75t_R and loads every output with 4 fF. The row with the old SDC was timed with ideal input edges and unloaded outputs and did not finish detailed routing, so it does not sign its unit off. Cells, area, run times and memory are given in the implementation document (section Layout).
 
 | Unit | Size | WC setup / hold | BC setup / hold | State |
 |---|---|---|---|---|
@@ -151,14 +151,14 @@ The layouts are summarized below (`make pnr-<unit>`, slack in ps at 1,667 ps). T
 | ovf_cluster | layout | 20.3 / 64.6 | 691.5 / 8.7 | clean, present SDC |
 | ovf_decimator | layout | 94.2 / 57.8 | 647.2 / 13.0 | clean, present SDC |
 | ovf_rfi | test | 58.0 / 53.0 | 355.6 / 0.01 | clean, present SDC |
-| ovf_state_mem | layout | 276.5 / 30.8 | 435.7 / 20.1 | miss, clean through global routing, old SDC |
+| ovf_state_mem | layout | 210.9 / 27.5 | 404.5 / -44.1 | miss (BC hold), present SDC |
 | ovf_dd_jobbuf | engine layout | 256.4 / 49.8 | 703.4 / 36.7 | clean, present SDC |
 | ovf_dd_plan | engine layout | 199.9 / 134.3 | 407.6 / 28.7 | clean, present SDC |
 | ovf_dd_bank_fifo | engine layout | 38.9 / 55.6 | 354.9 / 36.5 | clean, present SDC |
 | ovf_dd_trial_out | engine layout | 244.6 / 78.5 | 533.5 / 40.3 | clean, present SDC |
 | ovf_mf_stats | mf layout | 20.6 / 49.9 | 588.5 / 18.4 | clean, present SDC |
 | ovf_mf_ram | mf layout | 536.7 / 39.2 | 624.0 / 18.1 | miss, clean through global routing, old SDC |
-| ovf_mf_tables | N_DM 512 | 448.9 / 31.9 | 601.4 / 20.2 | miss, clean through global routing, old SDC |
+| ovf_mf_tables | N_DM 512 | 449.0 / 60.5 | 672.9 / 14.3 | clean, present SDC |
 
 ## 7. Known issues
 
@@ -182,8 +182,8 @@ Each line gives an issue and its reason. The top-level scenarios that miss a det
 16. The normalizer holds the ingest's output briefly at an epoch change, so a source running ahead of the ingest's pace at a commit can count a few cycles in CNT_STALL although the job queue is not full.
 17. The top level simulates at 19,400 cycles per CPU second in a plain build of older RTL (known issue 18), short of the 50,000 aim, and `make test` builds with coverage, which is 3% to 35% slower and needs about 2.8 times the memory per build.
 18. Older RTL in this README means RTL from before the idle close, the LAG-0 hold, the own run ends of ridge rule 2 and both delay reaches of the link test (LC-8 and LC-10). The flat whole-chip synthesis was run only on older RTL and misses by 197.58 ps inside ovf_ingest's time accumulator, because ABC maps the flat top as one network and recovers area on paths that OpenSTA then times later than ABC estimated. The run with the hierarchy kept, which is the sign-off figure before layout, meets on the present RTL.
-19. `make pnr` does not pass, because ovf_state_mem, ovf_mf_ram and ovf_mf_tables have not finished detailed routing. Their routers ran out of 5 to 9 GB limits in earlier attempts, because the macros that fill their cores make them need more memory than their cells suggest, and no third attempt with 10 to 15 GB fitted beside the other runs. Their rows are clean through global routing with the old SDC and ICGx1 gates in front of their macros, where the present flow puts ICGx4. Every other unit and module is clean at WC and BC with the present SDC, among them ovf_rfi at its port latency of 300 ps with a BC hold slack of 0.01 ps on the output rfi_valid.
-20. The port timing of a unit stands for a neighbour whose tree has the unit's port latency, and no unit has been taken through the whole chip's clock tree. ovf_cluster's layout keeps the default 60 ps while its per-slot gated tree reaches its sinks 221 to 527 ps from the clock port (5,697 hold buffers after clock tree synthesis). ovf_state_mem keeps 600 ps, chosen for the four-beam tree, while its two-beam tree reaches 355 to 446 ps (WC) and 196 to 274 ps (BC). ovf_mf_ram and ovf_mf_tables use 380 ps, chosen for trees built before their macro clock gates became ICGx4. ovf_dd_plan, whose present tree reaches its flops 248 to 316 ps (WC) and 173 to 227 ps (BC) from the port, uses 240 ps, and ovf_rfi uses 300 ps.
+19. `make pnr` does not pass. ovf_state_mem routes with no DRC, slew or capacitance violation and meets setup at both corners, but misses hold at BC by 44.1 ps (TNS -811 ps) on its outputs, because its port latency of 600 ps, chosen for the four-beam tree of 16 macros, lies above its present tree (163 to 336 ps). A port latency below that tree, as for ovf_dd_plan and ovf_mf_tables, has not been run. ovf_mf_ram has not finished detailed routing, because its router ran out of a 7 GB limit in an earlier attempt and no run with more memory fitted beside the others. Its row is clean through global routing with the old SDC and ICGx1 gates in front of its macros. Every other unit and module is clean at WC and BC with the present SDC, among them ovf_rfi at its port latency of 300 ps with a BC hold slack of 0.01 ps on the output rfi_valid.
+20. The port timing of a unit stands for a neighbour whose tree has the unit's port latency, and no unit has been taken through the whole chip's clock tree. ovf_cluster's layout keeps the default 60 ps while its per-slot gated tree reaches its sinks 221 to 527 ps from the clock port (5,697 hold buffers after clock tree synthesis). ovf_state_mem keeps 600 ps, chosen for the four-beam tree, while its present two-beam tree reaches 163 to 336 ps, so its outputs miss hold (known issue 19). ovf_mf_ram uses 380 ps, chosen for a tree built before its macro clock gates became ICGx4. ovf_dd_plan and ovf_mf_tables, whose present trees reach their flops 248 to 316 ps and 150 to 359 ps from the port (WC), use 240 ps, and ovf_rfi uses 300 ps.
 21. The state memory is laid out at two beams, two lanes, four banks and write buffers of four entries. `make formal` proves it at those lanes and that depth with two rows per bank, because the bank proof cannot look into the fakeram7_2048x39 macros of the layout's depth, and `make test` runs the layout size in the flop mapping of the RAM wrapper.
 22. Power comes from netlists before placement for every unit but ovf_peak, so their switching and clock power is low, and the chip-size figure is an estimate from the test-size dump and the synthesis counts. ovf_peak's figure is of its old-SDC layout, and in the dump's window only four records reach the DMA.
 23. The gate-level test runs one resolution on the 31-sample plan, so the other four resolutions, the RFI flags and DMA backpressure have not run as gates. Icarus checks only reset on the netlist, because it runs about one cycle per second there. Verilator settles a combinational loop across the library wrappers of ovf_dd_engine and ovf_state_mem (eng_sm_rd_valid to sm_rd_stall) by iterating, because a wrapper hides that sm_rd_stall is a register.
