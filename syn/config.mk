@@ -111,12 +111,12 @@ export OVF_IO_LATENCY    = 600
 export MACRO_PLACEMENT_TCL = $(OVF_ROOT)/syn/state_mem_macros.tcl
 endif
 
-# These modules clock their macros through the macro clock gates, and clock
-# tree synthesis delays the whole flop tree to match the gated branches. Their
-# flops sit 387 to 583 ps from the port at the slow corner and 232 to 369 ps
-# at the fast one, and at the default 60 ps hold repair ran out of buffers on
-# the inputs. 380 ps lies below every slow-corner span and above every
-# fast-corner span.
+# ovf_mf_ram clocks its macros through the macro clock gates, and on its last
+# layout, made with ICGx1 gates, clock tree synthesis delayed the whole flop
+# tree to match the gated branches. Its flops sat 460 to 521 ps from the port
+# at the slow corner and 285 to 333 ps at the fast one, and at the default
+# 60 ps hold repair ran out of buffers on the inputs. 380 ps lies below the
+# slow-corner span and above the fast-corner span.
 OVF_GATED_MACRO_UNITS = ovf_mf_ram
 
 ifneq ($(filter $(OVF_TOP),$(OVF_GATED_MACRO_UNITS)),)
