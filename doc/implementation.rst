@@ -54,7 +54,7 @@ The ports of a unit face flops of a neighbouring unit, and those flops sit behin
 
 ovf_state_mem uses 600 ps, because clock tree synthesis balances its flops against the clock pins of its macro row. The value was set on a layout of four beams and 16 macros, whose tree reached the sinks 668 to 847 ps from the port at the slow corner and 462 to 614 ps at the fast corner, and where 60 ps left the inputs needing 4,171 hold buffers. On that layout port slack followed the latency one for one from 450 to 700 ps, and a neighbouring flop anywhere on the slow-corner span left the inputs at least 55 ps of setup slack and the outputs at least 82 ps of hold slack. The present two-beam layout's tree reaches its sinks 355 to 446 ps (WC) and 196 to 274 ps (BC) from the port, so 600 ps does not stand for a neighbour on a tree like this one (README, known issues).
 
-ovf_mf_ram uses 380 ps (``OVF_GATED_MACRO_UNITS`` in the configuration), as ovf_mf_tables did before its present layout. Their macros are clocked through the macro clock gates, and on their layouts, made before the macro clock gates were resized to ICGx4, clock tree synthesis balanced the flops against the gated macro branches by delaying the whole flop tree at its root. The table below gives the latencies of their flops after clock tree synthesis and before hold repair on those layouts. At 60 ps the inputs of ovf_mf_ram and ovf_mf_tables miss hold by up to 354 and 459 ps, more than hold repair can buffer, and 380 ps lies below every slow-corner span and above every fast-corner span. With the gates resized the trees may no longer be delayed in this way, which the next layouts of the two modules must check.
+ovf_mf_ram uses 380 ps (``OVF_GATED_MACRO_UNITS`` in the configuration), as ovf_mf_tables did before its present layout. Their macros are clocked through the macro clock gates, and on their layouts, made before the macro clock gates were resized to ICGx4, clock tree synthesis balanced the flops against the gated macro branches by delaying the whole flop tree at its root. The table below gives the latencies of their flops after clock tree synthesis and before hold repair on those layouts. At 60 ps the inputs of ovf_mf_ram and ovf_mf_tables miss hold by up to 354 and 459 ps, more than hold repair can buffer, and 380 ps lies below every slow-corner span and above every fast-corner span. With the gates resized, ovf_mf_tables's tree is no longer delayed in this way (below), and the next layout of ovf_mf_ram must check the same.
 
 =============  ===================  ===================
 Module         Flops, slow corner   Flops, fast corner
