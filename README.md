@@ -48,9 +48,9 @@ The layout sizes of the larger units are listed below.
 
 | Unit | Layout parameters |
 |---|---|
-| ovf_decimator | layout | 94.2 / 57.8 | 647.2 / 13.0 | clean, present SDC |
+| ovf_decimator | N_BEAM 4, N_CHAN 128, N_DM 128, STREAM_WORDS 6,144 |
 | ovf_state_mem | N_BEAM 2, N_CHAN 64, N_DM 64, STREAM_WORDS 1,536, SM_LANES 2, SM_BANKS 4, SM_WBUF_DEPTH 4 |
-| ovf_cluster | layout | 20.3 / 64.6 | 691.5 / 8.7 | clean, present SDC |
+| ovf_cluster | N_BEAM 2, N_CHAN 64, N_DM 128, STREAM_WORDS 6,144 |
 | ovf_dd_engine (as modules) | N_BEAM 2, N_CHAN 32, N_DM 64, STREAM_WORDS 1,536 |
 | ovf_mf (as modules) | N_BEAM 2, N_CHAN 32, N_DM 32, STREAM_WORDS 512, and N_DM 512 for ovf_mf_tables |
 
