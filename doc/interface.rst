@@ -389,6 +389,8 @@ For example, one wide pulse has local maxima in round 707 at x4 trials 50, 59 an
 
 A narrow point (b of 1 to 32 at x1) reaches at most LINK_DELAY plus its own box, whatever the W_C of the cluster. A pulse that ends at delay D_P in round L reaches a larger delay D at most D - D_P rounds later, so the wider boxes of one pulse at larger trials, which end a few rounds after its other members, still link to its cluster. Points arrive in round order, so R is never before L.
 
+D and LINK_DELAY count x1 trials while K and R - L count base rounds, so the two agree only for a plan with one trial per sample of delay, for which the reset LINK_DELAY of 8 is chosen. A plan with k trials per sample of delay needs a LINK_DELAY of about 8k (32 for 128 trials over a largest delay of 31 samples), because its box and round terms reach only 1/k of the delay over which one pulse spreads, and the wider boxes of a pulse at larger trials would otherwise open a second cluster.
+
 A cluster that has triggered takes one more test. With P the round and D_P the delay of its peak point, the point links to it only when B <= P + max(0, D - D_P). A pulse that ends at round P at delay D_P reaches a trial of larger delay D at most D - D_P rounds later, so a box that starts after that round holds a later event. A point that passes the round and delay tests of a triggered cluster but fails this one is late, and every cluster that a late point opens or joins becomes a follower. The point then joins clusters by these rules:
 
 1. If it links to a follower that has not triggered, it joins every cluster it links to that has not triggered, and no triggered one.

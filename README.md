@@ -177,7 +177,7 @@ Each line gives an issue and its reason. The top-level scenarios that miss a det
 11. SEED and FACTOR leave out the decimator's rounding, so the S/N of low-DM boxes at x2 and coarser is reported about 6% high (14% for the wide boundary pulses).
 12. The normalizer does not clip during its warm-up of 2^NORM_CTRL.SHIFT spectra after a blank, so RFI in that time enters its statistics in full.
 13. A wide low-DM pulse has two S/N peaks after zero-DM subtraction, at its leading and trailing edges, and TRIG_HOLD = 16 is shorter than the gap between them, so the trigger can report the leading edge.
-14. Where a plan's trials are closer than one sample of delay (the 31-sample plan of the shorter scenarios), the accuracy check takes one sample of delay as the trial, because no plan resolves DM more finely than its sample.
+14. Where a plan's trials are closer than one sample of delay (the 31-sample plan of the shorter scenarios), the accuracy check takes one sample of delay as the trial, because no plan resolves DM more finely than its sample. The shorter scenarios run LINK_DELAY 8, although the interface specification (section Clustering) gives about 32 for the 31-sample plan.
 15. When a beam or resolution is enabled again in the middle of an x2 to x16 sample, the first job's samples differ from the model, because the RTL's accumulators are clock gated and the model's are not. That job is blanked, so no output changes, and the scenario that tests the wake is aligned to x16 boundaries.
 16. The normalizer holds the ingest's output briefly at an epoch change, so a source running ahead of the ingest's pace at a commit can count a few cycles in CNT_STALL although the job queue is not full.
 17. The top level simulates at 19,400 cycles per CPU second in a plain build of older RTL (known issue 18), short of the 50,000 aim, and `make test` builds with coverage, which is 3% to 35% slower and needs about 2.8 times the memory per build.
