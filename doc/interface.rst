@@ -35,6 +35,9 @@ CLUSTER_SLOTS      8      open clusters per beam
 EST_SHIFT          2      estimate margin, S/N x 2^-EST_SHIFT below the peak
 RUN_SHIFT          4      run floor of a point, S/N x 2^-RUN_SHIFT below the point
 RUN_REACH          12     trials on each side of a point that its run can take
+AMP_W              24     bits of a trial's amplitude
+AMP_SHIFT          12     amplitude scale, the best product x 2^-AMP_SHIFT
+AMP_GATE           8192   S/N 32 in Q8.8, from which points are placed by amplitude
 REORDER_WINDOW     4      rounds behind the open round that count as late
 GAP_FILL_MAX       12     largest forward step that is filled, in rounds
 IDLE_ROUNDS        8      round times of idle input before the open round closes
@@ -363,6 +366,8 @@ The best width b is the one with the largest P_w, the smallest width on a tie (b
 
 in Q8.8. Because y x 2^-(15+k) is positive and common to every width of the trial, b is also the width of the largest S/N, and the reciprocal sigma is applied once. The product is truncated only at the end. Rounding y x F_w down to units of 2^-12 per width would report up to 4096 / (y x F_w) relatively less plus one LSB (below 3.5 x 10^-4 with the white-noise factor of the widest box) and could pick the other of two nearly equal boxes. When several widths reach 65535 the width of the largest P_w is reported, not the smallest saturated one.
 
+With each S/N the matched filter forwards the trial's amplitude A = min(P_b >> AMP_SHIFT, 2^AMP_W - 1) (``mf_amp``), the best width's product before the measured noise is applied. The variance V of each trial is estimated from its own values over about 2^MF_CTRL.SHIFT steps, so at a shift of 8 the sigma of neighbouring trials scatters by about 3%, while the noise that the plan expects changes by far less from one trial to the next. The amplitudes of neighbouring trials are therefore compared without that scatter, and the peak finder and the clusterer use them to place bright points (sections `Peak finder`_ and `Clustering`_).
+
 The statistics are updated from the value leaving the history, u = v(T - 31): D = (u << 8) - mu, L = (MF_CTRL.CLIP x sigma) >> 4, D' = sat(D, -L, L), mu' = mu + rnd(D', s) and V' = sat(V + ((((D' x D') >> 8) - V) >> s), MF_VAR_MIN, 2^32 - 1) with s = MF_CTRL.SHIFT, so the noise estimate lags the boxes by the depth of the history. Note that zero-DM subtraction leaves a negative wing on a bright pulse's own trial for up to its full-band delay before the pulse, and that wing enters mu and V, because its steps are not crossings. The seed loads mu = 0 and V = SEED[d] from the plan.
 
 A bright pulse would still raise V near its DM when it leaves the history, so a burst repeating within about 2^s steps would lose S/N. Each trial therefore also keeps a hold-off count H (6 bits), which the seed clears. For the first 30 steps after the seed neither the statistics nor H change. From step 31 after the seed on, a step is a crossing when the trial's SN is at or above THRESH.CAND, whether or not the stream is live. A crossing loads H with BOX_MAX = 32, and any other step decrements a nonzero H. The update above is taken only at a step that is not a crossing and at which H, as it stood before the step, is zero. At every other step mu and V keep their values. A pulse that crosses from within 31 steps of its first sample until its last sample therefore leaves the history without entering the noise estimate.
@@ -372,7 +377,7 @@ Peak finder
 
 A trial's point is forwarded when its stream is live, its S/N is at or above THRESH.CAND, it is a local maximum over DM, strictly greater than trial d - 1 and at least trial d + 1, and it is at least the S/N of trial d at the stream's previous step. A missing or not-live neighbour counts as zero, and so does the previous step's S/N when that step was not live. The test over time is causal, so it adds no step of latency, and it keeps a pulse's box from forwarding points at every step while the S/N falls after the pulse. At most N_DM/2 points leave a stream step. A point is flagged GAP when the stream's last gap spectrum lies within the point's sweep and box, that is when the number of steps since it is at most d + w - 1.
 
-Each point also carries the run of near-equal S/N around it, from which the clusterer forms the reported trial. A box wider than the pulse, or a sweep that the pulse only partly fills, gives nearly equal S/N over several adjacent trials, and noise then decides which of them is the local maximum. The run is taken from the point's S/N S, in the unsigned Q8.8 of ``mf_snr``, and its floor is F = S - (S >> RUN_SHIFT) in integers. From trial d the run takes trials d - 1, d - 2 and so on while their S/N is at or above F, and likewise d + 1, d + 2 and so on, at most RUN_REACH trials on each side. A trial below 0 or above N_DM - 1 ends the run. The S/N compared is the same as in the local-maximum test, the best width of each trial of the same stream step, whatever that width is. With a trials taken on the left and b on the right, the point carries the run ends lo = d - a (``pk_run_lo``) and hi = d + b (``pk_run_hi``).
+Each point also carries the run of near-equal S/N around it, from which the clusterer forms the reported trial. A box wider than the pulse, or a sweep that the pulse only partly fills, gives nearly equal S/N over several adjacent trials, and noise then decides which of them is the local maximum. The run is taken over the S/N of the trials when the point's S/N S is below AMP_GATE, and over their amplitudes when it is at or above AMP_GATE, because a bright point's S/N differs from its neighbours' by more through the scatter of their noise estimates than through the pulse. With X the point's value, S in the unsigned Q8.8 of ``mf_snr`` or A, the floor is F = X - (X >> RUN_SHIFT) in integers. From trial d the run takes trials d - 1, d - 2 and so on while their value is at or above F, and likewise d + 1, d + 2 and so on, at most RUN_REACH trials on each side. A trial below 0 or above N_DM - 1 ends the run. The values compared are those of the best width of each trial of the same stream step, whatever that width is. The point also carries its own amplitude (``pk_amp``). With a trials taken on the left and b on the right, the point carries the run ends lo = d - a (``pk_run_lo``) and hi = d + b (``pk_run_hi``).
 
 The centre trial of a run from lo to hi around trial d is d when lo = 0 or hi = N_DM - 1, and (lo + hi) >> 1 otherwise, which is the lower of the two middle trials when the run has an even number of trials. A run that reaches an end of the trial range is cut there, so its middle would move the estimate inward, and the point's own trial is kept instead. A broadband burst at DM 0 that is flat over the lowest trials makes trial 0 its point and is therefore reported at trial 0. For example, equal S/N on trials 94 to 106 between lower neighbours makes trial 94 the point, with the run 94 to 106 and the centre 100. The run is taken within one stream step, and the clusterer joins the runs of neighbouring steps into the ridge whose centre trial it reports (section `Clustering`_).
 
@@ -401,17 +406,19 @@ When a point joins more than one cluster, they merge into one, which is a follow
 
 When a new cluster finds the table full, the cluster opened earliest closes early with the EARLY flag (CNT_EARLY_CLOSE, IRQ_EARLY_CLOSE). A cluster's peak is its member with the highest S/N. On a tie a joining point does not take the peak, and of merging clusters the peak of the earlier round is kept, then that of the lower resolution index, then that of the cluster opened first. Round indices are compared as signed differences modulo 2^24, so a cluster must close within 2^23 rounds (about 8.5 minutes at the chip's rate), which the early close on a full table ensures in practice.
 
-Each cluster also keeps an estimate point, whose resolution, width, round, time and epoch are the position that the trigger and the record report, together with the trial formed from its ridge ends below. A new cluster's estimate is its first point. When a point joins, the estimate is chosen after the merge and the peak update, from these candidates in this order: the merged peak, the estimates of the joined clusters in the order in which the clusters were opened, and the point. The floor is S - (S >> EST_SHIFT), where S is the merged peak's S/N. The choice starts at the peak, and each later candidate at or above the floor replaces the current choice when it has a higher resolution index than that choice, or the same index and a strictly higher S/N. The result is the new estimate, so an estimate that falls below the floor when the peak rises is dropped. The rule is needed because a box wider than the pulse gives nearly equal S/N along a ridge of trials and rounds at a fine resolution, where noise would pick the reported position, while at a coarser resolution the same ridge lies within one trial and one sample.
+Each cluster also keeps an estimate point, whose resolution, width, round, time and epoch are the position that the trigger and the record report, together with the trial formed from its ridge ends below. A new cluster's estimate is its first point. When a point joins, the estimate is chosen after the merge and the peak update, from these candidates in this order: the merged peak, the estimates of the joined clusters in the order in which the clusters were opened, and the point. The floor is S - (S >> EST_SHIFT), where S is the merged peak's S/N. The choice starts at the peak, and each later candidate at or above the floor replaces the current choice when it has a higher resolution index than that choice, or the same index and a strictly higher rank. Two points whose S/N are both at or above AMP_GATE rank by amplitude, and any other pair by S/N. The result is the new estimate, so an estimate that falls below the floor when the peak rises is dropped. The rule is needed because a box wider than the pulse gives nearly equal S/N along a ridge of trials and rounds at a fine resolution, where noise would pick the reported position, while at a coarser resolution the same ridge lies within one trial and one sample.
+
+A bright wide pulse at a fine resolution has such a ridge, on which the S/N falls by about 1.5% a round on each side of the pulse's end, and the scatter of about 3% between the noise estimates of its trials at MF_CTRL.SHIFT 8 would decide its highest point. Its amplitudes keep the ridge's shape, so the estimate of a bright cluster is the point of highest amplitude. Below AMP_GATE the noise of the samples themselves dominates, and the S/N order and the ridge rules below place a point as well as the amplitude would.
 
 A candidate's S/N in this choice is its own, not that of its run. The linking test, the delay span and the peak use a point's own trial d, and only the reported trial comes from the runs.
 
 A ridge that moves across trials from one step to the next makes the estimate's own step a choice of noise, so the reported trial is taken over the runs of the steps beside the estimate as well. Beside its estimate point E, each cluster keeps two trials of E's resolution r, the ridge ends RLO and RHI, and every point carries its run ends lo and hi (section `Peak finder`_). A candidate lies beside E when it has resolution r, its round differs from E's by at most 2^r, and its S/N is at least S_E - (S_E >> 5), where S_E is E's S/N. After each point the ridge ends are set as follows:
 
-1. A new cluster takes the lo and hi of its point.
+1. A new cluster takes the lo and hi of its point, and an estimate whose S/N is at or above AMP_GATE takes its own lo and hi alone, whichever the other candidates.
 2. When E is the estimate of a joined cluster, RLO and RHI start from that cluster's. When E is the point, they start from the point's lo and hi, and each joined cluster whose estimate lies beside E lowers RLO to that estimate's own lo and raises RHI to its own hi where those reach further.
 3. When E is not the point and the point lies beside E, RLO becomes the lower of RLO and the point's lo, and RHI the higher of RHI and its hi.
 
-E is always either the point or the estimate of a joined cluster, because an estimate is never below its cluster's peak in resolution and never below the floor of its peak. In rule 2 the estimates of the joined clusters are those held before the point. Rule 2 takes the own run of each estimate beside E, not its ridge ends, so that ridge ends are never handed on from estimate to estimate. A bright wide pulse whose peak climbs along its ridge by less than 1/32 a round would otherwise carry the run ends of its side lobes, many trials away, into the ridge of its final estimate. Each cluster therefore also keeps the lo and hi of its estimate point. The reported trial is the centre trial (section `Peak finder`_) of the run from RLO to RHI around E's own trial d, so a ridge that reaches an end of the trial range reports d. The table below gives the source of every field of the trigger and the record.
+In rules 2 and 3 E is always either the point or the estimate of a joined cluster, because an estimate is never below its cluster's peak in resolution and never below the floor of its peak. In rule 2 the estimates of the joined clusters are those held before the point. Rule 2 takes the own run of each estimate beside E, not its ridge ends, so that ridge ends are never handed on from estimate to estimate. A bright wide pulse whose peak climbs along its ridge by less than 1/32 a round would otherwise carry the run ends of its side lobes, many trials away, into the ridge of its final estimate. Each cluster therefore also keeps the lo and hi of its estimate point. The reported trial is the centre trial (section `Peak finder`_) of the run from RLO to RHI around E's own trial d, so a ridge that reaches an end of the trial range reports d. The table below gives the source of every field of the trigger and the record.
 
 =====================================  ==============================================================
 Field                                  Source

@@ -133,6 +133,11 @@ localparam integer EST_SHIFT        = 2;
 // run of a point, a sixteenth of its S/N and twelve trials each side
 localparam integer RUN_SHIFT        = 4;
 localparam integer RUN_REACH        = 12;
+// amplitude of a trial, its best product without the measured noise
+localparam integer AMP_W            = 24;
+localparam integer AMP_SHIFT        = 12;
+// S/N 32 in Q8.8, from which points are placed by amplitude
+localparam integer AMP_GATE         = 8192;
 
 // box of a point less one base round, and the same plus its delay
 localparam integer CLU_REACH_W      = $clog2(BOX_MAX) + N_RES - 1;

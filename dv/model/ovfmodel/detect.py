@@ -23,6 +23,9 @@ RES_LAG = (1 << (N_RES - 1)) - 1
 EST_SHIFT = P["EST_SHIFT"]
 RUN_SHIFT = P["RUN_SHIFT"]
 RUN_REACH = P["RUN_REACH"]
+AMP_MAX = (1 << P["AMP_W"]) - 1
+AMP_SHIFT = P["AMP_SHIFT"]
+AMP_GATE = P["AMP_GATE"]
 
 
 # ============================================================================
@@ -35,6 +38,7 @@ class MfOutput:
     live: bool
     seeded_steps: int
     previous: np.ndarray = None    # S/N per trial at the stream's previous step, zero if not live
+    amp: np.ndarray = None         # best product per trial without the measured noise
 
 
 class MatchedFilter:
@@ -90,6 +94,7 @@ class MatchedFilter:
         best = np.argmax(products, axis=1)
         peak = products[np.arange(len(best)), best]
         snr = sat((peak * y) >> (23 + k), 0, 65535)
+        amp = np.minimum(peak >> AMP_SHIFT, AMP_MAX)
 
         # statistics from the departing value, held off around crossings
         if since >= HIST_DEPTH:
@@ -117,7 +122,8 @@ class MatchedFilter:
             np.zeros(self.sizes.n_dm, dtype=np.int64)
         self.last_snr[beam, res] = snr
         self.last_live[beam, res] = live
-        return MfOutput(snr=snr, box=best, live=live, seeded_steps=since, previous=previous)
+        return MfOutput(snr=snr, box=best, live=live, seeded_steps=since, previous=previous,
+                        amp=amp)
 
 
 # ============================================================================
@@ -137,9 +143,11 @@ class Point:
     centre: int = None
     run_lo: int = None
     run_hi: int = None
+    amp: int = 0
+
+    # points of the float64 search carry no run and no amplitude
 
     def __post_init__(self):
-        # points of the float64 search carry no run
         if self.centre is None:
             self.centre = self.trial
         if self.run_lo is None:
@@ -171,27 +179,29 @@ def find_peaks(block, mf, config, time=0):
     above = np.concatenate([snr[1:], [0]])
     previous = mf.previous if mf.previous is not None else np.zeros_like(snr)
     hits = np.nonzero((snr >= cand) & (snr > below) & (snr >= above) & (snr >= previous))[0]
+    amp = mf.amp if mf.amp is not None else np.zeros_like(snr)
     points = []
     for trial in hits:
         width = int(BOX_WIDTHS[mf.box[trial]])
         gap = block.since_gap <= trial + width - 1
-        low, high = run_ends(snr, int(trial))
+        # a bright point's run follows the amplitude, free of each trial's own noise estimate
+        low, high = run_ends(amp if snr[trial] >= AMP_GATE else snr, int(trial))
         points.append(Point(beam=block.beam, res=block.res, trial=int(trial),
                             box=int(mf.box[trial]), snr=int(snr[trial]), gap=bool(gap),
                             rnd=block.rnd, epoch=block.epoch, time=time,
                             centre=middle_trial(low, high, len(snr) - 1, int(trial)),
-                            run_lo=low, run_hi=high))
+                            run_lo=low, run_hi=high, amp=int(amp[trial])))
     return points
 
 
-def run_ends(snr, trial):
-    """First and last trial of the run within 2^-RUN_SHIFT of the point's S/N."""
-    floor = snr[trial] - (snr[trial] >> RUN_SHIFT)
-    last = len(snr) - 1
+def run_ends(values, trial):
+    """First and last trial of the run within 2^-RUN_SHIFT of the point's value."""
+    floor = values[trial] - (values[trial] >> RUN_SHIFT)
+    last = len(values) - 1
     low = high = trial
-    while low > 0 and trial - low < RUN_REACH and snr[low - 1] >= floor:
+    while low > 0 and trial - low < RUN_REACH and values[low - 1] >= floor:
         low -= 1
-    while high < last and high - trial < RUN_REACH and snr[high + 1] >= floor:
+    while high < last and high - trial < RUN_REACH and values[high + 1] >= floor:
         high += 1
     return low, high
 
@@ -413,14 +423,24 @@ def _estimate(peak, candidates):
     """The coarsest-resolution candidate within the margin of the peak's S/N.
 
     The peak is taken first and every later candidate only when strictly
-    better on (resolution, S/N), so ties keep the earlier one.
+    better on (resolution, rank), so ties keep the earlier one. Within one
+    resolution two points at or above AMP_GATE are ranked by amplitude and
+    any other pair by S/N.
     """
     floor = peak.snr - (peak.snr >> EST_SHIFT)
     best = peak
     for candidate in candidates:
-        if candidate.snr >= floor and (candidate.res, candidate.snr) > (best.res, best.snr):
+        if candidate.snr >= floor and _ahead(candidate, best):
             best = candidate
     return best
+
+
+def _ahead(candidate, best):
+    if candidate.res != best.res:
+        return candidate.res > best.res
+    if candidate.snr >= AMP_GATE and best.snr >= AMP_GATE:
+        return candidate.amp > best.amp
+    return candidate.snr > best.snr
 
 
 def _beside(candidate, est):
@@ -434,8 +454,10 @@ def _ridge(est, ridges, point):
 
     A new estimate point takes the own runs of the joined estimates beside it,
     not their ridge ends, so that ends are never handed on from estimate to
-    estimate.
+    estimate. A bright estimate keeps its own run alone.
     """
+    if est.snr >= AMP_GATE:
+        return est.run_lo, est.run_hi
     if est is point:
         low, high = point.run_lo, point.run_hi
         for joined_est, _, _ in ridges:
