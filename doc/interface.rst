@@ -377,7 +377,7 @@ Peak finder
 
 A trial's point is forwarded when its stream is live, its S/N is at or above THRESH.CAND, it is a local maximum over DM, strictly greater than trial d - 1 and at least trial d + 1, and it is at least the S/N of trial d at the stream's previous step. A missing or not-live neighbour counts as zero, and so does the previous step's S/N when that step was not live. The test over time is causal, so it adds no step of latency, and it keeps a pulse's box from forwarding points at every step while the S/N falls after the pulse. At most N_DM/2 points leave a stream step. A point is flagged GAP when the stream's last gap spectrum lies within the point's sweep and box, that is when the number of steps since it is at most d + w - 1.
 
-Each point also carries the run of near-equal S/N around it, from which the clusterer forms the reported trial. A box wider than the pulse, or a sweep that the pulse only partly fills, gives nearly equal S/N over several adjacent trials, and noise then decides which of them is the local maximum. The run is taken over the S/N of the trials when the point's S/N S is below AMP_GATE, and over their amplitudes when it is at or above AMP_GATE, because a bright point's S/N differs from its neighbours' by more through the scatter of their noise estimates than through the pulse. With X the point's value, S in the unsigned Q8.8 of ``mf_snr`` or A, the floor is F = X - (X >> RUN_SHIFT) in integers. From trial d the run takes trials d - 1, d - 2 and so on while their value is at or above F, and likewise d + 1, d + 2 and so on, at most RUN_REACH trials on each side. A trial below 0 or above N_DM - 1 ends the run. The values compared are those of the best width of each trial of the same stream step, whatever that width is. The point also carries its own amplitude (``pk_amp``). With a trials taken on the left and b on the right, the point carries the run ends lo = d - a (``pk_run_lo``) and hi = d + b (``pk_run_hi``).
+Each point also carries the run of near-equal S/N around it, from which the clusterer forms the reported trial. A box wider than the pulse, or a sweep that the pulse only partly fills, gives nearly equal S/N over several adjacent trials, and noise then decides which of them is the local maximum. The run is taken over the S/N of the trials when the point's S/N S is below AMP_GATE, and over their amplitudes when it is at or above AMP_GATE, because a bright point's S/N differs from its neighbours' by more through the scatter of their noise estimates than through the pulse. X is the point's value, its S/N S in the unsigned Q8.8 of ``mf_snr`` or its amplitude A, and the floor is F = X - (X >> RUN_SHIFT) in integers. From trial d the run takes trials d - 1, d - 2 and so on while their value is at or above F, and likewise d + 1, d + 2 and so on, at most RUN_REACH trials on each side. A trial below 0 or above N_DM - 1 ends the run. The values compared are those of the best width of each trial of the same stream step, whatever that width is. The point also carries its own amplitude (``pk_amp``). With a trials taken on the left and b on the right, the point carries the run ends lo = d - a (``pk_run_lo``) and hi = d + b (``pk_run_hi``).
 
 The centre trial of a run from lo to hi around trial d is d when lo = 0 or hi = N_DM - 1, and (lo + hi) >> 1 otherwise, which is the lower of the two middle trials when the run has an even number of trials. A run that reaches an end of the trial range is cut there, so its middle would move the estimate inward, and the point's own trial is kept instead. A broadband burst at DM 0 that is flat over the lowest trials makes trial 0 its point and is therefore reported at trial 0. For example, equal S/N on trials 94 to 106 between lower neighbours makes trial 94 the point, with the run 94 to 106 and the centre 100. The run is taken within one stream step, and the clusterer joins the runs of neighbouring steps into the ridge whose centre trial it reports (section `Clustering`_).
 
@@ -412,9 +412,9 @@ A bright wide pulse at a fine resolution has such a ridge, on which the S/N fall
 
 A candidate's S/N in this choice is its own, not that of its run. The linking test, the delay span and the peak use a point's own trial d, and only the reported trial comes from the runs.
 
-A ridge that moves across trials from one step to the next makes the estimate's own step a choice of noise, so the reported trial is taken over the runs of the steps beside the estimate as well. Beside its estimate point E, each cluster keeps two trials of E's resolution r, the ridge ends RLO and RHI, and every point carries its run ends lo and hi (section `Peak finder`_). A candidate lies beside E when it has resolution r, its round differs from E's by at most 2^r, and its S/N is at least S_E - (S_E >> 5), where S_E is E's S/N. After each point the ridge ends are set as follows:
+A ridge that moves across trials from one step to the next makes the estimate's own step a choice of noise, so the reported trial is taken over the runs of the steps beside the estimate as well. Beside its estimate point E, each cluster keeps two trials of E's resolution r, the ridge ends RLO and RHI, and every point carries its run ends lo and hi (section `Peak finder`_). A candidate lies beside E when it has resolution r, its round differs from E's by at most 2^r, and its S/N is at least S_E - (S_E >> 5), where S_E is E's S/N. After each point the ridge ends are set as follows, except that an estimate whose S/N is at or above AMP_GATE always takes its own lo and hi as RLO and RHI, and rules 2 and 3 do not apply to it:
 
-1. A new cluster takes the lo and hi of its point, and an estimate whose S/N is at or above AMP_GATE takes its own lo and hi alone, whichever the other candidates.
+1. A new cluster takes the lo and hi of its point.
 2. When E is the estimate of a joined cluster, RLO and RHI start from that cluster's. When E is the point, they start from the point's lo and hi, and each joined cluster whose estimate lies beside E lowers RLO to that estimate's own lo and raises RHI to its own hi where those reach further.
 3. When E is not the point and the point lies beside E, RLO becomes the lower of RLO and the point's lo, and RHI the higher of RHI and its hi.
 
