@@ -378,6 +378,13 @@ estimate rule review findings ER-1 to ER-7                 test_estimate_review.
                                                                                                                  4 of 13 cases
                                                                                                                  expected failures
                                                                                                                  (ER-2, ER-6, ER-7)
+bright points placed by amplitude from AMP_GATE: the       test_amplitude.py                                     passing (model)
+amplitude and its clip at 2^AMP_W - 1, runs over the
+amplitudes, amplitude rank of two bright estimates,
+own run of a bright estimate as its ridge, ridge rules 2
+and 3 below AMP_GATE
+bright 32-sample pulses at trials 105 to 123 on four       test_amplitude.py                                     passing (model)
+beams, each within one trial and one sample                test_bright_wide_pulses_through_the_model
 delay window widened by LINK_DELAY + min(b, W_C), so that  test_cluster_link.py (wide-box cases) and             passing (model
 the maxima of one wide pulse link and a narrow event       test_link_review.py (LR-1 to LR-4),                   and unit)
 beside a wide cluster keeps its own record and trigger,    test_cluster.py cluster_widest_box
