@@ -227,7 +227,7 @@ eng_tr_warm          1           the stream's history is valid at this step
 eng_tr_since_gap     GAP_W       steps since the stream's last gap sample, saturating
 ===================  ==========  =============================================================
 
-The engine-to-matched-filter interface is an observation point: every warm trial must equal the model's. The matched filter adds ``mf_snr`` (SN_W), ``mf_box`` (BOX_W, width index) and ``mf_live`` and drops the value and warm bit. The peak finder forwards points only, with ``pk_snr``, ``pk_box``, ``pk_trial``, the run ends ``pk_run_lo`` and ``pk_run_hi`` and ``pk_gap``, and every job end marker.
+The engine-to-matched-filter interface is an observation point: every warm trial must equal the model's. The matched filter adds ``mf_snr`` (SN_W), ``mf_amp`` (AMP_W), ``mf_box`` (BOX_W, width index) and ``mf_live`` and drops the value and warm bit. The peak finder forwards points only, with ``pk_snr``, ``pk_box``, ``pk_trial``, the run ends ``pk_run_lo`` and ``pk_run_hi`` and ``pk_gap``, and every job end marker.
 
 Detection outputs
 -----------------
@@ -338,6 +338,7 @@ Stage      Work
 7 to 11    numerator of each width, limited at zero, times its factor
 11 to 14   largest product and its width, one compare level per stage
 14 to 18   best product times the reciprocal sigma, shift and saturation
+14 to 18   amplitude of the best product, shifted and saturated in stage 14, delayed to stage 18
 18         output FIFO push, crossing test against THRESH.CAND
 4 to 22    statistics update and hold-off count, statistics written back
 =========  ==========================================================================================
@@ -360,6 +361,8 @@ The seeded flag and the age since the seed of each stream sit in flops behind th
 The hold-off count H of every trial sits in the statistics word beside the mean and the variance, and a seed step reads it as zero. On an update step the best S/N of stage 18 is compared with the active THRESH.CAND (taken from ``cfg_thresh``), and the result travels beside the statistics to stage 22. There a crossing loads H with BOX_MAX and any other step decrements a nonzero H. Statistics are written back on seed and update steps only. An update step that crosses, or that read a nonzero H, writes back the mean and variance it read together with the new H. Factors are read on every update step, live or not, because the crossing test needs the S/N from the first update on.
 
 The reciprocal sigma is positive and common to every width of a trial, so the best width is found on the ten products num_w x F_w, and one multiplier per trial applies the reciprocal to the winner. The S/N stage therefore holds eleven multipliers (ten of POS_W x 16 bits and one of (POS_W + 16) x 16 bits, with POS_W = STATE_W + 13), each cut into four slices and summed over two more stages. The products are POS_W + 16 bits wide (43 on the chip), so the compare tree takes one level per stage and finishes the last three candidates with three compares in parallel. The factor read is issued in stage 5, three stages ahead of the products, to fit this tree into the 18-cycle latency that the statistics update expects.
+
+The amplitude is taken from the winning product in the candidate register of stage 14, beside the reciprocal multiplier. The product shifted right by AMP_SHIFT keeps POS_W + 4 bits (31 on the chip, 27 in the tests), and it saturates at 2^AMP_W - 1 when any bit above the lowest AMP_W of them is set. That test is an OR of a few register bits ahead of the stage 15 register, so it stays off the multiplier paths. The amplitude then travels beside the width index and leaves with the S/N in stage 18. Like the S/N and the width, it is forced to zero when the stream is not live, and the output FIFO word carries it, which widens the word by AMP_W bits in the FIFO's flops.
 
 Peak finder
 ===========

@@ -25,6 +25,7 @@ module ovf_mf_chk #(
     mf_beam,
     mf_trial,
     mf_snr,
+    mf_amp,
     mf_box,
     mf_live,
     mf_epoch,
@@ -74,6 +75,7 @@ module ovf_mf_chk #(
   input logic [BEAM_W-1:0] mf_beam;
   input logic [DM_W-1:0] mf_trial;
   input logic [SN_W-1:0] mf_snr;
+  input logic [AMP_W-1:0] mf_amp;
   input logic [BOX_W-1:0] mf_box;
   input logic mf_live;
   input logic [EPOCH_W-1:0] mf_epoch;
@@ -122,12 +124,12 @@ module ovf_mf_chk #(
   assert property (@(posedge clk) disable iff (!armed)
       mf_valid && !mf_ready |=> mf_valid &&
       $stable(
-      {mf_mark, mf_beam, mf_trial, mf_snr, mf_box, mf_live, mf_epoch}
+      {mf_mark, mf_beam, mf_trial, mf_snr, mf_amp, mf_box, mf_live, mf_epoch}
   ));
 
   assert property (@(posedge clk) disable iff (!armed) !$isunknown({mf_valid, eng_tr_ready}));
   assert property (@(posedge clk) disable iff (!armed) mf_valid |-> !$isunknown(
-      {mf_mark, mf_live, mf_snr, mf_box}
+      {mf_mark, mf_live, mf_snr, mf_amp, mf_box}
   ));
 
   // ==========================================================================
@@ -140,9 +142,9 @@ module ovf_mf_chk #(
   // an empty head register never waits while the FIFO holds a word
   assert property (@(posedge clk) disable iff (!armed) !mf_valid && mf_fifo_valid |=> mf_valid);
 
-  // a stream that is not live shows no S/N
+  // a stream that is not live shows no S/N and no amplitude
   assert property (@(posedge clk) disable iff (!armed)
-      mf_valid && !mf_live |-> mf_snr == '0 && mf_box == '0);
+      mf_valid && !mf_live |-> mf_snr == '0 && mf_amp == '0 && mf_box == '0);
   assert property (@(posedge clk) disable iff (!armed) mf_valid && mf_live |-> mf_box < N_BOX);
 
   // ==========================================================================
@@ -224,6 +226,7 @@ bind ovf_mf ovf_mf_chk #(
     .mf_beam         (mf_beam),
     .mf_trial        (mf_trial),
     .mf_snr          (mf_snr),
+    .mf_amp          (mf_amp),
     .mf_box          (mf_box),
     .mf_live         (mf_live),
     .mf_epoch        (mf_epoch),

@@ -42,6 +42,7 @@ module ovf_mf #(
     mf_tag,
     mf_epoch,
     mf_snr,
+    mf_amp,
     mf_box,
     mf_live,
     mf_since_gap
@@ -90,7 +91,7 @@ module ovf_mf #(
   // statistics write carried to stage 22
   localparam integer WR_W = 1 + BEAM_W + 1 + ROW_W;
   // output FIFO word
-  localparam integer OUT_W = SIDE_W + SN_W + BOX_W;
+  localparam integer OUT_W = SIDE_W + SN_W + AMP_W + BOX_W;
 
   input clk;
   input rst_n;
@@ -130,6 +131,7 @@ module ovf_mf #(
   output [TAG_W-1:0] mf_tag;
   output [EPOCH_W-1:0] mf_epoch;
   output [SN_W-1:0] mf_snr;
+  output [AMP_W-1:0] mf_amp;
   output [BOX_W-1:0] mf_box;
   output mf_live;
   output [GAP_W-1:0] mf_since_gap;
@@ -581,6 +583,7 @@ module ovf_mf #(
   wire [ RSQ_MANT_W-1:0] mf_mant_s10;
   wire [RSQ_SHIFT_W-1:0] mf_shift_s10;
   wire [       SN_W-1:0] mf_best_s18;
+  wire [      AMP_W-1:0] mf_best_amp_s18;
   wire [      BOX_W-1:0] mf_best_box_s18;
 
   ovf_mf_box #(
@@ -634,14 +637,15 @@ module ovf_mf #(
       .sn_shift   (mf_shift_s10),
       .sn_factors (mf_factors_s8),
       .sn_best    (mf_best_s18),
+      .sn_best_amp(mf_best_amp_s18),
       .sn_best_box(mf_best_box_s18)
   );
 
   // ==========================================================================
   // Output FIFO
   // ==========================================================================
-  // S/N and width are zero while the stream is not live, so history from
-  // before the seed never leaves the unit.
+  // S/N, amplitude and width are zero while the stream is not live, so
+  // history from before the seed never leaves the unit.
   wire             mf_live_s18;
   wire [OUT_W-1:0] mf_out_in;
   wire             mf_fifo_valid;
@@ -652,6 +656,7 @@ module ovf_mf #(
   assign mf_out_in = {
     mf_side_pipe[S_OUT],
     mf_live_s18 ? mf_best_s18 : {SN_W{1'b0}},
+    mf_live_s18 ? mf_best_amp_s18 : {AMP_W{1'b0}},
     mf_live_s18 ? mf_best_box_s18 : {BOX_W{1'b0}}
   };
 
@@ -697,6 +702,6 @@ module ovf_mf #(
 
   assign mf_valid = mf_head_valid;
   assign {mf_mark, mf_beam, mf_trial, mf_res, mf_rnd, mf_tag, mf_epoch, mf_since_gap, mf_live,
-          mf_snr, mf_box} = mf_head_data;
+          mf_snr, mf_amp, mf_box} = mf_head_data;
 
 endmodule

@@ -14,6 +14,7 @@ module ovf_mf_snr #(
     sn_shift,
     sn_factors,
     sn_best,
+    sn_best_amp,
     sn_best_box
 );
 
@@ -30,6 +31,7 @@ module ovf_mf_snr #(
   localparam integer PROD_W = POS_W + MF_FACT_W;
   localparam integer FULL_W = PROD_W + RSQ_MANT_W;
   localparam integer CAND_W = PROD_W + BOX_W;
+  localparam integer SHIFTED_W = PROD_W - AMP_SHIFT;
   localparam integer S_IN = 4;
   localparam integer S_WMEAN = 7;
   localparam integer S_RSQ = 10;
@@ -46,6 +48,7 @@ module ovf_mf_snr #(
   input [RSQ_SHIFT_W-1:0] sn_shift;
   input [N_BOX*MF_FACT_W-1:0] sn_factors;
   output [SN_W-1:0] sn_best;
+  output [AMP_W-1:0] sn_best_amp;
   output [BOX_W-1:0] sn_best_box;
 
   // w = 2^HIGH or 2^HIGH + 2^LOW for width index w
@@ -87,6 +90,7 @@ module ovf_mf_snr #(
   reg     [ RSQ_MANT_W-1:0] sn_mant_pipe [  S_RSQ+1:S_BEST];
   reg     [RSQ_SHIFT_W-1:0] sn_shift_pipe[  S_RSQ+1:S_FULL];
   reg     [      BOX_W-1:0] sn_box_pipe  [ S_BEST+1:S_FULL];
+  reg     [      AMP_W-1:0] sn_amp_pipe  [ S_BEST+1:S_FULL];
   integer                   stage;
   integer                   box_stage;
 
@@ -223,17 +227,38 @@ module ovf_mf_snr #(
   end
 
   // ==========================================================================
+  // Amplitude of the best width
+  // ==========================================================================
+  // A = min(P >> AMP_SHIFT, 2^AMP_W - 1)
+  wire [SHIFTED_W-1:0] sn_shifted_s14;
+  wire [    AMP_W-1:0] sn_amp_s14;
+
+  assign sn_shifted_s14 = sn_cand_s14[CAND_W-1-:SHIFTED_W];
+
+  generate
+    if (SHIFTED_W > AMP_W) begin : g_amp_sat
+      assign sn_amp_s14 = (|sn_shifted_s14[SHIFTED_W-1:AMP_W]) ? {AMP_W{1'b1}} :
+          sn_shifted_s14[AMP_W-1:0];
+    end else begin : g_amp_fit
+      assign sn_amp_s14 = {{(AMP_W - SHIFTED_W) {1'b0}}, sn_shifted_s14};
+    end
+  endgenerate
+
+  // ==========================================================================
   // Reciprocal sigma, once per trial
   // ==========================================================================
   wire [FULL_W-1:0] sn_full_s17;
   wire [FULL_W-1:0] sn_scaled_s17;
   reg  [  SN_W-1:0] sn_best_s18;
+  reg  [ AMP_W-1:0] sn_amp_s18;
   reg  [ BOX_W-1:0] sn_box_s18;
 
   always @(posedge clk) begin
     sn_box_pipe[S_BEST+1] <= sn_cand_s14[BOX_W-1:0];
+    sn_amp_pipe[S_BEST+1] <= sn_amp_s14;
     for (box_stage = S_BEST + 2; box_stage <= S_FULL; box_stage = box_stage + 1) begin
       sn_box_pipe[box_stage] <= sn_box_pipe[box_stage-1];
+      sn_amp_pipe[box_stage] <= sn_amp_pipe[box_stage-1];
     end
   end
 
@@ -261,10 +286,12 @@ module ovf_mf_snr #(
     end else begin
       sn_best_s18 <= sn_scaled_s17[SN_W-1:0];
     end
+    sn_amp_s18 <= sn_amp_pipe[S_FULL];
     sn_box_s18 <= sn_box_pipe[S_FULL];
   end
 
   assign sn_best     = sn_best_s18;
+  assign sn_best_amp = sn_amp_s18;
   assign sn_best_box = sn_box_s18;
 
 endmodule

@@ -17,7 +17,7 @@ HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1] / "common"))
 sys.path.insert(0, str(HERE.parents[3] / "dv" / "model"))
 
-from ovfmodel.consts import BOX_MAX, BOX_WIDTHS, CHIP_SIZE, R, TEST_SIZE  # noqa: E402
+from ovfmodel.consts import BOX_MAX, BOX_WIDTHS, CHIP_SIZE, P, R, TEST_SIZE  # noqa: E402
 from ovfmodel.detect import MatchedFilter  # noqa: E402
 from ovfmodel.fdmt import TrialBlock  # noqa: E402
 from ovfmodel.frontend import Config  # noqa: E402
@@ -39,6 +39,9 @@ N_DM = SIZES.n_dm
 STATE_W = SIZES.state_w
 GAP_W = SIZES.gap_w
 VALUE_LIMIT = (1 << (STATE_W - 1)) - 1
+AMP_MAX = (1 << P["AMP_W"]) - 1
+AMP_GATE = P["AMP_GATE"]
+FACTOR_MAX = 0xFFFF
 WIN_SEED = 2
 WIN_FACTOR = 3
 
@@ -122,6 +125,7 @@ def expected_outputs(jobs, observe=None):
                     mark=0, beam=beam, trial=trial, res=job.res, rnd=job.rnd, tag=job.tag,
                     epoch=job.epoch.number, since_gap=since_gap, live=int(out.live),
                     snr=int(out.snr[trial]) if out.live else 0,
+                    amp=int(out.amp[trial]) if out.live else 0,
                     box=int(out.box[trial]) if out.live else 0))
         expected.append(dict(mark=1, res=job.res, rnd=job.rnd, tag=job.tag,
                              epoch=job.epoch.number))
@@ -242,7 +246,7 @@ class Bench:
                     rnd=int(dut.mf_rnd.value), tag=int(dut.mf_tag.value),
                     epoch=int(dut.mf_epoch.value), since_gap=int(dut.mf_since_gap.value),
                     live=int(dut.mf_live.value), snr=int(dut.mf_snr.value),
-                    box=int(dut.mf_box.value)))
+                    amp=int(dut.mf_amp.value), box=int(dut.mf_box.value)))
 
     async def run(self, jobs, ready_prob=1.0, bubble=0.0, observe=None):
         expected = expected_outputs(jobs, observe)
@@ -475,6 +479,60 @@ async def mf_width_ties(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def mf_amplitude(dut):
+    """Amplitudes of bright pulses, bit-exact against the model, from well
+    below saturation to 2^AMP_W - 1 on trials whose factors are at their
+    largest."""
+    bench = Bench(dut, 21)
+    rng = np.random.default_rng(21)
+    await bench.start()
+    trial_var = 64.0
+    seeds, white = white_tables(trial_var)
+    # the upper quarter of the trials has every factor at its largest
+    loud = range(3 * N_DM // 4, N_DM)
+    factors = [[FACTOR_MAX] * len(BOX_WIDTHS) if trial in loud else list(white[trial])
+               for trial in range(N_DM)]
+    await bench.load_tables(0, seeds, factors)
+    epoch = Epoch(1, make_config(shift=8, clip=0x40, settle=0, beams=0b1000), 0, seeds, factors)
+    sigma = math.sqrt(trial_var)
+
+    # Pulses of S/N 20 to 90 on white trials, and on the loud trials pulses
+    # rising to full scale, each starting at its own step.
+    start = 40
+    pulses = {}
+    for index, trial in enumerate(range(4, 3 * N_DM // 4, 6)):
+        width = BOX_WIDTHS[index % len(BOX_WIDTHS)]
+        snr = 20.0 + 70.0 * index / (3 * N_DM // 4 // 6)
+        pulses[trial] = (start + index % 8, width, int(round(snr * sigma / math.sqrt(width))))
+    for index, trial in enumerate(loud):
+        width = BOX_WIDTHS[index % len(BOX_WIDTHS)]
+        height = VALUE_LIMIT * (index + 1) // len(loud)
+        pulses[trial] = (start + index % 8, width, height)
+    jobs = []
+    for step in range(start + 8 + BOX_MAX + 4):
+        values = noise(rng, seeds)
+        for trial, (begin, width, height) in pulses.items():
+            if begin <= step < begin + width:
+                values[trial] += height
+        values = np.clip(values, -VALUE_LIMIT - 1, VALUE_LIMIT)
+        jobs.append(JobStim(epoch, 2, step, step % 32, [(3, values, True, 255)]))
+    expected = await bench.run(jobs, ready_prob=0.8, bubble=0.02)
+    live = compare(dut, bench.outputs, expected)
+
+    trials = [out for out in bench.outputs if not out["mark"] and out["live"]]
+    bright = [out for out in trials if out["snr"] >= AMP_GATE]
+    white_bright = [out for out in bright if out["trial"] not in loud]
+    saturated = [out for out in trials if out["amp"] == AMP_MAX]
+    below = [out for out in trials if AMP_MAX // 2 < out["amp"] < AMP_MAX]
+    dut._log.info(f"{live} live trials checked, {len(bright)} at S/N 32 or above, "
+                  f"{len(saturated)} amplitudes at 2^AMP_W - 1, {len(below)} just below")
+    assert white_bright and all(out["amp"] > 0 for out in bright), \
+        "no trial with white factors reached S/N 32 with a nonzero amplitude"
+    assert saturated, "no amplitude reached its saturation at 2^AMP_W - 1"
+    assert below, "no amplitude lay between 2^(AMP_W - 1) and its saturation"
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
 async def mf_sleep_wake(dut):
     """A beam disabled, slept and enabled again reseeds and matches the model."""
     bench = Bench(dut, 14)
@@ -633,7 +691,7 @@ async def mf_var_saturation(dut):
 # pytest entry points
 # ============================================================================
 TEST_SIZE_TESTS = ["mf_throughput", "mf_exact", "mf_bright_pulse", "mf_repeat_pulse",
-                   "mf_width_ties", "mf_sleep_wake", "mf_reset_mid_traffic"]
+                   "mf_width_ties", "mf_amplitude", "mf_sleep_wake", "mf_reset_mid_traffic"]
 
 
 def test_mf():
