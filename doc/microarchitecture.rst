@@ -227,7 +227,7 @@ eng_tr_warm          1           the stream's history is valid at this step
 eng_tr_since_gap     GAP_W       steps since the stream's last gap sample, saturating
 ===================  ==========  =============================================================
 
-The engine-to-matched-filter interface is an observation point: every warm trial must equal the model's. The matched filter adds ``mf_snr`` (SN_W), ``mf_box`` (BOX_W, width index) and ``mf_live`` and drops the value and warm bit. The peak finder forwards points only, with ``pk_snr``, ``pk_box``, ``pk_trial``, the run ends ``pk_run_lo`` and ``pk_run_hi`` and ``pk_gap``, and every job end marker.
+The engine-to-matched-filter interface is an observation point: every warm trial must equal the model's. The matched filter adds ``mf_snr`` (SN_W), ``mf_box`` (BOX_W, width index) and ``mf_live`` and drops the value and warm bit. The peak finder forwards points only, with ``pk_snr``, ``pk_amp``, ``pk_box``, ``pk_trial``, the run ends ``pk_run_lo`` and ``pk_run_hi`` and ``pk_gap``, and every job end marker.
 
 Detection outputs
 -----------------
@@ -366,7 +366,9 @@ Peak finder
 
 The peak finder shifts each accepted trial into a window of 2 x RUN_REACH + 1 trials, newest first, and decides the trial at its centre as it leaves the centre. At that moment the RUN_REACH trials on either side are in view, so the local-maximum test and both runs of the point are formed from flops, with no search. Each entry carries a flag, set when it is accepted, that marks it as the next trial of the same beam after the entry before it. A run on either side is the unbroken prefix of entries that carry this link and reach the floor. The floor of the next centre is registered with the shift, which keeps its subtraction off the compares.
 
-The decision takes one stage and the run lengths, the run ends and the output register a second one. At RUN_REACH = 12 the window holds 25 trials of SN_W bits. The window, both stages and the output register advance together whenever the output register is free, so backpressure holds the whole finder. An end marker is not accepted while the centre or any trial to its right is held. It shifts empty entries in instead, at most RUN_REACH + 1 of them, and clears the window when it is accepted, so every window holds the trials of one job only and the marker leaves after the job's last point. A job therefore costs at most RUN_REACH + 1 cycles more than its trials.
+Every entry holds the trial's amplitude beside its S/N. With the floor, the shift also registers whether the next centre's S/N is at or above AMP_GATE. That bit chooses the floor, either the amplitude floor or the S/N floor widened to AMP_W bits, and it selects, for every entry, the value compared with it. The run stage therefore holds a 2:1 multiplexer driven from a flop and one AMP_W-bit compare per entry, and the centre's own amplitude travels with the point to ``pk_amp``.
+
+The decision takes one stage and the run lengths, the run ends and the output register a second one. At RUN_REACH = 12 the window holds 25 trials of SN_W + AMP_W bits. The window, both stages and the output register advance together whenever the output register is free, so backpressure holds the whole finder. An end marker is not accepted while the centre or any trial to its right is held. It shifts empty entries in instead, at most RUN_REACH + 1 of them, and clears the window when it is accepted, so every window holds the trials of one job only and the marker leaves after the job's last point. A job therefore costs at most RUN_REACH + 1 cycles more than its trials.
 
 The previous step's S/N of every stream and trial sits in two RAMs behind ``ovf_sram_sp``, one for even and one for odd trials, each N_BEAM x N_RES x N_DM / 2 words of SN_W bits at the address (beam x N_RES + resolution, d >> 1). An accepted trial reads its own bank, and its S/N (zero on a not-live step) waits in that bank's write buffer for the next cycle without a read there, which is the next cycle in steady state, because trials alternate between the banks. A trial that finds its bank's buffer still full is held for a cycle. The read data returns two cycles after the trial is accepted, while the trial sits at window index 0 or 1, and the compare sets the trial's rising flag, which travels with it to the centre. A word is read again only at the stream's next step, N_DM trials later, so no forwarding is needed.
 

@@ -19,6 +19,7 @@ module ovf_peak #(
     mf_tag,
     mf_epoch,
     mf_snr,
+    mf_amp,
     mf_box,
     mf_live,
     mf_since_gap,
@@ -31,6 +32,7 @@ module ovf_peak #(
     pk_trial,
     pk_box,
     pk_snr,
+    pk_amp,
     pk_rnd,
     pk_tag,
     pk_epoch,
@@ -54,6 +56,9 @@ module ovf_peak #(
   localparam integer STREAM_W = $clog2(STREAMS);
   localparam integer PREV_DEPTH = STREAMS * N_DM / 2;
   localparam integer PREV_ADDR_W = STREAM_W + DM_W - 1;
+  localparam integer AMP_PAD_W = AMP_W - SN_W;
+
+  localparam [SN_W-1:0] BRIGHT_SNR = AMP_GATE[SN_W-1:0];
 
   input clk;
   input rst_n;
@@ -67,6 +72,7 @@ module ovf_peak #(
   input [TAG_W-1:0] mf_tag;
   input [EPOCH_W-1:0] mf_epoch;
   input [SN_W-1:0] mf_snr;
+  input [AMP_W-1:0] mf_amp;
   input [BOX_W-1:0] mf_box;
   input mf_live;
   input [GAP_W-1:0] mf_since_gap;
@@ -82,6 +88,7 @@ module ovf_peak #(
   output [DM_W-1:0] pk_trial;
   output [BOX_W-1:0] pk_box;
   output [SN_W-1:0] pk_snr;
+  output [AMP_W-1:0] pk_amp;
   output [RND_W-1:0] pk_rnd;
   output [TAG_W-1:0] pk_tag;
   output [EPOCH_W-1:0] pk_epoch;
@@ -101,6 +108,16 @@ module ovf_peak #(
         going = going & ok[j];
         run_length = run_length + {{(REACH_W - 1) {1'b0}}, going};
       end
+    end
+  endfunction
+
+  // run compare value, the amplitude around a bright centre
+  function [AMP_W-1:0] run_value;
+    input bright;
+    input [SN_W-1:0] snr;
+    input [AMP_W-1:0] amp;
+    begin
+      run_value = bright ? amp : {{AMP_PAD_W{1'b0}}, snr};
     end
   endfunction
 
@@ -157,28 +174,34 @@ module ovf_peak #(
   // its run is in view. An end marker waits while the centre or a trial to
   // its right is held and shifts bubbles in instead, so that the window
   // holds one job at a time and the marker follows the job's points.
-  reg     [     WIN-1:0] win_valid;
-  reg     [     WIN-1:0] win_cont;
-  reg     [WIN*SN_W-1:0] win_snr;
-  reg     [     REACH:0] win_above;
-  reg     [     REACH:0] win_gap;
-  reg     [     REACH:0] win_rising;
-  reg     [  BEAM_W-1:0] win_beam     [0:REACH];
-  reg     [    DM_W-1:0] win_trial    [0:REACH];
-  reg     [   BOX_W-1:0] win_box      [0:REACH];
-  reg     [   RES_W-1:0] job_res;
-  reg     [   RND_W-1:0] job_rnd;
-  reg     [   TAG_W-1:0] job_tag;
-  reg     [ EPOCH_W-1:0] job_epoch;
-  reg     [    SN_W-1:0] win_floor;
-  wire                   pk_adv;
-  wire                   pk_win_busy;
-  wire                   pk_flush;
-  wire                   pk_shift;
-  wire                   pk_mark_take;
-  wire    [    SN_W-1:0] win_next_snr;
-  wire                   pv_stall;
-  integer                index;
+  reg     [      WIN-1:0] win_valid;
+  reg     [      WIN-1:0] win_cont;
+  reg     [ WIN*SN_W-1:0] win_snr;
+  reg     [WIN*AMP_W-1:0] win_amp;
+  reg     [      REACH:0] win_above;
+  reg     [      REACH:0] win_gap;
+  reg     [      REACH:0] win_rising;
+  reg     [   BEAM_W-1:0] win_beam           [0:REACH];
+  reg     [     DM_W-1:0] win_trial          [0:REACH];
+  reg     [    BOX_W-1:0] win_box            [0:REACH];
+  reg     [    RES_W-1:0] job_res;
+  reg     [    RND_W-1:0] job_rnd;
+  reg     [    TAG_W-1:0] job_tag;
+  reg     [  EPOCH_W-1:0] job_epoch;
+  reg                     win_bright;
+  reg     [    AMP_W-1:0] win_floor;
+  wire                    pk_adv;
+  wire                    pk_win_busy;
+  wire                    pk_flush;
+  wire                    pk_shift;
+  wire                    pk_mark_take;
+  wire    [     SN_W-1:0] win_next_snr;
+  wire    [    AMP_W-1:0] win_next_amp;
+  wire                    win_next_bright;
+  wire    [     SN_W-1:0] win_next_snr_floor;
+  wire    [    AMP_W-1:0] win_next_amp_floor;
+  wire                    pv_stall;
+  integer                 index;
 
   assign pk_adv = ~pk_valid | pk_ready;
   assign pk_win_busy = |win_valid[REACH:0];
@@ -188,9 +211,14 @@ module ovf_peak #(
   assign pk_flush = mf_valid & mf_mark & pk_win_busy & pk_adv;
   assign pk_shift = (pk_take & ~mf_mark) | pk_flush;
 
-  // The run floor of the trial about to enter the centre is registered with
-  // the shift, which keeps the subtraction off the run compares.
+  // The run floor of the trial about to enter the centre, and whether its
+  // run follows the amplitudes, are registered with the shift, which keeps
+  // the subtraction and the gate compare off the run compares.
   assign win_next_snr = win_snr[(REACH-1)*SN_W+:SN_W];
+  assign win_next_amp = win_amp[(REACH-1)*AMP_W+:AMP_W];
+  assign win_next_bright = (win_next_snr >= BRIGHT_SNR);
+  assign win_next_snr_floor = win_next_snr - (win_next_snr >> RUN_SHIFT);
+  assign win_next_amp_floor = win_next_amp - (win_next_amp >> RUN_SHIFT);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -210,10 +238,12 @@ module ovf_peak #(
 
   always @(posedge clk) begin
     if (pk_shift) begin
-      win_snr   <= {win_snr[(WIN-1)*SN_W-1:0], pk_in_snr};
-      win_above <= {win_above[REACH-1:0], pk_in_above};
-      win_gap   <= {win_gap[REACH-1:0], pk_in_gap};
-      win_floor <= win_next_snr - (win_next_snr >> RUN_SHIFT);
+      win_snr    <= {win_snr[(WIN-1)*SN_W-1:0], pk_in_snr};
+      win_amp    <= {win_amp[(WIN-1)*AMP_W-1:0], mf_amp};
+      win_above  <= {win_above[REACH-1:0], pk_in_above};
+      win_gap    <= {win_gap[REACH-1:0], pk_in_gap};
+      win_bright <= win_next_bright;
+      win_floor  <= win_next_bright ? win_next_amp_floor : {{AMP_PAD_W{1'b0}}, win_next_snr_floor};
       for (index = REACH; index > 0; index = index - 1) begin
         win_beam[index]  <= win_beam[index-1];
         win_trial[index] <= win_trial[index-1];
@@ -343,6 +373,7 @@ module ovf_peak #(
   // Centre decision and run compares
   // ==========================================================================
   wire    [ SN_W-1:0] ce_snr;
+  wire    [AMP_W-1:0] ce_amp;
   wire    [ SN_W-1:0] ce_left_snr;
   wire    [ SN_W-1:0] ce_right_snr;
   wire                ce_is_peak;
@@ -352,6 +383,7 @@ module ovf_peak #(
   integer             step;
 
   assign ce_snr = win_snr[REACH*SN_W+:SN_W];
+  assign ce_amp = win_amp[REACH*AMP_W+:AMP_W];
   assign ce_left_snr = win_cont[REACH] ? win_snr[(REACH+1)*SN_W+:SN_W] : {SN_W{1'b0}};
   assign ce_right_snr = win_cont[REACH-1] ? win_snr[(REACH-1)*SN_W+:SN_W] : {SN_W{1'b0}};
   assign ce_is_peak = win_above[REACH] & win_rising[REACH] & (ce_snr > ce_left_snr) &
@@ -359,11 +391,16 @@ module ovf_peak #(
   assign ce_decide = pk_shift & win_valid[REACH];
 
   // Trial j of a side belongs to the run when it is adjacent to trial j - 1
-  // and at or above the floor. The lengths are counted in the next stage.
+  // and at or above the floor. Around a bright centre the amplitudes are
+  // compared instead of the S/N. The lengths are counted in the next stage.
   always @(*) begin
     for (step = 1; step <= REACH; step = step + 1) begin
-      ce_right_ok[step-1] = win_cont[REACH-step] & (win_snr[(REACH-step)*SN_W+:SN_W] >= win_floor);
-      ce_left_ok[step-1] = win_cont[REACH+step-1] & (win_snr[(REACH+step)*SN_W+:SN_W] >= win_floor);
+      ce_right_ok[step-1] = win_cont[REACH-step] &
+          (run_value(win_bright, win_snr[(REACH-step)*SN_W+:SN_W],
+                     win_amp[(REACH-step)*AMP_W+:AMP_W]) >= win_floor);
+      ce_left_ok[step-1] = win_cont[REACH+step-1] &
+          (run_value(win_bright, win_snr[(REACH+step)*SN_W+:SN_W],
+                     win_amp[(REACH+step)*AMP_W+:AMP_W]) >= win_floor);
     end
   end
 
@@ -377,6 +414,7 @@ module ovf_peak #(
   reg  [   DM_W-1:0] s1_trial;
   reg  [  BOX_W-1:0] s1_box;
   reg  [   SN_W-1:0] s1_snr;
+  reg  [  AMP_W-1:0] s1_amp;
   reg  [  RND_W-1:0] s1_rnd;
   reg  [  TAG_W-1:0] s1_tag;
   reg  [EPOCH_W-1:0] s1_epoch;
@@ -403,6 +441,7 @@ module ovf_peak #(
       s1_trial    <= win_trial[REACH];
       s1_box      <= win_box[REACH];
       s1_snr      <= ce_snr;
+      s1_amp      <= ce_amp;
       s1_rnd      <= job_rnd;
       s1_tag      <= job_tag;
       s1_epoch    <= job_epoch;
@@ -416,6 +455,7 @@ module ovf_peak #(
       s1_trial    <= {DM_W{1'b0}};
       s1_box      <= {BOX_W{1'b0}};
       s1_snr      <= {SN_W{1'b0}};
+      s1_amp      <= {AMP_W{1'b0}};
       s1_rnd      <= mf_rnd;
       s1_tag      <= mf_tag;
       s1_epoch    <= mf_epoch;
@@ -446,6 +486,7 @@ module ovf_peak #(
   reg [   DM_W-1:0] pk_out_trial;
   reg [  BOX_W-1:0] pk_out_box;
   reg [   SN_W-1:0] pk_out_snr;
+  reg [  AMP_W-1:0] pk_out_amp;
   reg [  RND_W-1:0] pk_out_rnd;
   reg [  TAG_W-1:0] pk_out_tag;
   reg [EPOCH_W-1:0] pk_out_epoch;
@@ -469,6 +510,7 @@ module ovf_peak #(
       pk_out_trial  <= s1_trial;
       pk_out_box    <= s1_box;
       pk_out_snr    <= s1_snr;
+      pk_out_amp    <= s1_amp;
       pk_out_rnd    <= s1_rnd;
       pk_out_tag    <= s1_tag;
       pk_out_epoch  <= s1_epoch;
@@ -485,6 +527,7 @@ module ovf_peak #(
   assign pk_trial  = pk_out_trial;
   assign pk_box    = pk_out_box;
   assign pk_snr    = pk_out_snr;
+  assign pk_amp    = pk_out_amp;
   assign pk_rnd    = pk_out_rnd;
   assign pk_tag    = pk_out_tag;
   assign pk_epoch  = pk_out_epoch;

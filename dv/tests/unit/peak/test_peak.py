@@ -1,5 +1,5 @@
 # ----------------------------------------------------------------------------
-# test_peak.py: peak-finder local maxima, runs, threshold, gap and markers
+# test_peak.py: peak-finder local maxima, runs, amplitudes, gap and markers
 # ----------------------------------------------------------------------------
 import random
 import sys
@@ -21,7 +21,7 @@ from ovfmodel.fdmt import TrialBlock  # noqa: E402
 from ovfmodel.frontend import Config  # noqa: E402
 
 # Simulated-time watchdog per test, about five times the longest passing run
-# (peak_random, 0.21 ms), so that a lost point fails the test instead of
+# (peak_bright_random, 0.21 ms), so that a lost point fails the test instead of
 # leaving the monitor waiting.
 WATCHDOG_MS = 1
 
@@ -29,6 +29,8 @@ N_BEAM = TEST_SIZE.n_beam
 N_DM = TEST_SIZE.n_dm
 GAP_MAX = (1 << TEST_SIZE.gap_w) - 1
 RUN_REACH = P["RUN_REACH"]
+AMP_MAX = (1 << P["AMP_W"]) - 1
+AMP_GATE = P["AMP_GATE"]
 
 
 def thresh(cand, trig=0x0800):
@@ -42,7 +44,7 @@ class Job:
         self.res = res
         self.rnd = rnd
         self.tag = tag
-        self.blocks = blocks      # list of (beam, snr[], box[], live, since_gap)
+        self.blocks = blocks      # list of (beam, snr[], box[], live, since_gap, amp[])
 
 
 def expected_outputs(jobs):
@@ -51,17 +53,17 @@ def expected_outputs(jobs):
     for job in jobs:
         config = Config()
         config.regs["THRESH"] = job.thresh
-        for beam, snr, box, live, since_gap in job.blocks:
+        for beam, snr, box, live, since_gap, amp in job.blocks:
             block = TrialBlock(beam=beam, res=job.res, rnd=job.rnd, epoch=job.epoch,
                                trials=np.arange(N_DM), values=np.zeros(N_DM, dtype=np.int64),
                                warm=True, since_gap=since_gap, step=0)
             mf = MfOutput(snr=np.asarray(snr), box=np.asarray(box), live=live, seeded_steps=0,
-                          previous=previous.get((beam, job.res)))
+                          previous=previous.get((beam, job.res)), amp=np.asarray(amp))
             previous[(beam, job.res)] = np.asarray(snr) if live else np.zeros(N_DM, dtype=np.int64)
             for point in find_peaks(block, mf, config):
                 expected.append(dict(mark=0, beam=point.beam, res=point.res, trial=point.trial,
                                      box=point.box, snr=point.snr, rnd=point.rnd, tag=job.tag,
-                                     epoch=point.epoch, gap=int(point.gap),
+                                     epoch=point.epoch, gap=int(point.gap), amp=point.amp,
                                      run_lo=point.run_lo, run_hi=point.run_hi))
         expected.append(dict(mark=1, res=job.res, rnd=job.rnd, tag=job.tag, epoch=job.epoch))
     return expected
@@ -79,7 +81,7 @@ class Bench:
         Clock(dut.clk, 10, unit="ns").start()
         dut.rst_n.value = 0
         for name in ("mf_valid", "mf_mark", "mf_beam", "mf_trial", "mf_res", "mf_rnd", "mf_tag",
-                     "mf_epoch", "mf_snr", "mf_box", "mf_live", "mf_since_gap"):
+                     "mf_epoch", "mf_snr", "mf_amp", "mf_box", "mf_live", "mf_since_gap"):
             getattr(dut, name).value = 0
         dut.cfg_thresh.value = R["RST_THRESH"]
         dut.pk_ready.value = 1
@@ -93,12 +95,13 @@ class Bench:
         for job in jobs:
             dut.cfg_thresh.value = job.thresh
             beats = []
-            for beam, snr, box, live, since_gap in job.blocks:
+            for beam, snr, box, live, since_gap, amp in job.blocks:
                 for trial in range(N_DM):
                     beats.append((0, beam, trial, int(snr[trial]) if live else 0,
-                                  int(box[trial]) if live else 0, int(live), since_gap))
-            beats.append((1, 0, 0, 0, 0, 0, 0))
-            for mark, beam, trial, snr, box, live, since_gap in beats:
+                                  int(box[trial]) if live else 0, int(live), since_gap,
+                                  int(amp[trial])))
+            beats.append((1, 0, 0, 0, 0, 0, 0, 0))
+            for mark, beam, trial, snr, box, live, since_gap, amp in beats:
                 while bubble and self.rng.random() < bubble:
                     dut.mf_valid.value = 0
                     await RisingEdge(dut.clk)
@@ -111,6 +114,7 @@ class Bench:
                 dut.mf_tag.value = job.tag
                 dut.mf_epoch.value = job.epoch
                 dut.mf_snr.value = snr
+                dut.mf_amp.value = amp
                 dut.mf_box.value = box
                 dut.mf_live.value = live
                 dut.mf_since_gap.value = since_gap
@@ -134,6 +138,7 @@ class Bench:
                     mark=int(dut.pk_mark.value), beam=int(dut.pk_beam.value),
                     res=int(dut.pk_res.value), trial=int(dut.pk_trial.value),
                     box=int(dut.pk_box.value), snr=int(dut.pk_snr.value),
+                    amp=int(dut.pk_amp.value),
                     rnd=int(dut.pk_rnd.value), tag=int(dut.pk_tag.value),
                     epoch=int(dut.pk_epoch.value), gap=int(dut.pk_gap.value),
                     run_lo=int(dut.pk_run_lo.value), run_hi=int(dut.pk_run_hi.value)))
@@ -167,8 +172,18 @@ def priming_jobs(epoch, thresh_value, rnd):
     blanking, so that every previous S/N is written before it is used."""
     zeros = np.zeros(N_DM, dtype=np.int64)
     return [Job(epoch, thresh_value, res, rnd + res, res,
-                [(beam, zeros, zeros, False, GAP_MAX) for beam in range(N_BEAM)])
+                [(beam, zeros, zeros, False, GAP_MAX, zeros) for beam in range(N_BEAM)])
             for res in range(N_RES)]
+
+
+def scaled(snr):
+    """Amplitudes proportional to the S/N by a power of two, which give the
+    same runs as the S/N for bright points too."""
+    return np.asarray(snr, dtype=np.int64) << 6
+
+
+def random_amp(rng):
+    return rng.integers(0, AMP_MAX + 1, size=N_DM).astype(np.int64)
 
 
 def random_snr(rng, style):
@@ -185,6 +200,35 @@ def random_snr(rng, style):
     return snr.astype(np.int64)
 
 
+def bright_block(rng, style):
+    """S/N around and above AMP_GATE with amplitudes whose runs differ from
+    those of the S/N."""
+    trials = np.arange(N_DM)
+    if style == "ridge":
+        # smooth amplitudes under S/N scattered by their noise estimates
+        centre = int(rng.integers(0, N_DM))
+        shape = np.maximum(0.0, 1.0 - np.abs(trials - centre) / int(rng.integers(2, 40)))
+        snr = (0x1800 + shape * 0x3000) * (1.0 + rng.normal(0.0, 0.03, N_DM))
+        amp = (0x100000 + shape * 0xC00000) * (1.0 + rng.normal(0.0, 0.005, N_DM))
+    elif style == "gate":
+        snr = rng.choice([0x1000, 0x1E00, 0x1FFE, 0x1FFF, 0x2000, 0x2001, 0x2100], size=N_DM)
+        amp = rng.integers(0x700000, 0x800000, size=N_DM)
+    elif style == "flat":
+        # long equal amplitude runs cut by the reach and the range ends
+        snr = rng.integers(0x2000, 0x2400, size=N_DM)
+        amp = np.where(rng.random(N_DM) < 0.08, 0x3BFFFF, 0x400000)
+    elif style == "saturated":
+        snr = rng.integers(0x1C00, 0x8000, size=N_DM)
+        amp = np.where(rng.random(N_DM) < 0.6, AMP_MAX,
+                       rng.integers(0xE00000, AMP_MAX, size=N_DM))
+    else:
+        snr = rng.integers(0, 0x10000, size=N_DM)
+        amp = rng.integers(0, AMP_MAX + 1, size=N_DM)
+    snr = np.clip(np.asarray(snr), 0, 65535).astype(np.int64)
+    amp = np.clip(np.asarray(amp), 0, AMP_MAX).astype(np.int64)
+    return snr, amp
+
+
 # ============================================================================
 # Tests
 # ============================================================================
@@ -194,6 +238,7 @@ async def peak_random(dut):
     changes by epoch, bubbles and backpressure, against the model."""
     bench = Bench(dut, 21)
     rng = np.random.default_rng(21)
+    amp_rng = np.random.default_rng(121)
     await bench.start()
     jobs = priming_jobs(1, thresh(0x600), 0)
     styles = ["random", "plateau", "ramp", "edges"]
@@ -207,7 +252,7 @@ async def peak_random(dut):
             box = rng.integers(0, 10, size=N_DM)
             live = bool(rng.random() < 0.85)
             since_gap = int(rng.choice([0, 5, 60, 130, GAP_MAX]))
-            blocks.append((int(beam), snr, box, live, since_gap))
+            blocks.append((int(beam), snr, box, live, since_gap, random_amp(amp_rng)))
         jobs.append(Job(epoch, thresh(cand), int(rng.integers(0, 5)), index, index % 32, blocks))
     expected = await bench.run(jobs, ready_prob=0.7, bubble=0.1)
     compare(dut, bench.outputs, expected)
@@ -226,7 +271,7 @@ async def peak_burst(dut):
     zigzag = np.array([0x2000 if trial % 2 else 0x1000 for trial in range(N_DM)])
     boxes = np.zeros(N_DM, dtype=np.int64)
     jobs = [Job(1, thresh(0x600), 0, step, step,
-                [(beam, zigzag, boxes, True, GAP_MAX) for beam in range(N_BEAM)])
+                [(beam, zigzag, boxes, True, GAP_MAX, scaled(zigzag)) for beam in range(N_BEAM)])
             for step in range(4)]
     await bench.run(priming_jobs(1, thresh(0x600), 100))
     bench.outputs = []
@@ -247,13 +292,14 @@ async def peak_reset_mid_traffic(dut):
     starts a clean job."""
     bench = Bench(dut, 23)
     rng = np.random.default_rng(23)
+    amp_rng = np.random.default_rng(123)
     await bench.start()
 
     def sequence(count):
         jobs = []
         for index in range(count):
             blocks = [(beam, random_snr(rng, "random"), rng.integers(0, 10, size=N_DM), True,
-                       GAP_MAX) for beam in range(N_BEAM)]
+                       GAP_MAX, random_amp(amp_rng)) for beam in range(N_BEAM)]
             jobs.append(Job(1, thresh(0x0500), 0, index, index % 32, blocks))
         return jobs
 
@@ -317,12 +363,14 @@ async def peak_runs(dut):
     near[N_DM - 4] = 0x1000
     near[N_DM - 1] = 0x0500
 
-    jobs = priming_jobs(1, thresh(0x0600), 0) + [Job(1, thresh(0x0600), 0, 10, 1,
-                [(0, first, boxes, True, GAP_MAX), (1, edges, boxes, True, GAP_MAX),
-                 (2, last, boxes, True, GAP_MAX), (3, after, boxes, True, GAP_MAX)]),
-            Job(1, thresh(0x0600), 0, 11, 2, [(2, after, boxes, True, GAP_MAX)]),
-            Job(1, thresh(0x0600), 1, 12, 3, [(0, plain, boxes, True, GAP_MAX),
-                                              (1, near, boxes, True, GAP_MAX)])]
+    def block(beam, snr):
+        return (beam, snr, boxes, True, GAP_MAX, scaled(snr))
+
+    jobs = priming_jobs(1, thresh(0x0600), 0) + [
+        Job(1, thresh(0x0600), 0, 10, 1,
+            [block(0, first), block(1, edges), block(2, last), block(3, after)]),
+        Job(1, thresh(0x0600), 0, 11, 2, [block(2, after)]),
+        Job(1, thresh(0x0600), 1, 12, 3, [block(0, plain), block(1, near)])]
     expected = await bench.run(jobs, ready_prob=0.6, bubble=0.2)
     compare(dut, bench.outputs, expected)
     runs = {(e["rnd"], e["beam"], e["trial"]): (e["run_lo"], e["run_hi"])
@@ -358,15 +406,132 @@ async def peak_time_maximum(dut):
              (0, 0x0E00, True), (0, 0x0E00, False), (0, 0x0900, True)]
     jobs = priming_jobs(1, thresh(0x0600), 0)
     for index, (res, value, live) in enumerate(steps):
+        other = single(0x0700 + 0x80 * index)
         jobs.append(Job(1, thresh(0x0600), res, 10 + index, index,
-                        [(0, single(value), boxes, live, GAP_MAX),
-                         (1, single(0x0700 + 0x80 * index), boxes, True, GAP_MAX)]))
+                        [(0, single(value), boxes, live, GAP_MAX, scaled(single(value))),
+                         (1, other, boxes, True, GAP_MAX, scaled(other))]))
     expected = await bench.run(jobs, ready_prob=0.7, bubble=0.1)
     compare(dut, bench.outputs, expected)
     beam0 = [(e["rnd"], e["snr"]) for e in expected if not e["mark"] and e["beam"] == 0]
     assert beam0 == [(10, 0x1000), (12, 0x0F00), (13, 0x0800), (16, 0x0900)]
     beam1 = [e["rnd"] for e in expected if not e["mark"] and e["beam"] == 1]
     assert beam1 == [10, 11, 12, 13, 14, 15, 16]
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def peak_amp_runs(dut):
+    """Runs of bright points over the amplitudes: runs that differ from the
+    S/N runs, neighbours of higher S/N and lower amplitude, S/N exactly at
+    AMP_GATE and one below it, runs cut at RUN_REACH, at the trial range
+    ends and one trial short of them, saturated amplitudes, and pk_amp."""
+    bench = Bench(dut, 26)
+    await bench.start()
+    boxes = np.zeros(N_DM, dtype=np.int64)
+    last = N_DM - 1
+
+    # beam 0: the amplitude and S/N runs of points 20 and 22 differ, and the
+    # points at 50 and 60 sit at AMP_GATE and one below it
+    differ_snr = np.zeros(N_DM, dtype=np.int64)
+    differ_amp = np.zeros(N_DM, dtype=np.int64)
+    differ_snr[16:24] = [0x2000, 0x2800, 0x2900, 0x2A00, 0x3000, 0x2F00, 0x3100, 0x2E00]
+    differ_amp[16:24] = [0x0D9800, 0x0EFFFF, 0x0F0000, 0x0F8000, 0x100000, 0x0E0000, 0x0E8000,
+                         0x0D97FF]
+    differ_snr[50:52] = [AMP_GATE, 0x1E00]
+    differ_amp[49:52] = [0x200000, 0x200000, 0x1DFFFF]
+    differ_snr[60:62] = [AMP_GATE - 1, 0x1E00]
+    differ_amp[59:61] = [0x200000, 0x100000]
+    differ_snr[last] = 0x3000
+    differ_amp[last] = 0x300000
+
+    # beam 1: runs cut at RUN_REACH and one trial short of it, and saturated
+    # amplitudes, among S/N far below the floors
+    reach_snr = np.full(N_DM, 0x0100, dtype=np.int64)
+    reach_amp = np.zeros(N_DM, dtype=np.int64)
+    reach_snr[0] = 0x2800
+    reach_amp[0] = 0x300000
+    reach_snr[40] = 0x4000
+    reach_amp[27:54] = 0x500000
+    reach_snr[80] = 0x4000
+    reach_amp[69:94] = 0x500000
+    reach_amp[80] = 0x500001
+    reach_snr[110] = 0x8000
+    reach_amp[104:113] = [0xEFFFFF, 0xF00000, 0xF00000, 0xF00000, 0xF00000, 0xF00000, AMP_MAX,
+                          AMP_MAX, 0xEFFFFF]
+
+    # beam 2: runs that reach trial 0 and N_DM - 1
+    ends_snr = np.full(N_DM, 0x0100, dtype=np.int64)
+    ends_amp = np.zeros(N_DM, dtype=np.int64)
+    ends_snr[2] = 0x3000
+    ends_amp[0:4] = [0x300000, 0x300000, 0x300000, 0x2D0000]
+    ends_snr[last - 2] = 0x3000
+    ends_amp[last - 2:] = [0x300000, 0x2D0000, 0x2D0000]
+
+    # beam 3: runs that stop one trial short of the range ends
+    short_snr = np.full(N_DM, 0x0100, dtype=np.int64)
+    short_amp = np.zeros(N_DM, dtype=np.int64)
+    short_snr[12] = 0x3000
+    short_amp[0] = 0x2CFFFF
+    short_amp[1:13] = 0x300000
+    short_snr[last - 12] = 0x3000
+    short_amp[last - 12:last] = 0x300000
+    short_amp[last] = 0x2CFFFF
+
+    jobs = priming_jobs(1, thresh(0x0600), 0) + [
+        Job(1, thresh(0x0600), 0, 10, 1,
+            [(0, differ_snr, boxes, True, GAP_MAX, differ_amp),
+             (1, reach_snr, boxes, True, GAP_MAX, reach_amp),
+             (2, ends_snr, boxes, True, GAP_MAX, ends_amp),
+             (3, short_snr, boxes, True, GAP_MAX, short_amp)])]
+    expected = await bench.run(jobs, ready_prob=0.6, bubble=0.2)
+    compare(dut, bench.outputs, expected)
+    runs = {(e["beam"], e["trial"]): (e["run_lo"], e["run_hi"], e["amp"])
+            for e in expected if not e["mark"]}
+    assert runs == {
+        (0, 20): (18, 20, 0x100000),
+        (0, 22): (16, 22, 0x0E8000),
+        (0, 50): (49, 50, 0x200000),
+        (0, 60): (60, 61, 0x100000),
+        (0, last): (last, last, 0x300000),
+        (1, 0): (0, 0, 0x300000),
+        (1, 40): (40 - RUN_REACH, 40 + RUN_REACH, 0x500000),
+        (1, 80): (69, 80 + RUN_REACH, 0x500001),
+        (1, 110): (105, 111, AMP_MAX),
+        (2, 2): (0, 3, 0x300000),
+        (2, last - 2): (last - 2, last, 0x300000),
+        (3, 12): (1, 12, 0x300000),
+        (3, last - 12): (last - 12, last - 1, 0x300000),
+    }, runs
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def peak_bright_random(dut):
+    """Random bright blocks (scattered S/N over smooth amplitudes, S/N at
+    and beside AMP_GATE, flat and saturated amplitudes) mixed with plain
+    ones, with bubbles and backpressure, against the model."""
+    bench = Bench(dut, 27)
+    rng = np.random.default_rng(27)
+    await bench.start()
+    jobs = priming_jobs(1, thresh(0x0600), 0)
+    styles = ["ridge", "gate", "flat", "saturated", "wide"]
+    for index in range(40):
+        beams = sorted(rng.choice(N_BEAM, size=int(rng.integers(1, N_BEAM + 1)), replace=False))
+        blocks = []
+        for beam in beams:
+            if rng.random() < 0.8:
+                snr, amp = bright_block(rng, styles[int(rng.integers(0, len(styles)))])
+            else:
+                snr, amp = random_snr(rng, "random"), random_amp(rng)
+            box = rng.integers(0, 10, size=N_DM)
+            live = bool(rng.random() < 0.9)
+            blocks.append((int(beam), snr, box, live, GAP_MAX, amp))
+        jobs.append(Job(1, thresh(0x0600), int(rng.integers(0, N_RES)), index, index % 32, blocks))
+    expected = await bench.run(jobs, ready_prob=0.7, bubble=0.1)
+    compare(dut, bench.outputs, expected)
+    points = [e for e in expected if not e["mark"]]
+    bright = [e for e in points if e["snr"] >= AMP_GATE]
+    wide = [e for e in bright if e["run_hi"] - e["run_lo"] >= 2 * RUN_REACH]
+    dut._log.info(f"{len(points)} points, {len(bright)} bright, {len(wide)} at both reaches")
+    assert len(bright) > 300 and len(wide) > 5
 
 
 # ============================================================================
