@@ -379,8 +379,9 @@ The clusterer takes one item from its point FIFO when it is idle or in the last 
 Stage    Work
 =======  ======================================================================================
 COMPARE  linking and peak tests against every slot of the point's beam, joining rules, peak order
-         and estimate order
-SELECT   kept slot (or early-close victim), winning peak, free slot, floor, partial extents
+         and estimate orders
+SELECT   kept slot (or early-close victim), winning peak, free slot, floor, candidates above the
+         peak, partial extents
 MERGE    merged peak, estimate point, extents, flags and member counts
 WRITE    slot write, valid bits, creation order, record of an early close
 =======  ======================================================================================
@@ -397,9 +398,9 @@ SELECT reduces the widest boxes of the joined slots over pairs, and MERGE takes 
 
 Each slot holds its peak's round P and key P - D_P, written with the peak. The box starts after P when P + reach - R is negative, and after P + max(0, D - D_P) when that holds and P - D_P + extent - R is negative as well, so each slot takes two three-input sums in parallel with the linking test. The linked slots then split into those that have not triggered and those that have, an ``ovf_oldest`` under the creation order picks the earliest triggered one, and a follower among the untriggered ones drops the triggered ones. The follower bit of a slot is written with the entry, set when the point was late for any triggered slot or a joined slot was a follower.
 
-Each slot holds an estimate point (S/N, resolution, own trial, run ends, width, round, time and epoch), its ridge ends and its reported trial beside its peak. A point's run ends travel with it through the point FIFO and reach only the ridge ends, because the linking test and the delay span use the point's own trial. COMPARE ranks the estimates of the beam's slots pairwise, the coarser resolution first, then the higher S/N, then the earlier opening, and ranks each against the point, which loses a tie. SELECT registers the floor S - (S >> EST_SHIFT) of the merged peak's S/N and the peak's resolution. MERGE takes the best-ranked of the joined estimates and the point among those at or above the floor, and keeps it only when its resolution is coarser than the peak's. Otherwise the estimate is the peak. Neither an estimate nor the point can have a higher S/N than the merged peak, so the result equals that of the ordered rule in the interface specification. The trigger and the record take their position from the estimate and their S/N from the peak.
+Each slot holds an estimate point (S/N, amplitude, resolution, own trial, run ends, width, round, time and epoch), its ridge ends and its reported trial beside its peak, and a peak flag that is set when the estimate is the peak point itself. A point's run ends and amplitude travel with it through the point FIFO. The run ends reach only the ridge ends, because the linking test and the delay span use the point's own trial. Candidates of the estimate choice are compared by a rank key of the resolution, a bright bit that is set when the S/N is at or above AMP_GATE, and then the amplitude of a bright point or the S/N of any other. Within one resolution a bright point has a higher S/N than every point that is not bright, so comparing keys gives the pairwise rule of the interface specification. COMPARE compares the keys of the beam's estimates pairwise and registers two orders: the rank order (the higher key, then the earlier opening) and the strict order of the keys alone. It also registers, for every estimate, whether its key is at least the point's and whether it is higher. SELECT registers the floor S - (S >> EST_SHIFT) of the merged peak's S/N and, from the winning peak, which candidates lie above the merged peak. The merged peak is the point or the peak of a joined slot. In the second case that slot's estimate either is the peak, as its peak flag shows, or lies above it and reaches the floor, because it was chosen under the same peak. MERGE keeps the peak as the estimate when the peak is the point or its slot's estimate and no candidate at or above the floor lies above it. Otherwise it takes the best-ranked of the joined estimates and the point among those at or above the floor, where the point loses a tie. The result equals that of the ordered rule in the interface specification, ties included, and needs no amplitude of the peak. The written peak flag is set when the peak was kept. The trigger and the record take their position from the estimate and their S/N from the peak.
 
-The ridge ends follow the estimate. COMPARE tests every slot's estimate against the point for the same resolution and a round no more than 2^r back, with the point's S/N floor for an estimate beside the point and the estimate's own floor for the point beside it. SELECT reduces the own run ends of the joined estimates beside the point over pairs of slots, and forms for every slot its ends widened by the point's when the point lies beside it. MERGE takes the point's run widened by the first set when the point is the estimate, and otherwise the second set's entry of the estimate's slot. The reported trial is formed from the merged ends with one adder in WRITE, or taken as the estimate's own trial when the ridge reaches an end of the trial range, and ``ovf_cluster_emit`` reads it from its own field. ``ovf_cluster_emit`` selects the emitted slot with the registered one-hot select and packs the trigger and the record.
+The ridge ends follow the estimate. COMPARE tests every slot's estimate against the point for the same resolution and a round no more than 2^r back, with the point's S/N floor for an estimate beside the point and the estimate's own floor for the point beside it. SELECT reduces the own run ends of the joined estimates beside the point over pairs of slots, and forms for every slot its ends widened by the point's when the point lies beside it, or the own run of its estimate when that estimate is bright. MERGE takes the point's run widened by the first set when the point is the estimate, or the point's run alone when the point is bright, and otherwise the second set's entry of the estimate's slot. The reported trial is formed from the merged ends with one adder in WRITE, or taken as the estimate's own trial when the ridge reaches an end of the trial range, and ``ovf_cluster_emit`` reads it from its own field. ``ovf_cluster_emit`` selects the emitted slot with the registered one-hot select and packs the trigger and the record.
 
 The scan (``ovf_cluster_scan``) spends one cycle per beam marking the held peaks and the expired clusters. It then takes the marked clusters one at a time in creation order, held peaks first, with a pick cycle and an emit cycle each and one more cycle for a record after a trigger at close. The next item waits for the scan, so the longest scan is N_BEAM + 5 x N_BEAM x CLUSTER_SLOTS + 2 cycles.
 

@@ -17,6 +17,7 @@ module ovf_cluster_chk #(
     pk_snr,
     pk_rnd,
     pk_epoch,
+    pk_amp,
     clu_trg_valid,
     clu_trg_width,
     clu_rec_valid,
@@ -67,6 +68,10 @@ module ovf_cluster_chk #(
   localparam integer SLOT_IDX_W = $clog2(SLOTS);
   localparam integer NS = N_BEAM * SLOTS;
   localparam integer FLAT_W = BEAM_W + SLOT_IDX_W;
+  // entry fields and, above them, the estimate's amplitude and peak flag
+  localparam integer CE_EST_AMP = CE_W;
+  localparam integer CE_EST_PEAK = CE_EST_AMP + AMP_W;
+  localparam integer ENTRY_W = CE_EST_PEAK + 1;
   localparam [3:0] ST_IDLE = 4'd0;
   localparam [3:0] ST_COMPARE = 4'd1;
   localparam [3:0] ST_SELECT = 4'd2;
@@ -91,6 +96,7 @@ module ovf_cluster_chk #(
   input logic [SN_W-1:0] pk_snr;
   input logic [RND_W-1:0] pk_rnd;
   input logic [EPOCH_W-1:0] pk_epoch;
+  input logic [AMP_W-1:0] pk_amp;
   input logic clu_trg_valid;
   input logic [WIDTH_W-1:0] clu_trg_width;
   input logic clu_rec_valid;
@@ -104,7 +110,7 @@ module ovf_cluster_chk #(
   input logic [RND_W-1:0] it_rnd;
   input logic [CLU_BOX_LEN_W-1:0] it_box_len;
   input logic wb_write;
-  input logic [CE_W-1:0] mg_entry;
+  input logic [ENTRY_W-1:0] mg_entry;
   input logic [BEAM_W-1:0] clu_sel_beam;
   input logic [N_BEAM*SLOTS-1:0] clu_valid;
   input logic [N_BEAM-1:0] clu_beam_en_act;
@@ -115,7 +121,7 @@ module ovf_cluster_chk #(
   input logic sc_pick_hold;
   input logic [NS-1:0] sc_needs;
   input logic [SN_W-1:0] clu_trig_act;
-  input logic [SLOTS*CE_W-1:0] v_slots;
+  input logic [SLOTS*ENTRY_W-1:0] v_slots;
   input logic [SLOTS-1:0] v_trig;
   input logic [SLOTS-1:0] se_pick;
   input logic [SLOTS-1:0] cm_hit;
@@ -181,7 +187,7 @@ module ovf_cluster_chk #(
   assert property (@(posedge clk) disable iff (!armed)
       pk_valid && !pk_ready |=> pk_valid &&
       $stable(
-      {pk_mark, pk_beam, pk_trial, pk_snr, pk_rnd, pk_epoch}
+      {pk_mark, pk_beam, pk_trial, pk_snr, pk_rnd, pk_epoch, pk_amp}
   ));
   assert property (@(posedge clk) disable iff (!armed) !$isunknown(
       {pk_ready, clu_trg_valid, clu_rec_valid, clu_tag_retire}
@@ -238,7 +244,7 @@ module ovf_cluster_chk #(
       (emit_state ? sc_pick[FLAT_W-1:SLOT_IDX_W] : it_beam);
   assign ref_em_index = (clu_state == ST_MERGE || clu_state == ST_WRITE) ? mg_victim_slot :
       sc_pick[SLOT_IDX_W-1:0];
-  assign ref_victim_snr = v_slots[mg_victim_slot*CE_W+CE_SNR+:SN_W];
+  assign ref_victim_snr = v_slots[mg_victim_slot*ENTRY_W+CE_SNR+:SN_W];
   assign ref_victim_trig = !v_trig[mg_victim_slot] && (|se_pick) &&
       (ref_victim_snr >= clu_trig_act);
   assign ref_trg_fire = (clu_state == ST_MERGE && mg_early && ref_victim_trig) ||
@@ -274,11 +280,24 @@ module ovf_cluster_chk #(
   // Estimate point
   // ==========================================================================
   // The merge takes the peak's own fields from the estimate of the cluster
-  // that held the peak, which is exact only while every estimate is its peak
-  // or lies at a coarser resolution.
+  // that held the peak when that slot's peak flag is set, so the flag must
+  // hold exactly when the estimate is the peak point. An estimate other than
+  // the peak lies at a coarser resolution or, ranked by amplitude, at the
+  // peak's resolution with both S/N at or above AMP_GATE.
+  logic             est_peak;
+  logic             est_is_peak;
+  logic [RND_W-1:0] est_key;
+
+  assign est_peak = mg_entry[CE_EST_PEAK];
+  assign est_key = mg_entry[CE_EST_RND+:RND_W] - (RND_W'(mg_entry[CE_EST_TRIAL+:DM_W]) << est_res);
+  assign est_is_peak = est_res == peak_res && est_snr == peak_snr &&
+      mg_entry[CE_EST_RND+:RND_W] == mg_entry[CE_PRND+:RND_W] &&
+      est_key == mg_entry[CE_PKEY+:RND_W];
+
+  assert property (@(posedge clk) disable iff (!armed) wb_write |-> est_peak == est_is_peak);
   assert property (@(posedge clk) disable iff (!armed)
-      wb_write |-> (est_res > peak_res) || (est_res == peak_res && est_snr == peak_snr &&
-      mg_entry[CE_EST_RND+:RND_W] == mg_entry[CE_PRND+:RND_W]));
+      wb_write && !est_peak |-> (est_res > peak_res) ||
+      (est_res == peak_res && est_snr >= AMP_GATE && peak_snr >= AMP_GATE));
   assert property (@(posedge clk) disable iff (!armed)
       wb_write |-> est_snr <= peak_snr && est_snr >= peak_snr - (peak_snr >> EST_SHIFT));
 
@@ -290,7 +309,7 @@ module ovf_cluster_chk #(
   logic [SLOTS-1:0] follower;
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_follower
-    assign follower[slot] = v_slots[slot*CE_W+CE_FOLLOW];
+    assign follower[slot] = v_slots[slot*ENTRY_W+CE_FOLLOW];
   end
 
   assert property (@(posedge clk) disable iff (!armed)
@@ -324,6 +343,10 @@ module ovf_cluster_chk #(
   assert property (@(posedge clk) disable iff (!armed)
       wb_write |-> ridge_lo <= est_run_lo && est_run_hi <= ridge_hi);
 
+  // a bright estimate's ridge is its own run
+  assert property (@(posedge clk) disable iff (!armed)
+      wb_write && est_snr >= AMP_GATE |-> ridge_lo == est_run_lo && ridge_hi == est_run_hi);
+
   // ==========================================================================
   // Delay reach
   // ==========================================================================
@@ -338,7 +361,7 @@ module ovf_cluster_chk #(
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       logic [RND_W-1:0] step;
-      step = it_rnd - v_slots[slot*CE_W+CE_LAST+:RND_W];
+      step = it_rnd - v_slots[slot*ENTRY_W+CE_LAST+:RND_W];
       before_last[slot] = clu_valid[it_beam*SLOTS+slot] && step[RND_W-1];
     end
   end
@@ -364,8 +387,8 @@ module ovf_cluster_chk #(
   always_comb begin
     joined_wide = it_box_len;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      if (cm_hit[slot] && v_slots[slot*CE_W+CE_WIDE+:CLU_BOX_LEN_W] > joined_wide) begin
-        joined_wide = v_slots[slot*CE_W+CE_WIDE+:CLU_BOX_LEN_W];
+      if (cm_hit[slot] && v_slots[slot*ENTRY_W+CE_WIDE+:CLU_BOX_LEN_W] > joined_wide) begin
+        joined_wide = v_slots[slot*ENTRY_W+CE_WIDE+:CLU_BOX_LEN_W];
       end
     end
   end
@@ -402,6 +425,7 @@ bind ovf_cluster ovf_cluster_chk #(
     .pk_snr         (pk_snr),
     .pk_rnd         (pk_rnd),
     .pk_epoch       (pk_epoch),
+    .pk_amp         (pk_amp),
     .clu_trg_valid  (clu_trg_valid),
     .clu_trg_width  (clu_trg_width),
     .clu_rec_valid  (clu_rec_valid),

@@ -24,6 +24,7 @@ module ovf_cluster #(
     pk_gap,
     pk_run_lo,
     pk_run_hi,
+    pk_amp,
     cfg_beam_en,
     cfg_thresh,
     cfg_cluster_ctrl,
@@ -57,10 +58,12 @@ module ovf_cluster #(
   localparam integer SLOT_IDX_W = $clog2(SLOTS);
   localparam integer FIFO_DEPTH = 16;
   localparam integer ITEM_W      = 1 + BEAM_W + RES_W + DM_W + BOX_W + SN_W + RND_W + TAG_W +
-      EPOCH_W + 1 + 2 * DM_W;
+      EPOCH_W + 1 + 2 * DM_W + AMP_W;
   localparam integer SCAN_BEAM_W = BEAM_W + 1;
   localparam integer NS = N_BEAM * SLOTS;
   localparam integer FLAT_W = BEAM_W + SLOT_IDX_W;
+  // entry fields and, above them, the estimate's amplitude and peak flag
+  localparam integer ENTRY_W = CE_W + AMP_W + 1;
 
   // states
   localparam [3:0] ST_IDLE = 4'd0;
@@ -93,6 +96,7 @@ module ovf_cluster #(
   input pk_gap;
   input [DM_W-1:0] pk_run_lo;
   input [DM_W-1:0] pk_run_hi;
+  input [AMP_W-1:0] pk_amp;
   // Configuration registers are 32 bits wide and only their fields are read.
   /* verilator lint_off UNUSEDSIGNAL */
   input [31:0] cfg_beam_en;
@@ -146,7 +150,8 @@ module ovf_cluster #(
         pk_epoch,
         pk_gap,
         pk_run_lo,
-        pk_run_hi
+        pk_run_hi,
+        pk_amp
       }),
       .out_valid(clu_fifo_valid),
       .out_ready(clu_pop),
@@ -169,6 +174,7 @@ module ovf_cluster #(
   reg  [         DM_W-1:0] it_trial;
   reg  [         DM_W-1:0] it_run_lo;
   reg  [         DM_W-1:0] it_run_hi;
+  reg  [        AMP_W-1:0] it_amp;
   reg  [  CLU_REACH_W-1:0] it_reach;
   reg  [ CLU_EXTENT_W-1:0] it_extent;
   reg  [  CLU_DELAY_W-1:0] it_delay;
@@ -191,9 +197,10 @@ module ovf_cluster #(
   wire                     f_gap;
   wire [         DM_W-1:0] f_run_lo;
   wire [         DM_W-1:0] f_run_hi;
+  wire [        AMP_W-1:0] f_amp;
 
   assign {f_mark, f_beam, f_res, f_trial, f_box, f_snr, f_rnd, f_tag, f_epoch, f_gap, f_run_lo,
-      f_run_hi} = clu_fifo_item;
+      f_run_hi, f_amp} = clu_fifo_item;
   assign clu_pop = clu_pop_slot & clu_fifo_valid;
 
   // Box reach and extent in base rounds. The box starts reach rounds before
@@ -230,6 +237,7 @@ module ovf_cluster #(
       it_trial   <= f_trial;
       it_run_lo  <= f_run_lo;
       it_run_hi  <= f_run_hi;
+      it_amp     <= f_amp;
       it_reach   <= f_reach;
       it_extent  <= f_extent;
       it_delay   <= f_delay;
@@ -319,38 +327,38 @@ module ovf_cluster #(
   // ==========================================================================
   // Slot tables and the selected beam's view
   // ==========================================================================
-  reg  [         NS-1:0] clu_valid;
-  wire [         NS-1:0] clu_valid_next;
-  wire [      SLOTS-1:0] clu_valid_set;
-  wire [      SLOTS-1:0] clu_valid_clear;
-  wire [ SLOTS*CE_W-1:0] clu_beam_slots     [0:N_BEAM-1];
-  wire [    NS*CE_W-1:0] clu_slots_flat;
-  wire [         NS-1:0] clu_trig_all;
-  reg  [SCAN_BEAM_W-1:0] clu_scan_beam;
-  wire [      NS*NS-1:0] clu_older;
-  reg  [     BEAM_W-1:0] clu_sel_beam;
-  reg  [     N_BEAM-1:0] clu_sel_onehot;
-  wire [ SLOTS*CE_W-1:0] v_slots;
-  wire [      SLOTS-1:0] v_valid;
-  wire [      SLOTS-1:0] v_trig;
-  wire [SLOTS*SLOTS-1:0] v_older;
-  wire [     BEAM_W-1:0] nx_sel_beam;
+  reg  [           NS-1:0] clu_valid;
+  wire [           NS-1:0] clu_valid_next;
+  wire [        SLOTS-1:0] clu_valid_set;
+  wire [        SLOTS-1:0] clu_valid_clear;
+  wire [SLOTS*ENTRY_W-1:0] clu_beam_slots     [0:N_BEAM-1];
+  wire [   NS*ENTRY_W-1:0] clu_slots_flat;
+  wire [           NS-1:0] clu_trig_all;
+  reg  [  SCAN_BEAM_W-1:0] clu_scan_beam;
+  wire [        NS*NS-1:0] clu_older;
+  reg  [       BEAM_W-1:0] clu_sel_beam;
+  reg  [       N_BEAM-1:0] clu_sel_onehot;
+  wire [SLOTS*ENTRY_W-1:0] v_slots;
+  wire [        SLOTS-1:0] v_valid;
+  wire [        SLOTS-1:0] v_trig;
+  wire [  SLOTS*SLOTS-1:0] v_older;
+  wire [       BEAM_W-1:0] nx_sel_beam;
 
   // write-back controls, decided below
-  wire                   wb_write;
-  reg  [         NS-1:0] wb_write_strobe;
-  reg  [         NS-1:0] wb_young_strobe;
-  reg  [         NS-1:0] wb_trig_strobe;
-  wire [      SLOTS-1:0] mg_hit;
-  wire                   mg_any_hit;
-  wire [      SLOTS-1:0] mg_target;
-  wire [ SLOT_IDX_W-1:0] mg_target_slot;
-  wire [ SLOT_IDX_W-1:0] mg_victim_slot;
-  wire [ SLOT_IDX_W-1:0] mg_victim_slot_now;
-  wire                   mg_early;
-  wire                   mg_early_trig_now;
-  wire [       CE_W-1:0] mg_entry;
-  wire                   mg_entry_trig;
+  wire                     wb_write;
+  reg  [           NS-1:0] wb_write_strobe;
+  reg  [           NS-1:0] wb_young_strobe;
+  reg  [           NS-1:0] wb_trig_strobe;
+  wire [        SLOTS-1:0] mg_hit;
+  wire                     mg_any_hit;
+  wire [        SLOTS-1:0] mg_target;
+  wire [   SLOT_IDX_W-1:0] mg_target_slot;
+  wire [   SLOT_IDX_W-1:0] mg_victim_slot;
+  wire [   SLOT_IDX_W-1:0] mg_victim_slot_now;
+  wire                     mg_early;
+  wire                     mg_early_trig_now;
+  wire [      ENTRY_W-1:0] mg_entry;
+  wire                     mg_entry_trig;
 
   genvar beam;
   generate
@@ -367,7 +375,7 @@ module ovf_cluster #(
           .N_CHAN      (N_CHAN),
           .N_DM        (N_DM),
           .STREAM_WORDS(STREAM_WORDS),
-          .ENTRY_W     (CE_W)
+          .ENTRY_W     (ENTRY_W)
       ) u_slots (
           .clk(clk),
           .rst_n(rst_n),
@@ -381,7 +389,7 @@ module ovf_cluster #(
           .sl_triggered(clu_trig_all[beam*SLOTS+:SLOTS])
       );
 
-      assign clu_slots_flat[beam*SLOTS*CE_W+:SLOTS*CE_W] = clu_beam_slots[beam];
+      assign clu_slots_flat[beam*SLOTS*ENTRY_W+:SLOTS*ENTRY_W] = clu_beam_slots[beam];
     end
   endgenerate
 
@@ -389,7 +397,8 @@ module ovf_cluster #(
       .N_BEAM      (N_BEAM),
       .N_CHAN      (N_CHAN),
       .N_DM        (N_DM),
-      .STREAM_WORDS(STREAM_WORDS)
+      .STREAM_WORDS(STREAM_WORDS),
+      .ENTRY_W     (ENTRY_W)
   ) u_view (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -441,6 +450,7 @@ module ovf_cluster #(
       .it_trial          (it_trial),
       .it_run_lo         (it_run_lo),
       .it_run_hi         (it_run_hi),
+      .it_amp            (it_amp),
       .it_rnd_near       (it_rnd_near),
       .it_snr_near       (it_snr_near),
       .it_reach          (it_reach),
@@ -496,7 +506,8 @@ module ovf_cluster #(
       .N_BEAM      (N_BEAM),
       .N_CHAN      (N_CHAN),
       .N_DM        (N_DM),
-      .STREAM_WORDS(STREAM_WORDS)
+      .STREAM_WORDS(STREAM_WORDS),
+      .ENTRY_W     (ENTRY_W)
   ) u_scan (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -694,7 +705,8 @@ module ovf_cluster #(
       .N_BEAM      (N_BEAM),
       .N_CHAN      (N_CHAN),
       .N_DM        (N_DM),
-      .STREAM_WORDS(STREAM_WORDS)
+      .STREAM_WORDS(STREAM_WORDS),
+      .ENTRY_W     (ENTRY_W)
   ) u_emit (
       .clk          (clk),
       .rst_n        (rst_n),

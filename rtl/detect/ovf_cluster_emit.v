@@ -5,7 +5,8 @@ module ovf_cluster_emit #(
     parameter integer N_BEAM       = 4,
     parameter integer N_CHAN       = 1024,
     parameter integer N_DM         = 1024,
-    parameter integer STREAM_WORDS = 331776
+    parameter integer STREAM_WORDS = 331776,
+    parameter integer ENTRY_W      = 64
 ) (
     clk,
     rst_n,
@@ -46,7 +47,7 @@ module ovf_cluster_emit #(
   input em_trg_fire;
   input em_rec_fire;
   input em_rec_early;
-  input [NS*CE_W-1:0] em_slots;
+  input [NS*ENTRY_W-1:0] em_slots;
   input [NS-1:0] em_triggered;
   input [BEAM_W-1:0] em_beam;
   output em_trg_valid;
@@ -73,18 +74,18 @@ module ovf_cluster_emit #(
   // Emitted slot
   // ==========================================================================
   // an AND-OR over the registered one-hot select
-  reg     [ CE_W-1:0] em_slot;
-  wire                em_rec_trig;
-  wire    [RND_W-1:0] em_rec_first;
-  wire    [RND_W-1:0] em_rec_last;
-  wire    [RND_W-1:0] em_rec_est_rnd;
-  wire    [      7:0] em_rec_flags;
-  integer             flat;
+  reg     [ENTRY_W-1:0] em_slot;
+  wire                  em_rec_trig;
+  wire    [  RND_W-1:0] em_rec_first;
+  wire    [  RND_W-1:0] em_rec_last;
+  wire    [  RND_W-1:0] em_rec_est_rnd;
+  wire    [        7:0] em_rec_flags;
+  integer               flat;
 
   always @(*) begin
-    em_slot = {CE_W{1'b0}};
+    em_slot = {ENTRY_W{1'b0}};
     for (flat = 0; flat < NS; flat = flat + 1) begin
-      em_slot = em_slot | ({CE_W{em_select[flat]}} & em_slots[flat*CE_W+:CE_W]);
+      em_slot = em_slot | ({ENTRY_W{em_select[flat]}} & em_slots[flat*ENTRY_W+:ENTRY_W]);
     end
   end
 

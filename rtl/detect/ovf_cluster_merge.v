@@ -20,6 +20,7 @@ module ovf_cluster_merge #(
     it_trial,
     it_run_lo,
     it_run_hi,
+    it_amp,
     it_rnd_near,
     it_snr_near,
     it_reach,
@@ -64,6 +65,13 @@ module ovf_cluster_merge #(
   localparam integer PAIR_W = MEMBERS_W + 1;
   localparam integer QUAD_W = MEMBERS_W + 2;
   localparam integer TOTAL_W = MEMBERS_W + 3;
+  // entry fields and, above them, the estimate's amplitude and peak flag
+  localparam integer CE_EST_AMP = CE_W;
+  localparam integer CE_EST_PEAK = CE_EST_AMP + AMP_W;
+  localparam integer ENTRY_W = CE_EST_PEAK + 1;
+  localparam integer KEY_W = RES_W + 1 + AMP_W;
+
+  localparam [SN_W-1:0] SN_GATE = AMP_GATE[SN_W-1:0];
 
   localparam [MEMBERS_W-1:0] MEMBERS_MAX = {MEMBERS_W{1'b1}};
 
@@ -80,6 +88,7 @@ module ovf_cluster_merge #(
   input [DM_W-1:0] it_trial;
   input [DM_W-1:0] it_run_lo;
   input [DM_W-1:0] it_run_hi;
+  input [AMP_W-1:0] it_amp;
   input [RND_W-1:0] it_rnd_near;
   input [SN_W-1:0] it_snr_near;
   input [CLU_REACH_W-1:0] it_reach;
@@ -93,7 +102,7 @@ module ovf_cluster_merge #(
   input [CLU_BOX_LEN_W-1:0] it_box_len;
   input [TIME_W-1:0] dec_time;
   input [SN_W-1:0] clu_trig_act;
-  input [SLOTS*CE_W-1:0] v_slots;
+  input [SLOTS*ENTRY_W-1:0] v_slots;
   input [SLOTS-1:0] v_valid;
   input [SLOTS-1:0] v_trig;
   input [SLOTS*SLOTS-1:0] v_older;
@@ -105,7 +114,7 @@ module ovf_cluster_merge #(
   output [SLOT_IDX_W-1:0] mg_victim_slot_now;
   output mg_early;
   output mg_early_trig_now;
-  output [CE_W-1:0] mg_entry;
+  output [ENTRY_W-1:0] mg_entry;
   output mg_entry_trig;
 
   // index of a one-hot vector
@@ -122,57 +131,80 @@ module ovf_cluster_merge #(
     end
   endfunction
 
+  // Rank key of the estimate choice. A point at or above AMP_GATE ranks by
+  // amplitude and one below it by S/N. Within a resolution every point of the
+  // first kind has the higher S/N, so it ranks above every point of the
+  // second, and comparing the keys gives the pairwise rule.
+  function [KEY_W-1:0] rank_key;
+    input [RES_W-1:0] res;
+    input [SN_W-1:0] snr;
+    input [AMP_W-1:0] amp;
+    begin
+      if (snr >= SN_GATE) begin
+        rank_key = {res, 1'b1, amp};
+      end else begin
+        rank_key = {res, 1'b0, {(AMP_W - SN_W) {1'b0}}, snr};
+      end
+    end
+  endfunction
+
   // ==========================================================================
   // Slot fields
   // ==========================================================================
-  wire [    RND_W-1:0] v_first  [0:SLOTS-1];
-  wire [    RND_W-1:0] v_last   [0:SLOTS-1];
-  wire [  DELAY_W-1:0] v_dmin   [0:SLOTS-1];
-  wire [  DELAY_W-1:0] v_dmax   [0:SLOTS-1];
-  wire [     SN_W-1:0] v_snr    [0:SLOTS-1];
-  wire [    RES_W-1:0] v_res    [0:SLOTS-1];
-  wire [    RND_W-1:0] v_prnd   [0:SLOTS-1];
-  wire [    RND_W-1:0] v_pkey   [0:SLOTS-1];
+  wire [    RND_W-1:0] v_first      [0:SLOTS-1];
+  wire [    RND_W-1:0] v_last       [0:SLOTS-1];
+  wire [  DELAY_W-1:0] v_dmin       [0:SLOTS-1];
+  wire [  DELAY_W-1:0] v_dmax       [0:SLOTS-1];
+  wire [     SN_W-1:0] v_snr        [0:SLOTS-1];
+  wire [    RES_W-1:0] v_res        [0:SLOTS-1];
+  wire [    RND_W-1:0] v_prnd       [0:SLOTS-1];
+  wire [    RND_W-1:0] v_pkey       [0:SLOTS-1];
   wire [    SLOTS-1:0] v_follow;
-  wire [MEMBERS_W-1:0] v_members[0:SLOTS-1];
+  wire [MEMBERS_W-1:0] v_members    [0:SLOTS-1];
   wire [    SLOTS-1:0] v_gap;
-  wire [     SN_W-1:0] v_est_snr[0:SLOTS-1];
-  wire [    RES_W-1:0] v_est_res[0:SLOTS-1];
-  wire [    RND_W-1:0] v_est_rnd[0:SLOTS-1];
-  wire [     DM_W-1:0] v_est_rlo[0:SLOTS-1];
-  wire [     DM_W-1:0] v_est_rhi[0:SLOTS-1];
-  wire [    RND_W-1:0] v_lkey   [0:SLOTS-1];
-  wire [   WIDE_W-1:0] v_wide   [0:SLOTS-1];
-  wire [     DM_W-1:0] v_rlo    [0:SLOTS-1];
-  wire [     DM_W-1:0] v_rhi    [0:SLOTS-1];
-  wire [CE_PEAK_W-1:0] v_peak   [0:SLOTS-1];
-  wire [ CE_EST_W-1:0] v_est    [0:SLOTS-1];
+  wire [     SN_W-1:0] v_est_snr    [0:SLOTS-1];
+  wire [    RES_W-1:0] v_est_res    [0:SLOTS-1];
+  wire [    RND_W-1:0] v_est_rnd    [0:SLOTS-1];
+  wire [     DM_W-1:0] v_est_rlo    [0:SLOTS-1];
+  wire [     DM_W-1:0] v_est_rhi    [0:SLOTS-1];
+  wire [    AMP_W-1:0] v_est_amp    [0:SLOTS-1];
+  wire [    SLOTS-1:0] v_est_peak;
+  wire [    SLOTS-1:0] v_est_bright;
+  wire [    RND_W-1:0] v_lkey       [0:SLOTS-1];
+  wire [   WIDE_W-1:0] v_wide       [0:SLOTS-1];
+  wire [     DM_W-1:0] v_rlo        [0:SLOTS-1];
+  wire [     DM_W-1:0] v_rhi        [0:SLOTS-1];
+  wire [CE_PEAK_W-1:0] v_peak       [0:SLOTS-1];
+  wire [ CE_EST_W-1:0] v_est        [0:SLOTS-1];
 
   genvar slot;
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_view
-      assign v_first[slot]   = v_slots[slot*CE_W+CE_FIRST+:RND_W];
-      assign v_last[slot]    = v_slots[slot*CE_W+CE_LAST+:RND_W];
-      assign v_dmin[slot]    = v_slots[slot*CE_W+CE_DMIN+:DELAY_W];
-      assign v_dmax[slot]    = v_slots[slot*CE_W+CE_DMAX+:DELAY_W];
-      assign v_snr[slot]     = v_slots[slot*CE_W+CE_SNR+:SN_W];
-      assign v_res[slot]     = v_slots[slot*CE_W+CE_RES+:RES_W];
-      assign v_prnd[slot]    = v_slots[slot*CE_W+CE_PRND+:RND_W];
-      assign v_pkey[slot]    = v_slots[slot*CE_W+CE_PKEY+:RND_W];
-      assign v_follow[slot]  = v_slots[slot*CE_W+CE_FOLLOW];
-      assign v_members[slot] = v_slots[slot*CE_W+CE_MEMBERS+:MEMBERS_W];
-      assign v_gap[slot]     = v_slots[slot*CE_W+CE_GAP];
-      assign v_est_snr[slot] = v_slots[slot*CE_W+CE_EST_SNR+:SN_W];
-      assign v_est_res[slot] = v_slots[slot*CE_W+CE_EST_RES+:RES_W];
-      assign v_est_rnd[slot] = v_slots[slot*CE_W+CE_EST_RND+:RND_W];
-      assign v_est_rlo[slot] = v_slots[slot*CE_W+CE_EST_RLO+:DM_W];
-      assign v_est_rhi[slot] = v_slots[slot*CE_W+CE_EST_RHI+:DM_W];
-      assign v_lkey[slot]    = v_slots[slot*CE_W+CE_LKEY+:RND_W];
-      assign v_wide[slot]    = v_slots[slot*CE_W+CE_WIDE+:WIDE_W];
-      assign v_rlo[slot]     = v_slots[slot*CE_W+CE_RLO+:DM_W];
-      assign v_rhi[slot]     = v_slots[slot*CE_W+CE_RHI+:DM_W];
-      assign v_peak[slot]    = v_slots[slot*CE_W+CE_SNR+:CE_PEAK_W];
-      assign v_est[slot]     = v_slots[slot*CE_W+CE_EST+:CE_EST_W];
+      assign v_first[slot]      = v_slots[slot*ENTRY_W+CE_FIRST+:RND_W];
+      assign v_last[slot]       = v_slots[slot*ENTRY_W+CE_LAST+:RND_W];
+      assign v_dmin[slot]       = v_slots[slot*ENTRY_W+CE_DMIN+:DELAY_W];
+      assign v_dmax[slot]       = v_slots[slot*ENTRY_W+CE_DMAX+:DELAY_W];
+      assign v_snr[slot]        = v_slots[slot*ENTRY_W+CE_SNR+:SN_W];
+      assign v_res[slot]        = v_slots[slot*ENTRY_W+CE_RES+:RES_W];
+      assign v_prnd[slot]       = v_slots[slot*ENTRY_W+CE_PRND+:RND_W];
+      assign v_pkey[slot]       = v_slots[slot*ENTRY_W+CE_PKEY+:RND_W];
+      assign v_follow[slot]     = v_slots[slot*ENTRY_W+CE_FOLLOW];
+      assign v_members[slot]    = v_slots[slot*ENTRY_W+CE_MEMBERS+:MEMBERS_W];
+      assign v_gap[slot]        = v_slots[slot*ENTRY_W+CE_GAP];
+      assign v_est_snr[slot]    = v_slots[slot*ENTRY_W+CE_EST_SNR+:SN_W];
+      assign v_est_res[slot]    = v_slots[slot*ENTRY_W+CE_EST_RES+:RES_W];
+      assign v_est_rnd[slot]    = v_slots[slot*ENTRY_W+CE_EST_RND+:RND_W];
+      assign v_est_rlo[slot]    = v_slots[slot*ENTRY_W+CE_EST_RLO+:DM_W];
+      assign v_est_rhi[slot]    = v_slots[slot*ENTRY_W+CE_EST_RHI+:DM_W];
+      assign v_est_amp[slot]    = v_slots[slot*ENTRY_W+CE_EST_AMP+:AMP_W];
+      assign v_est_peak[slot]   = v_slots[slot*ENTRY_W+CE_EST_PEAK];
+      assign v_est_bright[slot] = (v_est_snr[slot] >= SN_GATE);
+      assign v_lkey[slot]       = v_slots[slot*ENTRY_W+CE_LKEY+:RND_W];
+      assign v_wide[slot]       = v_slots[slot*ENTRY_W+CE_WIDE+:WIDE_W];
+      assign v_rlo[slot]        = v_slots[slot*ENTRY_W+CE_RLO+:DM_W];
+      assign v_rhi[slot]        = v_slots[slot*ENTRY_W+CE_RHI+:DM_W];
+      assign v_peak[slot]       = v_slots[slot*ENTRY_W+CE_SNR+:CE_PEAK_W];
+      assign v_est[slot]        = v_slots[slot*ENTRY_W+CE_EST+:CE_EST_W];
     end
   endgenerate
 
@@ -199,12 +231,18 @@ module ovf_cluster_merge #(
   wire [      RND_W-1:0] cm_extent;
   reg  [SLOTS*SLOTS-1:0] cm_beats;
   reg  [SLOTS*SLOTS-1:0] cm_est_rank;
+  reg  [SLOTS*SLOTS-1:0] cm_est_above;
   reg  [      SLOTS-1:0] cm_est_over_point;
+  reg  [      SLOTS-1:0] cm_est_above_point;
   reg  [     TIME_W-1:0] se_time;
   wire [      SLOTS-1:0] cm_hit_now;
   wire [SLOTS*SLOTS-1:0] cm_beats_now;
   wire [SLOTS*SLOTS-1:0] cm_est_rank_now;
+  wire [SLOTS*SLOTS-1:0] cm_est_above_now;
   wire [      SLOTS-1:0] cm_est_over_point_now;
+  wire [      SLOTS-1:0] cm_est_above_point_now;
+  wire [      KEY_W-1:0] cm_est_key             [0:SLOTS-1];
+  wire [      KEY_W-1:0] cm_point_key;
 
   assign cm_reach  = {{(RND_W - CLU_REACH_W) {1'b0}}, it_reach};
   assign cm_extent = {{(RND_W - CLU_EXTENT_W) {1'b0}}, it_extent};
@@ -264,14 +302,17 @@ module ovf_cluster_merge #(
 
   // Slot i beats slot j on higher S/N, then on the earlier (round,
   // resolution), then on creation order. Estimate i ranks before estimate j
-  // on the coarser resolution, then on higher S/N, then on creation order.
-  // Against the point, an estimate ranks first unless the point is strictly
-  // better.
+  // on the higher rank key, then on creation order, and lies above it on the
+  // higher key alone. Against the point, an estimate ranks first unless the
+  // point's key is higher.
   genvar other;
+  assign cm_point_key = rank_key(it_res, it_snr, it_amp);
+
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_row
-      assign cm_est_over_point_now[slot] = (v_est_res[slot] > it_res) |
-          ((v_est_res[slot] == it_res) & (v_est_snr[slot] >= it_snr));
+      assign cm_est_key[slot] = rank_key(v_est_res[slot], v_est_snr[slot], v_est_amp[slot]);
+      assign cm_est_over_point_now[slot] = (cm_est_key[slot] >= cm_point_key);
+      assign cm_est_above_point_now[slot] = (cm_est_key[slot] > cm_point_key);
 
       for (other = 0; other < SLOTS; other = other + 1) begin : g_col
         if (slot < other) begin : g_pair
@@ -280,6 +321,8 @@ module ovf_cluster_merge #(
           wire             cm_first_earlier;
           wire             cm_second_earlier;
           wire             cm_pair_beats;
+          wire             cm_pair_above;
+          wire             cm_pair_level;
           wire             cm_pair_rank;
 
           assign cm_round_gap = v_prnd[other] - v_prnd[slot];
@@ -291,16 +334,19 @@ module ovf_cluster_merge #(
           assign cm_pair_beats = (v_snr[slot] > v_snr[other]) |
               ((v_snr[slot] == v_snr[other]) & (cm_first_earlier |
               (~cm_second_earlier & v_older[slot*SLOTS+other])));
-          assign cm_pair_rank = (v_est_res[slot] > v_est_res[other]) |
-              ((v_est_res[slot] == v_est_res[other]) & ((v_est_snr[slot] > v_est_snr[other]) |
-              ((v_est_snr[slot] == v_est_snr[other]) & v_older[slot*SLOTS+other])));
+          assign cm_pair_above = (cm_est_key[slot] > cm_est_key[other]);
+          assign cm_pair_level = (cm_est_key[slot] == cm_est_key[other]);
+          assign cm_pair_rank = cm_pair_above | (cm_pair_level & v_older[slot*SLOTS+other]);
           assign cm_beats_now[slot*SLOTS+other] = cm_pair_beats;
           assign cm_beats_now[other*SLOTS+slot] = ~cm_pair_beats;
           assign cm_est_rank_now[slot*SLOTS+other] = cm_pair_rank;
           assign cm_est_rank_now[other*SLOTS+slot] = ~cm_pair_rank;
+          assign cm_est_above_now[slot*SLOTS+other] = cm_pair_above;
+          assign cm_est_above_now[other*SLOTS+slot] = ~cm_pair_above & ~cm_pair_level;
         end else if (slot == other) begin : g_self
           assign cm_beats_now[slot*SLOTS+other] = 1'b1;
           assign cm_est_rank_now[slot*SLOTS+other] = 1'b1;
+          assign cm_est_above_now[slot*SLOTS+other] = 1'b0;
         end
       end
     end
@@ -330,14 +376,16 @@ module ovf_cluster_merge #(
 
   always @(posedge clk) begin
     if (mg_compare) begin
-      cm_beside_point   <= cm_beside_point_now;
-      cm_point_beside   <= cm_point_beside_now;
-      cm_hit            <= cm_hit_now;
-      cm_late           <= |(cm_link_now & cm_late_now);
-      cm_key            <= it_rnd - {{(RND_W - DELAY_W) {1'b0}}, it_delay};
-      cm_beats          <= cm_beats_now;
-      cm_est_rank       <= cm_est_rank_now;
-      cm_est_over_point <= cm_est_over_point_now;
+      cm_beside_point    <= cm_beside_point_now;
+      cm_point_beside    <= cm_point_beside_now;
+      cm_hit             <= cm_hit_now;
+      cm_late            <= |(cm_link_now & cm_late_now);
+      cm_key             <= it_rnd - {{(RND_W - DELAY_W) {1'b0}}, it_delay};
+      cm_beats           <= cm_beats_now;
+      cm_est_rank        <= cm_est_rank_now;
+      cm_est_above       <= cm_est_above_now;
+      cm_est_over_point  <= cm_est_over_point_now;
+      cm_est_above_point <= cm_est_above_point_now;
     end
   end
 
@@ -355,17 +403,19 @@ module ovf_cluster_merge #(
   reg                      se_full;
   reg                      se_point_wins;
   reg     [      SN_W-1:0] se_floor;
-  reg     [     RES_W-1:0] se_peak_res;
-  reg     [    PAIR_W-1:0] se_pair           [0:SLOTS/2-1];
-  reg     [   DELAY_W-1:0] se_dmin           [        0:1];
-  reg     [   DELAY_W-1:0] se_dmax           [        0:1];
-  reg     [   DELAY_W-1:0] se_lo             [  0:SLOTS-1];
-  reg     [   DELAY_W-1:0] se_hi             [  0:SLOTS-1];
-  reg     [   DELAY_W-1:0] se_lo4            [        0:3];
-  reg     [   DELAY_W-1:0] se_hi4            [        0:3];
-  reg     [    WIDE_W-1:0] se_wide           [        0:1];
-  reg     [    WIDE_W-1:0] se_wd             [  0:SLOTS-1];
-  reg     [    WIDE_W-1:0] se_wd4            [        0:3];
+  reg     [     SLOTS-1:0] se_above_peak;
+  reg                      se_point_above_peak;
+  reg                      se_peak_held;
+  reg     [    PAIR_W-1:0] se_pair             [0:SLOTS/2-1];
+  reg     [   DELAY_W-1:0] se_dmin             [        0:1];
+  reg     [   DELAY_W-1:0] se_dmax             [        0:1];
+  reg     [   DELAY_W-1:0] se_lo               [  0:SLOTS-1];
+  reg     [   DELAY_W-1:0] se_hi               [  0:SLOTS-1];
+  reg     [   DELAY_W-1:0] se_lo4              [        0:3];
+  reg     [   DELAY_W-1:0] se_hi4              [        0:3];
+  reg     [    WIDE_W-1:0] se_wide             [        0:1];
+  reg     [    WIDE_W-1:0] se_wd               [  0:SLOTS-1];
+  reg     [    WIDE_W-1:0] se_wd4              [        0:3];
   wire    [     SLOTS-1:0] se_pick_mask;
   wire    [     SLOTS-1:0] se_pick_now;
   wire    [SLOT_IDX_W-1:0] se_pick_index;
@@ -374,6 +424,7 @@ module ovf_cluster_merge #(
   wire    [SLOT_IDX_W-1:0] se_win_index;
   wire                     se_point_wins_now;
   wire    [      SN_W-1:0] se_peak_snr_now;
+  wire    [     SLOTS-1:0] se_above_win_now;
   integer                  i;
   integer                  pair;
 
@@ -419,6 +470,17 @@ module ovf_cluster_merge #(
   assign se_point_wins_now = ~(|cm_hit) | (it_snr > v_snr[se_win_index]);
   assign se_peak_snr_now = se_point_wins_now ? it_snr : v_snr[se_win_index];
 
+  // The merged peak is the first candidate of the estimate choice. It is the
+  // point, or the estimate of the slot that held it when that slot's peak
+  // flag is set. Otherwise that slot's estimate lies above the peak and
+  // qualifies, so the peak is never chosen. The candidates that lie above the
+  // peak are found here from the compare's orders.
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_above
+      assign se_above_win_now[slot] = |(cm_est_above[slot*SLOTS+:SLOTS] & se_win_now);
+    end
+  endgenerate
+
   always @(*) begin
     for (i = 0; i < SLOTS; i = i + 1) begin
       se_lo[i] = cm_hit[i] ? v_dmin[i] : {DELAY_W{1'b1}};
@@ -434,17 +496,19 @@ module ovf_cluster_merge #(
 
   always @(posedge clk) begin
     if (mg_select) begin
-      se_pick       <= se_pick_now;
-      se_pick_slot  <= se_pick_index;
-      se_win        <= se_win_now;
-      se_win_slot   <= se_win_index;
-      se_free       <= se_free_now;
-      se_any_hit    <= |cm_hit;
-      se_full       <= &v_valid;
-      se_point_wins <= se_point_wins_now;
-      se_floor      <= se_peak_snr_now - (se_peak_snr_now >> EST_SHIFT);
-      se_time       <= dec_time;
-      se_peak_res   <= se_point_wins_now ? it_res : v_res[se_win_index];
+      se_pick             <= se_pick_now;
+      se_pick_slot        <= se_pick_index;
+      se_win              <= se_win_now;
+      se_win_slot         <= se_win_index;
+      se_free             <= se_free_now;
+      se_any_hit          <= |cm_hit;
+      se_full             <= &v_valid;
+      se_point_wins       <= se_point_wins_now;
+      se_floor            <= se_peak_snr_now - (se_peak_snr_now >> EST_SHIFT);
+      se_time             <= dec_time;
+      se_above_peak       <= se_point_wins_now ? cm_est_above_point : se_above_win_now;
+      se_point_above_peak <= ~se_point_wins_now & ~(|(se_win_now & cm_est_over_point));
+      se_peak_held        <= se_point_wins_now | (|(se_win_now & v_est_peak));
       for (pair = 0; pair < SLOTS / 2; pair = pair + 1) begin
         se_pair[pair] <= (cm_hit[2*pair] ? {1'b0, v_members[2*pair]} : {PAIR_W{1'b0}}) +
             (cm_hit[2*pair+1] ? {1'b0, v_members[2*pair+1]} : {PAIR_W{1'b0}});
@@ -465,7 +529,7 @@ module ovf_cluster_merge #(
   // widened by the own run of every joined estimate beside it, reduced here
   // over pairs of slots and finished in MERGE. With a joined estimate, they
   // are that slot's ends, widened by the point's when the point lies beside
-  // it.
+  // it. An estimate at or above AMP_GATE takes its own run alone.
   reg     [DM_W-1:0] se_ridge_lo[      0:1];
   reg     [DM_W-1:0] se_ridge_hi[      0:1];
   reg     [DM_W-1:0] se_slot_lo [0:SLOTS-1];
@@ -495,10 +559,15 @@ module ovf_cluster_merge #(
       se_ridge_hi[0] <= (rg_hi4[1] > rg_hi4[0]) ? rg_hi4[1] : rg_hi4[0];
       se_ridge_hi[1] <= (rg_hi4[3] > rg_hi4[2]) ? rg_hi4[3] : rg_hi4[2];
       for (ridge_slot = 0; ridge_slot < SLOTS; ridge_slot = ridge_slot + 1) begin
-        se_slot_lo[ridge_slot] <= (cm_point_beside[ridge_slot] &
-            (it_run_lo < v_rlo[ridge_slot])) ? it_run_lo : v_rlo[ridge_slot];
-        se_slot_hi[ridge_slot] <= (cm_point_beside[ridge_slot] &
-            (it_run_hi > v_rhi[ridge_slot])) ? it_run_hi : v_rhi[ridge_slot];
+        if (v_est_bright[ridge_slot]) begin
+          se_slot_lo[ridge_slot] <= v_est_rlo[ridge_slot];
+          se_slot_hi[ridge_slot] <= v_est_rhi[ridge_slot];
+        end else begin
+          se_slot_lo[ridge_slot] <= (cm_point_beside[ridge_slot] &
+              (it_run_lo < v_rlo[ridge_slot])) ? it_run_lo : v_rlo[ridge_slot];
+          se_slot_hi[ridge_slot] <= (cm_point_beside[ridge_slot] &
+              (it_run_hi > v_rhi[ridge_slot])) ? it_run_hi : v_rhi[ridge_slot];
+        end
       end
     end
   end
@@ -506,11 +575,11 @@ module ovf_cluster_merge #(
   // ==========================================================================
   // Estimate point
   // ==========================================================================
-  // The estimate is the best-ranked of the joined estimates and the point,
-  // among those at or above the floor, when it lies at a coarser resolution
-  // than the merged peak. Otherwise it is the peak, which is then the point
-  // or the estimate of the cluster that held the peak, because an estimate
-  // differs from its own peak only at a coarser resolution.
+  // The estimate is the merged peak when the peak is the point or its slot's
+  // estimate and no candidate at or above the floor lies above it. Otherwise
+  // it is the best-ranked of the joined estimates and the point among those
+  // at or above the floor. The written slot's peak flag tells whether its
+  // estimate is its peak.
   wire [     SLOTS-1:0] es_qualified;
   // only the index of the winner is used
   /* verilator lint_off UNUSEDSIGNAL */
@@ -520,8 +589,8 @@ module ovf_cluster_merge #(
   wire                  es_any;
   wire                  es_point_qualified;
   wire                  es_point_best;
-  wire [     RES_W-1:0] es_best_res;
-  wire                  es_coarser;
+  wire                  es_above_peak;
+  wire                  es_keep_peak;
   wire                  es_take_point;
   wire [SLOT_IDX_W-1:0] es_slot;
 
@@ -543,16 +612,19 @@ module ovf_cluster_merge #(
   assign es_any = |es_qualified;
   assign es_point_qualified = (it_snr >= se_floor);
   assign es_point_best = es_point_qualified & (~es_any | ~cm_est_over_point[es_best_index]);
-  assign es_best_res = es_point_best ? it_res : v_est_res[es_best_index];
-  assign es_coarser = (es_any | es_point_qualified) & (es_best_res > se_peak_res);
-  assign es_take_point = es_coarser ? es_point_best : se_point_wins;
-  assign es_slot = es_coarser ? es_best_index : se_win_slot;
+  assign es_above_peak = (|(es_qualified & se_above_peak)) |
+      (es_point_qualified & se_point_above_peak);
+  assign es_keep_peak = se_peak_held & ~es_above_peak;
+  assign es_take_point = es_keep_peak ? se_point_wins : es_point_best;
+  assign es_slot = es_keep_peak ? se_win_slot : es_best_index;
 
   // ==========================================================================
   // Merge: peak, estimate, extents, flags and member quads
   // ==========================================================================
   reg  [ CE_PEAK_W-1:0] mg_peak;
   reg  [  CE_EST_W-1:0] mg_est;
+  reg  [     AMP_W-1:0] mg_est_amp;
+  reg                   mg_est_peak;
   reg  [     RND_W-1:0] mg_first;
   reg  [   DELAY_W-1:0] mg_dmin;
   reg  [   DELAY_W-1:0] mg_dmax;
@@ -605,23 +677,30 @@ module ovf_cluster_merge #(
     if (it_run_hi > mg_point_hi) begin
       mg_point_hi = it_run_hi;
     end
+    // a bright point keeps its own run
+    if (it_snr >= SN_GATE) begin
+      mg_point_lo = it_run_lo;
+      mg_point_hi = it_run_hi;
+    end
   end
 
   always @(posedge clk) begin
     if (mg_merge) begin
-      mg_peak    <= se_point_wins ? mg_point_peak : mg_win_peak;
-      mg_est     <= es_take_point ? mg_point_est : v_est[es_slot];
-      mg_rlo     <= es_take_point ? mg_point_lo : se_slot_lo[es_slot];
-      mg_rhi     <= es_take_point ? mg_point_hi : se_slot_hi[es_slot];
-      mg_first   <= se_any_hit ? mg_keep_first : it_rnd;
-      mg_dmin    <= mg_lo;
-      mg_dmax    <= mg_hi;
-      mg_wide    <= mg_widest;
-      mg_gap     <= it_gap | (|(cm_hit & v_gap));
-      mg_trig    <= |(cm_hit & v_trig);
-      mg_follow  <= cm_late | (|(cm_hit & v_follow));
-      mg_quad[0] <= {1'b0, se_pair[0]} + {1'b0, se_pair[1]};
-      mg_quad[1] <= {1'b0, se_pair[2]} + {1'b0, se_pair[3]};
+      mg_peak     <= se_point_wins ? mg_point_peak : mg_win_peak;
+      mg_est      <= es_take_point ? mg_point_est : v_est[es_slot];
+      mg_est_amp  <= es_take_point ? it_amp : v_est_amp[es_slot];
+      mg_est_peak <= es_keep_peak;
+      mg_rlo      <= es_take_point ? mg_point_lo : se_slot_lo[es_slot];
+      mg_rhi      <= es_take_point ? mg_point_hi : se_slot_hi[es_slot];
+      mg_first    <= se_any_hit ? mg_keep_first : it_rnd;
+      mg_dmin     <= mg_lo;
+      mg_dmax     <= mg_hi;
+      mg_wide     <= mg_widest;
+      mg_gap      <= it_gap | (|(cm_hit & v_gap));
+      mg_trig     <= |(cm_hit & v_trig);
+      mg_follow   <= cm_late | (|(cm_hit & v_follow));
+      mg_quad[0]  <= {1'b0, se_pair[0]} + {1'b0, se_pair[1]};
+      mg_quad[1]  <= {1'b0, se_pair[2]} + {1'b0, se_pair[3]};
     end
   end
 
@@ -658,6 +737,8 @@ module ovf_cluster_merge #(
       wb_ridge_sum[DM_W:1];
 
   assign mg_entry = {
+    mg_est_peak,
+    mg_est_amp,
     mg_wide,
     wb_link_key,
     wb_trial,

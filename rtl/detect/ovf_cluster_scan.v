@@ -5,7 +5,8 @@ module ovf_cluster_scan #(
     parameter integer N_BEAM       = 4,
     parameter integer N_CHAN       = 1024,
     parameter integer N_DM         = 1024,
-    parameter integer STREAM_WORDS = 331776
+    parameter integer STREAM_WORDS = 331776,
+    parameter integer ENTRY_W      = 64
 ) (
     clk,
     rst_n,
@@ -55,7 +56,7 @@ module ovf_cluster_scan #(
   input [7:0] sc_link_t;
   // only the last round and the peak are read
   /* verilator lint_off UNUSEDSIGNAL */
-  input [SLOTS*CE_W-1:0] v_slots;
+  input [SLOTS*ENTRY_W-1:0] v_slots;
   /* verilator lint_on UNUSEDSIGNAL */
   input [SLOTS-1:0] v_valid;
   input [SLOTS-1:0] v_trig;
@@ -92,9 +93,9 @@ module ovf_cluster_scan #(
       wire [RND_W-1:0] sc_since_peak;
       wire [RND_W-1:0] sc_since_last;
 
-      assign sc_last = v_slots[slot*CE_W+CE_LAST+:RND_W];
-      assign sc_prnd = v_slots[slot*CE_W+CE_PRND+:RND_W];
-      assign sc_snr = v_slots[slot*CE_W+CE_SNR+:SN_W];
+      assign sc_last = v_slots[slot*ENTRY_W+CE_LAST+:RND_W];
+      assign sc_prnd = v_slots[slot*ENTRY_W+CE_PRND+:RND_W];
+      assign sc_snr = v_slots[slot*ENTRY_W+CE_SNR+:SN_W];
       assign sc_since_peak = sc_newest - sc_prnd;
       assign sc_since_last = sc_newest - sc_last;
       assign sc_needs_now[slot] = v_valid[slot] & ~v_trig[slot] & (sc_snr >= sc_trig_thresh);

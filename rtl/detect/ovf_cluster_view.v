@@ -5,7 +5,8 @@ module ovf_cluster_view #(
     parameter integer N_BEAM       = 4,
     parameter integer N_CHAN       = 1024,
     parameter integer N_DM         = 1024,
-    parameter integer STREAM_WORDS = 331776
+    parameter integer STREAM_WORDS = 331776,
+    parameter integer ENTRY_W      = 64
 ) (
     clk,
     rst_n,
@@ -19,7 +20,6 @@ module ovf_cluster_view #(
 );
 
   `include "ovf_params.vh"
-  `include "ovf_cluster_entry.vh"
 
   // ==========================================================================
   // Sizes
@@ -34,9 +34,9 @@ module ovf_cluster_view #(
   input rst_n;
   input [BEAM_W-1:0] vw_sel_beam;
   input [NS-1:0] vw_valid;
-  input [NS*CE_W-1:0] vw_slots;
+  input [NS*ENTRY_W-1:0] vw_slots;
   input [NS-1:0] vw_triggered;
-  output [SLOTS*CE_W-1:0] v_slots;
+  output [SLOTS*ENTRY_W-1:0] v_slots;
   output [SLOTS-1:0] v_valid;
   output [SLOTS-1:0] v_trig;
 
@@ -84,17 +84,17 @@ module ovf_cluster_view #(
   genvar beam;
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
-      for (bit_index = 0; bit_index < CE_W; bit_index = bit_index + 1) begin : g_bit
-        localparam integer COPY = (bit_index * COPIES) / CE_W;
+      for (bit_index = 0; bit_index < ENTRY_W; bit_index = bit_index + 1) begin : g_bit
+        localparam integer COPY = (bit_index * COPIES) / ENTRY_W;
 
         wire [N_BEAM-1:0] vw_terms;
 
         for (beam = 0; beam < N_BEAM; beam = beam + 1) begin : g_beam
           assign vw_terms[beam] = vw_select[COPY*NS+beam*SLOTS+slot] &
-              vw_slots[(beam*SLOTS+slot)*CE_W+bit_index];
+              vw_slots[(beam*SLOTS+slot)*ENTRY_W+bit_index];
         end
 
-        assign v_slots[slot*CE_W+bit_index] = |vw_terms;
+        assign v_slots[slot*ENTRY_W+bit_index] = |vw_terms;
       end
 
       wire [N_BEAM-1:0] vw_valid_terms;

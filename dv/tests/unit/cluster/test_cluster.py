@@ -15,7 +15,7 @@ HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1] / "common"))
 sys.path.insert(0, str(HERE.parents[3] / "dv" / "model"))
 
-from ovfmodel.consts import R, TEST_SIZE  # noqa: E402
+from ovfmodel.consts import P, R, TEST_SIZE  # noqa: E402
 from ovfmodel.detect import Clusterer, Point, Record  # noqa: E402
 from ovfmodel.frontend import Config  # noqa: E402
 
@@ -25,11 +25,26 @@ SLOTS = 8
 FLAG_GAP, FLAG_EARLY, FLAG_TRIGGERED = 1, 2, 4
 MASK64 = (1 << 64) - 1
 RND_MOD = 1 << 24
+AMP_GATE = P["AMP_GATE"]
+AMP_MAX = (1 << P["AMP_W"]) - 1
 
 
 def time_of(tag):
     """Time the testbench's table returns for a tag."""
     return ((tag + 1) * 0x0123456789AB + (tag << 56)) & MASK64
+
+
+def amp_of(snr):
+    """Amplitude of a point that gives none, in the order of its S/N."""
+    return snr << 4
+
+
+def point_fields(point):
+    """(beam, trial, box, snr, gap, run, amp) of a job's point tuple."""
+    beam, trial, box, snr, gap, *rest = point
+    run = rest[0] if rest and rest[0] is not None else (trial, trial)
+    amp = rest[1] if len(rest) > 1 else amp_of(snr)
+    return beam, trial, box, snr, gap, run, amp
 
 
 def make_config(cand=0x0600, trig=0x0800, link_t=32, link_d=8, hold=16, beams=0xF):
@@ -68,7 +83,8 @@ class Job:
         self.res = res
         self.rnd = rnd
         self.tag = tag
-        self.points = points       # (beam, trial, box, snr, gap[, (run_lo, run_hi)]), beam then trial order
+        # (beam, trial, box, snr, gap[, (run_lo, run_hi) or None[, amp]]), beam then trial order
+        self.points = points
         self.cfg = cfg             # the empty job of a configuration marker
         self.lead = lead           # idle cycles before the first item
         self.pause = pause         # idle cycles before the end marker
@@ -78,11 +94,11 @@ def expected_events(jobs):
     model = LoggedClusterer(TEST_SIZE)
     points = 0
     for job in jobs:
-        for beam, trial, box, snr, gap, *run in job.points:
-            run_lo, run_hi = run[0] if run else (trial, trial)
+        for point in job.points:
+            beam, trial, box, snr, gap, (run_lo, run_hi), amp = point_fields(point)
             model.point(Point(beam=beam, res=job.res, trial=trial, box=box, snr=snr, gap=bool(gap),
                               rnd=job.rnd, epoch=job.epoch, time=time_of(job.tag),
-                              run_lo=run_lo, run_hi=run_hi), job.config)
+                              run_lo=run_lo, run_hi=run_hi, amp=amp), job.config)
             points += 1
         if not job.cfg:
             model.end_of_job(job.rnd, job.config)
@@ -111,7 +127,7 @@ class Bench:
         dut.rst_n.value = 0
         dut.test_en.value = 0
         for name in ("pk_valid", "pk_mark", "pk_beam", "pk_res", "pk_trial", "pk_box", "pk_snr",
-                     "pk_rnd", "pk_tag", "pk_epoch", "pk_gap", "pk_run_lo", "pk_run_hi"):
+                     "pk_rnd", "pk_tag", "pk_epoch", "pk_gap", "pk_run_lo", "pk_run_hi", "pk_amp"):
             getattr(dut, name).value = 0
         dut.cfg_beam_en.value = 0
         dut.cfg_thresh.value = R["RST_THRESH"]
@@ -195,14 +211,14 @@ class Bench:
             common = dict(pk_res=job.res, pk_rnd=job.rnd % RND_MOD, pk_tag=job.tag,
                           pk_epoch=job.epoch)
             await self.idle(job.lead)
-            for beam, trial, box, snr, gap, *run in job.points:
-                run_lo, run_hi = run[0] if run else (trial, trial)
+            for point in job.points:
+                beam, trial, box, snr, gap, (run_lo, run_hi), amp = point_fields(point)
                 await self.offer(dict(common, pk_mark=0, pk_beam=beam, pk_trial=trial, pk_box=box,
-                                      pk_snr=snr, pk_gap=gap, pk_run_lo=run_lo, pk_run_hi=run_hi),
-                                 bubble)
+                                      pk_snr=snr, pk_gap=gap, pk_run_lo=run_lo, pk_run_hi=run_hi,
+                                      pk_amp=amp), bubble)
             await self.idle(job.pause)
             await self.offer(dict(common, pk_mark=1, pk_beam=0, pk_trial=0, pk_box=0, pk_snr=0,
-                                  pk_gap=0, pk_run_lo=0, pk_run_hi=0), bubble)
+                                  pk_gap=0, pk_run_lo=0, pk_run_hi=0, pk_amp=0), bubble)
         dut.pk_valid.value = 0
 
     async def run(self, jobs, bubble=0.0):
@@ -332,10 +348,12 @@ async def cluster_trigger_hold(dut):
 async def cluster_random(dut):
     """Random points over four beams and five resolutions, each with N_DM
     trials, epochs with new link lengths and thresholds behind configuration
-    markers, bubbles, against the model."""
+    markers, bubbles, against the model. S/N lie on both sides of AMP_GATE,
+    and amplitudes follow the S/N, tie or are drawn apart from it."""
     bench = Bench(dut, 34)
     rng = np.random.default_rng(34)
     offsets = np.random.default_rng(341)
+    amps = np.random.default_rng(342)
     await bench.start()
     configs = [make_config(link_t=6, link_d=6, hold=4, trig=0x0A00),
                make_config(link_t=3, link_d=10, hold=0, trig=0x0900),
@@ -359,11 +377,15 @@ async def cluster_random(dut):
             trials = sorted(set(int(t) for t in np.clip(
                 centre + rng.integers(-12, 13, size=count), 0, N_DM - 1)))
             for trial in trials:
-                snr = int(rng.choice([0x0600, 0x0800, 0x0A00, 0x0C00, int(rng.integers(0x600, 0x1800))]))
+                snr = int(rng.choice([0x0600, 0x0800, 0x0A00, 0x0C00,
+                                      int(rng.integers(0x600, 0x1800)),
+                                      int(rng.integers(AMP_GATE - 0x200, AMP_GATE + 0x800))]))
                 run = (max(0, trial - int(offsets.integers(0, 7))),
                        min(N_DM - 1, trial + int(offsets.integers(0, 7))))
+                amp = int(amps.choice([amp_of(snr), amps.integers(0, AMP_MAX + 1),
+                                       amps.integers(0x8000, 0x8003), AMP_MAX]))
                 points.append((beam, trial, int(rng.integers(0, 10)), snr, int(rng.random() < 0.05),
-                               run))
+                               run, amp))
         jobs.append(Job(epoch, config, res, rnd, tag, points))
         tag = (tag + 1) % 32
     jobs += flush_jobs(3, configs[2], rnd + 1, 40, tag)
@@ -372,6 +394,49 @@ async def cluster_random(dut):
     dut._log.info(f"{points} points, {len(triggers(expected))} triggers, "
                   f"{len(records(expected))} records in {cycles} cycles")
     assert len(records(expected)) > 50 and any(r.flags & FLAG_EARLY for r in records(expected))
+
+
+@cocotb.test()
+async def cluster_random_bright(dut):
+    """Random events around AMP_GATE against the model: on each beam a pulse
+    stays within a few trials over many rounds at one or two resolutions, its
+    members' S/N lie on both sides of the gate, and their amplitudes follow
+    the S/N, tie or disagree with it, so that estimates move by amplitude and
+    by S/N and through merges, and ridges take their own runs or widen."""
+    bench = Bench(dut, 53)
+    rng = np.random.default_rng(53)
+    await bench.start()
+    config = make_config(link_t=4, link_d=6, hold=6, trig=0x1C00)
+    centre = [int(rng.integers(10, N_DM - 10)) for _ in range(N_BEAM)]
+    level = [AMP_GATE] * N_BEAM
+    jobs = []
+    rnd = 500
+    for index in range(240):
+        rnd += int(rng.integers(0, 2))
+        res = int(rng.choice([0, 0, 0, 1]))
+        points = []
+        for beam in range(N_BEAM):
+            # now and then a new event elsewhere
+            if rng.random() < 0.05:
+                centre[beam] = int(rng.integers(10, N_DM - 10))
+                level[beam] = int(rng.integers(AMP_GATE - 0x800, AMP_GATE + 0x800))
+            count = int(rng.integers(0, 3))
+            trials = sorted(set(int(t) for t in np.clip(
+                centre[beam] + rng.integers(-3, 4, size=count), 0, N_DM - 1)))
+            for trial in trials:
+                snr = level[beam] + int(rng.integers(-0x300, 0x300))
+                amp = int(rng.choice([amp_of(snr), 0x10000, 0x10000,
+                                      rng.integers(0, AMP_MAX + 1)]))
+                run = (max(0, trial - int(rng.integers(0, 5))),
+                       min(N_DM - 1, trial + int(rng.integers(0, 5))))
+                points.append((beam, trial, int(rng.integers(0, 10)), snr, 0, run, amp))
+        jobs.append(Job(1, config, res, rnd, index % 32, points))
+    jobs += flush_jobs(1, config, rnd + 1, 30, len(jobs))
+    expected, points, cycles = await bench.run(jobs, bubble=0.1)
+    compare(dut, bench.events, expected)
+    dut._log.info(f"{points} points, {len(triggers(expected))} triggers, "
+                  f"{len(records(expected))} records in {cycles} cycles")
+    assert len(records(expected)) > 20
 
 
 @cocotb.test()
@@ -827,7 +892,9 @@ async def cluster_widest_box(dut):
 async def cluster_rising_ridge(dut):
     """A peak that climbs along a ridge by less than a thirty-second a round
     reports the ridge of its own steps, not ends handed on from the side lobes
-    where the climb began."""
+    where the climb began. On beam 2 the ridge lies above AMP_GATE and every
+    estimate keeps its own run. On beam 1 the same ridge at half the S/N lies
+    below it and takes the runs of the steps beside its estimate."""
     bench = Bench(dut, 47)
     await bench.start()
     config = make_config(link_t=32, link_d=8, hold=16, trig=0x0800)
@@ -835,17 +902,121 @@ async def cluster_rising_ridge(dut):
     for step in range(31):
         trial = 80 + (36 * step) // 30
         run = (73, 85) if step == 0 else (trial - 2, trial + 4)
-        snr = int(40 * 256 * (55.02 / 40) ** (step / 30))
-        points[390 + step] = [(2, trial, 9, snr, 0, run)]
+        rise = (55.02 / 40) ** (step / 30)
+        points[390 + step] = [(1, trial, 9, int(20 * 256 * rise), 0, run),
+                              (2, trial, 9, int(40 * 256 * rise), 0, run)]
     jobs = [Job(1, config, 0, rnd, (rnd - 390) % 32, points.get(rnd, []))
             for rnd in range(390, 480)]
     expected, _, _ = await bench.run(jobs)
     compare(dut, bench.events, expected)
     near = {time_of((rnd - 390) % 32) for rnd in (419, 420, 421)}
-    (trg,) = triggers(bench.events)
-    (rec,) = records(bench.events)
-    assert abs(trg[2] - 116) <= 1 and trg[5] in near
-    assert abs(rec.trial - 116) <= 1 and rec.time in near
+    trgs = sorted(triggers(bench.events))
+    recs = sorted(records(bench.events), key=lambda r: r.beam)
+    assert [t[0] for t in trgs] == [1, 2] and [r.beam for r in recs] == [1, 2]
+    for trg, rec in zip(trgs, recs):
+        assert abs(trg[2] - 116) <= 1 and trg[5] in near
+        assert abs(rec.trial - 116) <= 1 and rec.time in near
+
+
+@cocotb.test()
+async def cluster_amplitude_rank(dut):
+    """Two members of one resolution rank by amplitude when both S/N are at or
+    above AMP_GATE, and by S/N otherwise: the member of lower S/N and higher
+    amplitude becomes the estimate (beam 0, and beam 2 with both S/N exactly
+    at the gate), and it does not when its S/N lies one below the gate
+    (beam 1) or when both lie below it (beam 3)."""
+    bench = Bench(dut, 50)
+    await bench.start()
+    config = make_config(link_t=8, link_d=20, hold=16, trig=0x0800)
+    jobs = [
+        Job(1, config, 0, 100, 0, [(0, 40, 3, 0x2400, 0, (38, 42), 0x30000),
+                                   (1, 40, 3, 0x2400, 0, (38, 42), 0x30000),
+                                   (2, 40, 3, AMP_GATE, 0, (38, 42), 0x30000),
+                                   (3, 40, 3, AMP_GATE - 1, 0, (38, 42), 0x30000)]),
+        Job(1, config, 0, 101, 1, [(0, 41, 4, 0x2200, 0, (39, 45), 0x38000),
+                                   (1, 41, 4, AMP_GATE - 1, 0, (39, 45), 0x38000),
+                                   (2, 41, 4, AMP_GATE, 0, (39, 45), 0x38000),
+                                   (3, 41, 4, AMP_GATE - 2, 0, (39, 45), 0x38000)]),
+    ]
+    jobs += flush_jobs(1, config, 102, 40, len(jobs))
+    expected, _, _ = await bench.run(jobs)
+    compare(dut, bench.events, expected)
+    recs = sorted(records(bench.events), key=lambda r: r.beam)
+    assert [(r.beam, r.snr, r.trial, r.width, r.time) for r in recs] == [
+        (0, 0x2400, 42, 6, time_of(1)),
+        (1, 0x2400, 40, 4, time_of(0)),
+        (2, AMP_GATE, 42, 6, time_of(1)),
+        (3, AMP_GATE - 1, 41, 4, time_of(0))]
+    trgs = sorted(triggers(bench.events))
+    assert [(t[0], t[2], t[5]) for t in trgs] == [(r.beam, r.trial, r.time) for r in recs]
+
+
+@cocotb.test()
+async def cluster_bright_ridge(dut):
+    """An estimate at or above AMP_GATE reports the middle of its own run,
+    where a point beside it (beam 0, rule 3) or a joined estimate beside it
+    (beam 1 and, below the gate, beam 3, rule 2) would have widened the ridge.
+    Beam 2 repeats beam 0 below the gate, where the point widens it."""
+    bench = Bench(dut, 51)
+    await bench.start()
+    config = make_config(link_t=8, link_d=20, hold=16, trig=0x0800)
+    jobs = [
+        Job(1, config, 0, 100, 0, [(0, 40, 3, 0x2400, 0, (38, 42), 0x40000),
+                                   (1, 40, 3, 0x2400, 0, (38, 42), 0x30000),
+                                   (2, 40, 3, 0x1400, 0, (38, 42), 0x40000),
+                                   (3, 40, 3, AMP_GATE - 0x10, 0, (34, 46), 0x40000)]),
+        Job(1, config, 0, 101, 1, [(0, 41, 3, 0x2380, 0, (36, 48), 0x30000),
+                                   (1, 41, 3, 0x2380, 0, (40, 44), 0x40000),
+                                   (2, 41, 3, 0x1380, 0, (36, 48), 0x30000),
+                                   (3, 41, 3, AMP_GATE + 0x10, 0, (40, 42), 0x10000)]),
+    ]
+    jobs += flush_jobs(1, config, 102, 40, len(jobs))
+    expected, _, _ = await bench.run(jobs)
+    compare(dut, bench.events, expected)
+    recs = sorted(records(bench.events), key=lambda r: r.beam)
+    assert [(r.beam, r.trial, r.time) for r in recs] == [
+        (0, 40, time_of(0)), (1, 42, time_of(1)), (2, 42, time_of(0)), (3, 41, time_of(1))]
+    trgs = sorted(triggers(bench.events))
+    assert [(t[0], t[2]) for t in trgs] == [(r.beam, r.trial) for r in recs]
+
+
+@cocotb.test()
+async def cluster_amplitude_merge(dut):
+    """A point that bridges two clusters of bright members chooses the
+    estimate by amplitude over the merged peak, the joined estimates in
+    opening order and the point, and a tie keeps the earlier candidate: the
+    joined estimate of lower S/N wins by amplitude (beam 0), the peak of the
+    later cluster, its own estimate, wins a tie with the earlier cluster's
+    estimate (beam 1), the earlier cluster's estimate wins a tie with a later
+    estimate that is not its cluster's peak (beam 2), and a point that takes
+    the peak wins a tie with the estimate it joins (beam 3)."""
+    bench = Bench(dut, 52)
+    await bench.start()
+    config = make_config(link_t=8, link_d=20, hold=16, trig=0xF000)
+    jobs = [
+        Job(1, config, 0, 100, 0, [(0, 20, 3, 0x3000, 0, (18, 22), 0x10000),
+                                   (0, 60, 3, 0x2800, 0, (58, 62), 0x30000),
+                                   (1, 20, 3, 0x2800, 0, None, 0x30000),
+                                   (1, 60, 3, 0x3000, 0, None, 0x30000),
+                                   (2, 20, 3, 0x2A00, 0, None, 0x30000),
+                                   (2, 60, 3, 0x3000, 0, None, 0x10000),
+                                   (3, 20, 3, 0x2A00, 0, None, 0x30000)]),
+        Job(1, config, 0, 101, 1, [(0, 40, 3, 0x2600, 0, (38, 42), 0x20000),
+                                   (1, 40, 3, 0x2600, 0, None, 0x20000),
+                                   (2, 61, 3, 0x2C00, 0, None, 0x30000),
+                                   (3, 22, 3, 0x3000, 0, None, 0x30000)]),
+        Job(1, config, 0, 102, 2, [(2, 40, 3, 0x2500, 0, None, 0x20000)]),
+    ]
+    jobs += flush_jobs(1, config, 103, 40, len(jobs))
+    expected, _, _ = await bench.run(jobs)
+    compare(dut, bench.events, expected)
+    recs = sorted(records(bench.events), key=lambda r: r.beam)
+    assert [(r.beam, r.snr, r.trial, r.time, r.delay_min, r.delay_max, r.members)
+            for r in recs] == [
+        (0, 0x3000, 60, time_of(0), 20, 60, 3),
+        (1, 0x3000, 60, time_of(0), 20, 60, 3),
+        (2, 0x3000, 20, time_of(0), 20, 61, 4),
+        (3, 0x3000, 22, time_of(1), 20, 22, 2)]
 
 
 @cocotb.test()
