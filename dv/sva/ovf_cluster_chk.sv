@@ -68,10 +68,7 @@ module ovf_cluster_chk #(
   localparam integer SLOT_IDX_W = $clog2(SLOTS);
   localparam integer NS = N_BEAM * SLOTS;
   localparam integer FLAT_W = BEAM_W + SLOT_IDX_W;
-  // entry fields and, above them, the estimate's amplitude and peak flag
-  localparam integer CE_EST_AMP = CE_W;
-  localparam integer CE_EST_PEAK = CE_EST_AMP + AMP_W;
-  localparam integer ENTRY_W = CE_EST_PEAK + 1;
+  localparam integer ENTRY_W = CE_W;
   localparam [3:0] ST_IDLE = 4'd0;
   localparam [3:0] ST_COMPARE = 4'd1;
   localparam [3:0] ST_SELECT = 4'd2;

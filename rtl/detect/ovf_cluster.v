@@ -62,8 +62,7 @@ module ovf_cluster #(
   localparam integer SCAN_BEAM_W = BEAM_W + 1;
   localparam integer NS = N_BEAM * SLOTS;
   localparam integer FLAT_W = BEAM_W + SLOT_IDX_W;
-  // entry fields and, above them, the estimate's amplitude and peak flag
-  localparam integer ENTRY_W = CE_W + AMP_W + 1;
+  localparam integer ENTRY_W = CE_W;
 
   // states
   localparam [3:0] ST_IDLE = 4'd0;

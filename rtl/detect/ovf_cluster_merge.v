@@ -65,10 +65,7 @@ module ovf_cluster_merge #(
   localparam integer PAIR_W = MEMBERS_W + 1;
   localparam integer QUAD_W = MEMBERS_W + 2;
   localparam integer TOTAL_W = MEMBERS_W + 3;
-  // entry fields and, above them, the estimate's amplitude and peak flag
-  localparam integer CE_EST_AMP = CE_W;
-  localparam integer CE_EST_PEAK = CE_EST_AMP + AMP_W;
-  localparam integer ENTRY_W = CE_EST_PEAK + 1;
+  localparam integer ENTRY_W = CE_W;
   localparam integer KEY_W = RES_W + 1 + AMP_W;
 
   localparam [SN_W-1:0] SN_GATE = AMP_GATE[SN_W-1:0];

@@ -29,7 +29,9 @@ localparam integer CE_RHI           = CE_RLO + DM_W;
 localparam integer CE_TRIAL         = CE_RHI + DM_W;
 localparam integer CE_LKEY          = CE_TRIAL + DM_W;
 localparam integer CE_WIDE          = CE_LKEY + RND_W;
-localparam integer CE_W             = CE_WIDE + CLU_BOX_LEN_W;
+localparam integer CE_EST_AMP       = CE_WIDE + CLU_BOX_LEN_W;
+localparam integer CE_EST_PEAK      = CE_EST_AMP + AMP_W;
+localparam integer CE_W             = CE_EST_PEAK + 1;
 // peak from CE_SNR to CE_PKEY, estimate point from CE_EST_SNR to CE_EST_RHI
 localparam integer CE_PEAK_W        = CE_EST - CE_SNR;
 localparam integer CE_EST_W         = CE_MEMBERS - CE_EST;

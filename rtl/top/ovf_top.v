@@ -296,6 +296,7 @@ module ovf_top #(
   wire [       TAG_W-1:0] mf_tag;
   wire [     EPOCH_W-1:0] mf_epoch;
   wire [        SN_W-1:0] mf_snr;
+  wire [       AMP_W-1:0] mf_amp;
   wire [       BOX_W-1:0] mf_box;
   wire                    mf_live;
   wire [       GAP_W-1:0] mf_since_gap;
@@ -309,6 +310,7 @@ module ovf_top #(
   wire [        DM_W-1:0] pk_trial;
   wire [       BOX_W-1:0] pk_box;
   wire [        SN_W-1:0] pk_snr;
+  wire [       AMP_W-1:0] pk_amp;
   wire [       RND_W-1:0] pk_rnd;
   wire [       TAG_W-1:0] pk_tag;
   wire [     EPOCH_W-1:0] pk_epoch;
@@ -772,6 +774,7 @@ module ovf_top #(
       .mf_tag          (mf_tag),
       .mf_epoch        (mf_epoch),
       .mf_snr          (mf_snr),
+      .mf_amp          (mf_amp),
       .mf_box          (mf_box),
       .mf_live         (mf_live),
       .mf_since_gap    (mf_since_gap)
@@ -795,6 +798,7 @@ module ovf_top #(
       .mf_tag      (mf_tag),
       .mf_epoch    (mf_epoch),
       .mf_snr      (mf_snr),
+      .mf_amp      (mf_amp),
       .mf_box      (mf_box),
       .mf_live     (mf_live),
       .mf_since_gap(mf_since_gap),
@@ -807,6 +811,7 @@ module ovf_top #(
       .pk_trial    (pk_trial),
       .pk_box      (pk_box),
       .pk_snr      (pk_snr),
+      .pk_amp      (pk_amp),
       .pk_rnd      (pk_rnd),
       .pk_tag      (pk_tag),
       .pk_epoch    (pk_epoch),
@@ -832,6 +837,7 @@ module ovf_top #(
       .pk_trial        (pk_trial),
       .pk_box          (pk_box),
       .pk_snr          (pk_snr),
+      .pk_amp          (pk_amp),
       .pk_rnd          (pk_rnd),
       .pk_tag          (pk_tag),
       .pk_epoch        (pk_epoch),
