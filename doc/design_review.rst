@@ -206,12 +206,12 @@ LC-12  LC-10 lets a cluster take the coarse boxes that still hold    medium    O
        rounds after the pulse. The estimate rule prefers the
        coarsest member within the floor, so the record reports x8
        trial 11 at round 2047, 6 samples late
-LC-13  Bright 32-sample x1 pulses at trials 96 to 127 (S/N 54 to     high      Open. Along the ridge the S/N falls by about 1.2% a round on  test_top_rules.test_wide_pulse_position (failing)
-       64, NORM_CTRL.SHIFT 8) are reported 2 to 5 trials off. The              either side of the pulse's end, against a scatter of 2 to 3%
-       peak's round along the diagonal ridge is a choice of noise,             between points, and the ridge moves 1.1 to 2 trials a round,
-       and ridge rule 3 follows the ridge to larger trials in later            so the reported round and trial follow noise. No estimator
-       rounds. On the model 123 of 192 such pulses (48 seeds) are              over all of a cluster's members places more than 150 of the
-       in place                                                                192 on the model
+LC-13  Bright 32-sample x1 pulses at trials 96 to 127 (S/N 54 to     high      Fixed. The scatter between points is that of each trial's     test_amplitude (model);
+       64, NORM_CTRL.SHIFT 8) are reported 2 to 5 trials off. The              own noise estimate, about 3% at MF_CTRL.SHIFT 8, which        test_top_rules.test_bright_wide_pulses,
+       peak's round along the diagonal ridge is a choice of noise,             exceeds the ridge's fall of about 1.5% a round. Points at     test_bright_wide_pulses_x1_to_x8 and
+       and ridge rule 3 follows the ridge to larger trials in later            or above AMP_GATE take their runs over the amplitude, and     test_wide_pulse_position (position and accuracy)
+       rounds. On the model 123 of 192 such pulses (48 seeds) are              two such estimates rank by amplitude and keep their own run.
+       in place                                                                On the model 156 of 160 such pulses (40 seeds) are in place
 LC-14  LC-10 with K = max(b, W_C) let a wide cluster take the        high      Fixed. The delay window widens by K = min(b, W_C), so a       test_cluster_link, narrow event beside a wide
        narrow events beside it. In test_early_close_in_pulse eight             point and a cluster link across a wide delay gap only when    cluster (model);
        narrow pulses of beam 0 at delays 4 to 58 end while the                 both carry wide boxes                                         test_top_review.test_early_close_in_pulse
