@@ -85,7 +85,7 @@ The peak finder takes each point's run ends and centre trial from the S/N of the
 Scenario runs on the model
 --------------------------
 
-Because the block's triggers and records equal the model's, the detection figures of a top-level scenario can be measured on the model alone. ``dv/tests/top/model_scenarios.py`` feeds every pulse scenario's packets, drops, sequence numbers and commits to the model with the bench's model seed, and prints for each judged pulse the reported point, its DM and time errors, its ratio to the float64 optimum, the first matching trigger and the scenario's verdict. It takes about a minute for the short scenarios with two processes and two minutes for the two sensitivity grids. The script and the tests take each scenario's stimulus from the same recipes (``dv/tests/top/ovf_top_scenarios.py``).
+Because the block's triggers and records equal the model's, the detection figures of a top-level scenario can be measured on the model alone. ``dv/tests/top/model_scenarios.py`` feeds every pulse scenario's packets, drops, sequence numbers and commits to the model with the bench's model seed, and prints for each judged pulse the reported point, its DM and time errors, its ratio to the float64 optimum, the first matching trigger and the scenario's verdict. The pulses of a scenario of ``test_top_rules.py`` are also judged by that test's own functions, which count the triggers and records near each pulse and apply the accuracy target and the scenario's own rule. It takes about two minutes for the short scenarios with two processes and two minutes for the two sensitivity grids. The script and the tests take each scenario's stimulus from the same recipes (``dv/tests/top/ovf_top_scenarios.py`` and the table of pulse scenarios in ``test_top_rules.py``).
 
 Sensitivity model
 =================

@@ -93,6 +93,10 @@ test_wide_pulse_position           one bright 32-sample pulse per beam at trials
 test_wide_pulses_x4                eight pulses of 64 to 96 samples on x4 trials, x4 alone,             2,194   150 to 190 s
                                    NORM_CTRL.SHIFT 4
 test_wide_pulses_x1_to_x8          six such pulses with x1 to x8 at full rate                           2,002   264 to 340 s
+test_bright_wide_pulses            three sets of one bright 32-sample pulse per beam at trials drawn    1,140   270 s
+                                   from 96 to 127
+test_bright_wide_pulses_x1_to_x8   one bright 32-sample pulse per beam with x1 to x8 at full rate,      1,467   582 s
+                                   two of them at trials 89 and 90
 test_sim_speed                     idle, then full rate with monitors idle and on                       120     126 s
 test_sensitivity_grid              38 pulses over DM, width and phase at x1 to x8, narrow first (long)  2,989   1,605 s
 test_sensitivity_grid_shuffled     the same pulses in a shuffled order (long)                           3,112   1,259 s
@@ -250,7 +254,7 @@ All six scenarios pass on the present RTL, in 126 s for the six from ``python3 -
 Rules at the ports
 ------------------
 
-``test_top_rules.py`` checks rules of the specification and the requirements at the ports in five scenarios. A scenario first compares every job with the model and stops on a difference. Everything else is judged at the end of the run as named targets, each logged with the pulses or crossings that miss it, so that a failing run shows every target it missed. The targets are listed below.
+``test_top_rules.py`` checks rules of the specification and the requirements at the ports in seven scenarios. A scenario first compares every job with the model and stops on a difference. Everything else is judged at the end of the run as named targets, each logged with the pulses or crossings that miss it, so that a failing run shows every target it missed. The targets are listed below.
 
 =====================  =====================================================================================
 Target                 Met when
@@ -268,20 +272,23 @@ input rate             CNT_STALL = 0
 
 The model target and one record per event fail the entry whatever its mark. A strict expected-failure mark can excuse only the targets that the table below lists for its scenario, each for a known issue. Every scenario of the file except ``test_ring_read_after_write`` is marked.
 
-==========================  =============================  ==============================================
-Test                        Targets                        Known issue
-==========================  =============================  ==============================================
-test_ring_read_after_write  none
-test_one_record_per_pulse   accuracy                       the estimate's accuracy
-test_wide_pulse_position    position, accuracy, invariant  the estimate on a diagonal ridge (ER-2) and at
-                                                           the top of the trial range, and the hold
-                                                           counted from the peak (R-5)
-test_wide_pulses_x4         accuracy, invariant            the leading edge of a pulse longer than the
-                                                           normalizer's time constant, a side lobe that
-                                                           triggers first, and the hold counted from the
-                                                           peak (R-5)
-test_wide_pulses_x1_to_x8   accuracy, invariant            as for test_wide_pulses_x4
-==========================  =============================  ==============================================
+================================  =============================  ==============================================
+Test                              Targets                        Known issue
+================================  =============================  ==============================================
+test_ring_read_after_write        none
+test_one_record_per_pulse         accuracy                       the estimate's accuracy
+test_wide_pulse_position          position, accuracy, invariant  the estimate on a diagonal ridge (ER-2) and at
+                                                                 the top of the trial range, and the hold
+                                                                 counted from the peak (R-5)
+test_wide_pulses_x4               accuracy, invariant            the leading edge of a pulse longer than the
+                                                                 normalizer's time constant, a side lobe that
+                                                                 triggers first, and the hold counted from the
+                                                                 peak (R-5)
+test_wide_pulses_x1_to_x8         accuracy, invariant            as for test_wide_pulses_x4
+test_bright_wide_pulses           position, accuracy, invariant  the estimate on a diagonal ridge (ER-2) and
+                                                                 the hold counted from the peak (R-5)
+test_bright_wide_pulses_x1_to_x8  position, accuracy, invariant  as for test_bright_wide_pulses
+================================  =============================  ==============================================
 
 ``test_ring_read_after_write`` checks that a ring read sees every ring write of earlier operations of its beam and step (interface specification, sections Dedispersion and Concurrent requests). The plan of largest delay 31 runs at x1 in three stretches of 150 rounds, each started by a plan swap. Each plan is the compiler's plan with four ADDs of one level (1, 2 or 4) rewritten, so that their delayed operand reads with LAG 0 the ring that an earlier ADD of the same level writes in the same step, 12, 4, 2 and 1 entries before them. No other field changes, so the plan keeps every rule of the plan format and writes no word twice in a step. The model runs such a plan entry by entry, exactly as the plan format defines it. The trial bus is compared with the model for 30 rounds of each stretch once its streams are warm, and CNT_PLAN_ERR must stay at zero. THRESH.CAND is 3.0, so that many points and records carry the rewritten trials. The log gives, for every rewritten ADD, the trials that depend on it and how many of them differ from the model.
 
@@ -291,55 +298,81 @@ test_wide_pulses_x1_to_x8   accuracy, invariant            as for test_wide_puls
 
 ``test_wide_pulses_x4`` and ``test_wide_pulses_x1_to_x8`` check that a wide pulse found at x4 gives one record and one trigger, in place (requirements, peak finder and clustering, and arrival time and DM). Each pulse adds 8 counts (0.8 sigma) to every channel for 64 to 96 base samples, laid on the path delays of an x4 trial drawn from 40 to 110 of the full-range plan, so that one x4 box of that trial holds the whole pulse. In one round the local maxima of such a pulse spread over several x4 trials, about as far in delay as its box is long, which is the case of LC-10 in the design review. The pulses end 160 rounds apart, the beams taking them in turn, and the first ends at round 820, 112 rounds after the x4 streams are live. The input runs on until the widest box of the coarsest enabled resolution has passed the last pulse and its cluster has closed. THRESH and CLUSTER_CTRL keep their reset values, RFI excision is off (RFI_CTRL 0x6000), and NORM_CTRL.SHIFT is 4 in place of the deployed 12, so the normalizer's running mean takes up a pulse within about 16 spectra. ``test_wide_pulses_x4`` runs x4 alone (RES_EN 0x4) at 1,200 cycles a round with eight pulses from seed 83, and ``test_wide_pulses_x1_to_x8`` runs x1 to x8 (RES_EN 0xF) at full rate with six pulses from seed 84. Both also compare the trial bus with the model for 16 rounds around the first pulse's end and every counter with the model at the end. Their own rule (one record per event) takes the triggers and the records at or above THRESH.TRIG of the pulse's beam within 300 rounds of its last round and requires exactly one of each.
 
-The table below gives the results on the present RTL. The wall times of the first three rows come from ``python3 -m pytest dv/tests/top/test_top_rules.py`` with ``OVF_TOP_JOBS=2`` on a build without coverage, at a machine load of about 7, and those of the wide x4 scenarios from runs of every short top-level scenario with ``OVF_TOP_JOBS=4`` on a shared machine. Targets that are not named were met.
+``test_bright_wide_pulses`` and ``test_bright_wide_pulses_x1_to_x8`` check the position of bright wide pulses over a range of trials (requirements, arrival time to one sample and DM to one trial). Their input is that of ``test_wide_pulse_position``, noise of mean 100 and sigma 10 with pulses of 32 samples laid on the path delays of x1 trials of the full-range plan, and NORM_CTRL and MF_CTRL keep 0x608 and 0x100408. The height of each pulse is drawn from 2.0 to 2.4 sigma per sample. ``test_bright_wide_pulses`` runs x1 alone at 1,200 cycles a round with THRESH.CAND 6.0, THRESH.TRIG 10.0 and CLUSTER_CTRL at its reset value. It sends three sets of four pulses from seed 47, one per beam in each set, at trials drawn from 96 to 127. The pulses of a set end 40 rounds apart, the first set from round 380, and the sets start 240 rounds apart, so that a beam's cluster has closed before its next pulse reaches the band. ``test_bright_wide_pulses_x1_to_x8`` runs x1 to x8 (RES_EN 0xF) at full rate with THRESH and CLUSTER_CTRL at their reset values. Beams 0 and 1 carry pulses at trials 89 and 90, whose delays lie between x4 trials 22 and 23, and beams 2 and 3 pulses at trials drawn from 64 to 127 with seed 54. The first pulse ends at round 846, so that its whole sweep comes after the x4 streams are live at round 708, and the others follow 40 rounds apart. The x8 streams go live only at round 1,416, after the pulses, so every pulse is found at x4 or finer. The x4 trials of larger delay still reach a pulse of delay D up to 508 - D rounds after its end, and their points keep its cluster open, so the input runs on until that round of every pulse has passed and its cluster has closed. This scenario also compares the trial bus with the model for 16 rounds around the first pulse's end. Both scenarios compare every counter with the model at the end, and their own rule (position) is that of ``test_wide_pulse_position``, with the records at or above THRESH.TRIG within 100 rounds (x1) and 300 rounds (x1 to x8) of the pulse's last round. An event at x4 must lie within one x4 trial of D/4 and within 4 rounds of the last round of the x4 sample that holds the pulse's end.
 
-==========================  ======  =========  ==========  ==========================================================
-Test                        Rounds  Cycles     Wall time   Result
-==========================  ======  =========  ==========  ==========================================================
-test_ring_read_after_write  510     725,239    46 s        passed. In the 381 warm trial blocks compared every trial
-                                                           equals the model, CNT_PLAN_ERR 0, 2,185 crossings of
-                                                           THRESH.TRIG equal to the model with the largest latency
-                                                           25.9 spectra, CNT_STALL 0
-test_one_record_per_pulse   1,500   1,904,896  113 s       expected failure, accuracy missed. Every pulse gives
-                                                           exactly one trigger and one record, the two that were
-                                                           chosen for splitting (delays 10.2 and 10.5) at trial 10
-                                                           with S/N 14.94 and 17.26 and delays 4 to 25 and 2 to
-                                                           37. Accuracy is missed by 7 of 23 pulses, reported 1.1
-                                                           to 3.6 trials off in DM, one of them also 2 samples
-                                                           early. The other 16 pulses have their trigger within
-                                                           20.8 spectra, and 3,453 crossings of THRESH.TRIG equal
-                                                           the model with the largest latency 31.8 spectra
-test_wide_pulse_position    660     896,895    52 s        expected failure, position, accuracy and invariant
-                                                           missed. Beams 0 and 1
-                                                           are reported in place. Beam 2's pulse (trial 123, end
-                                                           460) is reported at trial 127 and round 463, and beam
-                                                           3's (trial 108, end 500) at trial 104 and round 497,
-                                                           each with one trigger and one record. 7,310 of 21,461
-                                                           crossings of THRESH.TRIG, all equal to the model, get
-                                                           their trigger later than 64 spectra, up to 122.2,
-                                                           because each pulse crosses THRESH.TRIG at low trials
-                                                           about 80 rounds before it ends and the hold counts from
-                                                           the peak (R-5)
-test_wide_pulses_x4         2,194   2,737,746  150 to      expected failure, accuracy and invariant missed. Every
-                                               190 s       pulse gives exactly one trigger and one record, all at
-                                                           x4, and jobs, triggers, records, counters and 16 warm
-                                                           trial blocks equal the model's. Every record lies on its
-                                                           pulse's leading edge, 7 to 18 samples before its end,
-                                                           and four of the eight triggers report side lobes 35 to
-                                                           46 trials below the pulse. 377 of 7,358 crossings of
-                                                           THRESH.TRIG, all equal to the model, get their trigger
-                                                           later than 64 spectra, up to 165.8, because the hold
-                                                           counts from the peak (R-5). CNT_STALL 0
-test_wide_pulses_x1_to_x8   2,002   4,773,555  264 to      expected failure, accuracy and invariant missed. Every
-                                               340 s       pulse gives exactly one trigger and one record, four
-                                                           records at x4 and two at x8, and jobs, triggers, records,
-                                                           counters and 112 warm trial blocks equal the model's.
-                                                           Every record lies on its pulse's leading edge, 6 to 21
-                                                           samples before its end, and five of the six triggers
-                                                           report side lobes. 97 of 13,154 crossings of
-                                                           THRESH.TRIG, all equal to the model, get their trigger
-                                                           later than 64 spectra, up to 84.9. CNT_STALL 0
-==========================  ======  =========  ==========  ==========================================================
+The table below gives the results on the present RTL. The wall times of the first three rows come from ``python3 -m pytest dv/tests/top/test_top_rules.py`` with ``OVF_TOP_JOBS=2`` on a build without coverage, at a machine load of about 7, those of the wide x4 scenarios from runs of every short top-level scenario with ``OVF_TOP_JOBS=4`` on a shared machine, and those of the bright wide-pulse scenarios from a run of the two with ``OVF_TOP_JOBS=2`` at a load of about 10. Targets that are not named were met.
+
+================================  ======  =========  ==========  ==========================================================
+Test                              Rounds  Cycles     Wall time   Result
+================================  ======  =========  ==========  ==========================================================
+test_ring_read_after_write        510     725,239    46 s        passed. In the 381 warm trial blocks compared every trial
+                                                                 equals the model, CNT_PLAN_ERR 0, 2,185 crossings of
+                                                                 THRESH.TRIG equal to the model with the largest latency
+                                                                 25.9 spectra, CNT_STALL 0
+test_one_record_per_pulse         1,500   1,904,896  113 s       expected failure, accuracy missed. Every pulse gives
+                                                                 exactly one trigger and one record, the two that were
+                                                                 chosen for splitting (delays 10.2 and 10.5) at trial 10
+                                                                 with S/N 14.94 and 17.26 and delays 4 to 25 and 2 to
+                                                                 37. Accuracy is missed by 7 of 23 pulses, reported 1.1
+                                                                 to 3.6 trials off in DM, one of them also 2 samples
+                                                                 early. The other 16 pulses have their trigger within
+                                                                 20.8 spectra, and 3,453 crossings of THRESH.TRIG equal
+                                                                 the model with the largest latency 31.8 spectra
+test_wide_pulse_position          660     896,895    52 s        expected failure, position, accuracy and invariant
+                                                                 missed. Beams 0 and 1
+                                                                 are reported in place. Beam 2's pulse (trial 123, end
+                                                                 460) is reported at trial 127 and round 463, and beam
+                                                                 3's (trial 108, end 500) at trial 104 and round 497,
+                                                                 each with one trigger and one record. 7,310 of 21,461
+                                                                 crossings of THRESH.TRIG, all equal to the model, get
+                                                                 their trigger later than 64 spectra, up to 122.2,
+                                                                 because each pulse crosses THRESH.TRIG at low trials
+                                                                 about 80 rounds before it ends and the hold counts from
+                                                                 the peak (R-5)
+test_wide_pulses_x4               2,194   2,737,746  150 to      expected failure, accuracy and invariant missed. Every
+                                                     190 s       pulse gives exactly one trigger and one record, all at
+                                                                 x4, and jobs, triggers, records, counters and 16 warm
+                                                                 trial blocks equal the model's. Every record lies on its
+                                                                 pulse's leading edge, 7 to 18 samples before its end,
+                                                                 and four of the eight triggers report side lobes 35 to
+                                                                 46 trials below the pulse. 377 of 7,358 crossings of
+                                                                 THRESH.TRIG, all equal to the model, get their trigger
+                                                                 later than 64 spectra, up to 165.8, because the hold
+                                                                 counts from the peak (R-5). CNT_STALL 0
+test_wide_pulses_x1_to_x8         2,002   4,773,555  264 to      expected failure, accuracy and invariant missed. Every
+                                                     340 s       pulse gives exactly one trigger and one record, four
+                                                                 records at x4 and two at x8, and jobs, triggers, records,
+                                                                 counters and 112 warm trial blocks equal the model's.
+                                                                 Every record lies on its pulse's leading edge, 6 to 21
+                                                                 samples before its end, and five of the six triggers
+                                                                 report side lobes. 97 of 13,154 crossings of
+                                                                 THRESH.TRIG, all equal to the model, get their trigger
+                                                                 later than 64 spectra, up to 84.9. CNT_STALL 0
+test_bright_wide_pulses           1,140   1,472,947  270 s       expected failure, position, accuracy and invariant
+                                                                 missed. Every pulse gives exactly one trigger and one
+                                                                 record at x1, with S/N 56.2 to 67.3, and jobs, triggers,
+                                                                 records and counters equal the model's. Four pulses are
+                                                                 reported off on diagonal ridges (ER-2): trial 119 at
+                                                                 117 and 2 samples early, 99 at 95 and 2 samples early,
+                                                                 102 at 104 and 2 samples late, and 113 at 111 and one
+                                                                 sample early. 20,463 of 66,120 crossings of THRESH.TRIG,
+                                                                 all equal to the model, get their trigger later than 64
+                                                                 spectra, up to 119.2, because the hold counts from the
+                                                                 peak (R-5). CNT_STALL 0
+test_bright_wide_pulses_x1_to_x8  1,467   3,548,940  582 s       expected failure, position, accuracy and invariant
+                                                                 missed. Every pulse gives exactly one trigger and one
+                                                                 record at x4, with S/N 60.0 to 71.1, and jobs,
+                                                                 triggers, records, counters and 112 warm trial blocks
+                                                                 equal the model's. The pulse at trial 89 is reported at
+                                                                 x4 trial 23, in place. The pulse at trial 90 (x4 trial
+                                                                 22.5) is reported at x4 trial 21 and one x4 sample
+                                                                 early, because its estimate is the x4 step before its
+                                                                 end and the ridge joins the runs of the steps beside
+                                                                 it, 20 to 21 and 22 to 23 (ER-2). 4,638 of 48,130
+                                                                 crossings of THRESH.TRIG, all equal to the model, get
+                                                                 their trigger later than 64 spectra, up to 99.3 (R-5).
+                                                                 CNT_STALL 0
+================================  ======  =========  ==========  ==========================================================
 
 Simulation speed
 ----------------
@@ -493,6 +526,10 @@ trigger and one record                                                          
 one trigger and one record within one trial and one        test_top_rules.py test_wide_pulses_x4 and             expected failure
 sample for each wide pulse found at x4, with x4 alone      test_wide_pulses_x1_to_x8                             (accuracy,
 and with x1 to x8                                                                                                invariant)
+bright wide pulses at trials 96 to 127 (x1) and 64 to      test_top_rules.py test_bright_wide_pulses and         expected failure
+127 (x1 to x8) within one trial and one sample, one        test_bright_wide_pulses_x1_to_x8                      (position,
+trigger and one record                                                                                           accuracy,
+                                                                                                                 invariant)
 =========================================================  ====================================================  ==================
 
 Design review items

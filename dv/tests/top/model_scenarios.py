@@ -4,18 +4,22 @@
 # ----------------------------------------------------------------------------
 """Print the reported point and accuracy verdict of every scenario pulse.
 
-Each pulse scenario of test_top.py and test_top_detect.py is fed to the
-reference model from the recipe its bench runs (ovf_top_scenarios.py), with
-the same packets, drops, sequence numbers, commits and model seed, without
-the RTL. Because the records and triggers of the block equal the model's in
-every scenario, the verdicts are those of the top-level test. For each
-judged pulse the script prints the reported point (resolution, trial, time
-and S/N), its DM error in trials and time error in samples, the ratio of
-its S/N to the float64 optimum over the scenario's resolutions, and the
-first model trigger that matches the pulse with the input round at which
-the model raised it. Give scenario names to run only some (test_ prefix
-optional), -j for parallel runs, and --points to list the points near every
-pulse that is off.
+Each pulse scenario of test_top.py, test_top_detect.py and test_top_rules.py
+is fed to the reference model from the recipe its bench runs
+(ovf_top_scenarios.py and PULSE_RULES of test_top_rules.py), with the same
+packets, drops, sequence numbers, commits and model seed, without the RTL.
+Because the records and triggers of the block equal the model's in every
+scenario, the verdicts are those of the top-level test. For each judged
+pulse the script prints the reported point (resolution, trial, time and
+S/N), its DM error in trials and time error in samples, the ratio of its
+S/N to the float64 optimum over the scenario's resolutions, and the first
+model trigger that matches the pulse with the input round at which the model
+raised it. The pulses of a test_top_rules.py scenario are also judged as
+that test judges them (pulse_events and OWN_RULES): the triggers and the
+records at or above THRESH.TRIG near the pulse, whether all of them lie
+within one trial and one sample (accuracy), and the scenario's own rule.
+Give scenario names to run only some (test_ prefix optional), -j for
+parallel runs, and --points to list the points near every pulse that is off.
 """
 import argparse
 import sys
@@ -32,6 +36,7 @@ import numpy as np                                                       # noqa:
 
 import ovf_detect_scenarios as scenarios                                 # noqa: E402
 import ovf_top_scenarios as recipes                                      # noqa: E402
+import test_top_rules as rules                                           # noqa: E402
 from ovf_top_bench import (LINK_DELAY, Bench, completing_round,        # noqa: E402
                            event_near, pulse_matches, reported_point)
 from ovfmodel import search                                              # noqa: E402
@@ -41,6 +46,7 @@ from ovfmodel.top import TopModel                                        # noqa:
 
 N_BEAM = TEST_SIZE.n_beam
 TRIGGER_BOUND_ROUNDS = 64
+RECIPES = {**recipes.RECIPES, **{name: rule.recipe for name, rule in rules.PULSE_RULES.items()}}
 
 
 # ============================================================================
@@ -76,7 +82,7 @@ class Scenario:
     """A finished model run of one recipe."""
 
     def __init__(self, name):
-        self.recipe = recipe = recipes.RECIPES[name]()
+        self.recipe = recipe = RECIPES[name]()
         self.feed = ModelFeed(recipe.seed)
         recipes.feed(self.feed, recipe)
         self.plan = recipe.plan
@@ -87,6 +93,7 @@ class Scenario:
         self.slack = recipe.slack
         self.grid = name in recipes.GRIDS
         self.until = recipe.until or {}
+        self.rule = rules.PULSE_RULES.get(name)
 
 
 # ============================================================================
@@ -131,7 +138,27 @@ def score(scenario):
             row["ratio"] = point.snr / 256.0 / optimum if optimum > 0 else 0.0
         row["trigger"], row["latency"] = first_trigger(scenario, pulse)
         rows.append(row)
+    if scenario.rule is not None:
+        judge_rules(scenario, rows)
     return rows
+
+
+def judge_rules(scenario, rows):
+    """The verdicts of the scenario's test_top_rules.py test on each row.
+
+    A pulse is off when a trigger or a counted record near it lies outside one
+    trial and one sample (accuracy) or when it fails the scenario's own rule.
+    """
+    rule = scenario.rule
+    model = scenario.feed.model
+    judged = rules.pulse_events(model.triggers, model.records, scenario.pulses,
+                                scenario.trial_scale, rule.half, rule.trig)
+    failed, _ = rules.OWN_RULES[rule.rule]
+    for row, events in zip(rows, judged):
+        row["events"] = events
+        row["rule"] = failed(events)
+        row["rule_name"] = rule.rule
+        row["off"] = row["rule"] or not events.placed
 
 
 def nearby_points(scenario, row):
@@ -169,6 +196,12 @@ def pulse_text(row, trial_scale):
         text += "  no matching trigger"
     else:
         text += f"  trigger +{row['latency']}"
+    if "events" in row:
+        events = row["events"]
+        misses = [name for name, missed in (("accuracy", not events.placed),
+                                            ("own rule", row["rule"])) if missed]
+        text += (f"  [{len(events.triggers)} triggers, {len(events.records)} records"
+                 + (f", {' and '.join(misses)} missed" if misses else "") + "]")
     return text + ("  OFF" if row["off"] else "")
 
 
@@ -189,8 +222,14 @@ def report(name, trial_scale, rows, wall):
     untriggered = sum(row["trigger"] is None for row in rows)
     late = sum(row["latency"] is not None and row["latency"] > TRIGGER_BOUND_ROUNDS
                for row in rows)
-    print(f"  {off} of {len(rows)} off by more than one trial or one sample, "
-          f"{untriggered} without a matching trigger, {late} later than "
+    if "events" in rows[0]:
+        rule = sum(row["rule"] for row in rows)
+        wrong = sum(not row["events"].placed for row in rows)
+        print(f"  {rule} of {len(rows)} fail the own rule ({rows[0]['rule_name']}), {wrong} "
+              f"have a trigger or record outside one trial and one sample, {off} off")
+    else:
+        print(f"  {off} of {len(rows)} off by more than one trial or one sample")
+    print(f"  {untriggered} without a matching trigger, {late} later than "
           f"{TRIGGER_BOUND_ROUNDS} input rounds, ratio mean {ratios.mean():.3f} "
           f"lowest {ratios.min():.3f}")
 
@@ -204,10 +243,10 @@ def main(argv):
     args = parser.parse_args(argv)
     names = [n if n.startswith("test_") else "test_" + n for n in args.names]
     if not names:
-        names = [n for n in recipes.RECIPES if args.long or n not in recipes.GRIDS]
-    unknown = [n for n in names if n not in recipes.RECIPES]
+        names = [n for n in RECIPES if args.long or n not in recipes.GRIDS]
+    unknown = [n for n in names if n not in RECIPES]
     if unknown:
-        parser.error(f"unknown scenarios {unknown}, known {sorted(recipes.RECIPES)}")
+        parser.error(f"unknown scenarios {unknown}, known {sorted(RECIPES)}")
     with ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for result in pool.map(run, names, [args.points] * len(names)):
             report(*result)

@@ -5,6 +5,7 @@ import sys
 import time
 from collections import Counter
 from dataclasses import replace
+from functools import partial
 from pathlib import Path
 from typing import NamedTuple
 
@@ -36,6 +37,8 @@ RUN_CYCLES = {
     "test_wide_pulse_position": 900_000,
     "test_wide_pulses_x4": 2_740_000,
     "test_wide_pulses_x1_to_x8": 4_780_000,
+    "test_bright_wide_pulses": 1_480_000,
+    "test_bright_wide_pulses_x1_to_x8": 3_560_000,
 }
 
 
@@ -300,21 +303,29 @@ def judge_events(dut, bench, pulses, trial_scale, half, trig):
     the pulse, its triggers, its records, whether every one of them lies within one
     trial and one sample of it, and their description (PulseEvents).
     """
-    records = [r for r in written_records(bench) if r.snr >= trig]
+    rows = pulse_events(bench.triggers.events, written_records(bench), pulses, trial_scale,
+                        half, trig)
+    for row in rows:
+        dut._log.info("beam %d delay %.1f width %.1f last round %d: %s", row.pulse.beam,
+                      row.pulse.dm_delay, row.pulse.width, row.pulse.last_round, row.text)
+    return rows
+
+
+def pulse_events(triggers, records, pulses, trial_scale, half, trig):
+    """The rows of judge_events from triggers and records of the block or of the model."""
+    records = [r for r in records if r.snr >= trig]
     rows = []
     for pulse in pulses:
-        triggers = event_window(bench.triggers.events, pulse, half)
+        near = event_window(triggers, pulse, half)
         found = event_window(records, pulse, half)
         text = ", ".join(
-            [f"trigger x{1 << t['res']} trial {t['trial']} time {t['time']} S/N "
-             f"{t['snr'] / SNR_ONE:.2f}" for t in triggers]
+            [f"trigger x{1 << _field(t, 'res')} trial {_field(t, 'trial')} time "
+             f"{_field(t, 'time')} S/N {_field(t, 'snr') / SNR_ONE:.2f}" for t in near]
             + [f"record x{1 << r.res} trial {r.trial} time {r.time} S/N {r.snr / SNR_ONE:.2f} "
                f"delays {r.delay_min} to {r.delay_max}, {r.members} members" for r in found]) \
             or "nothing"
-        dut._log.info("beam %d delay %.1f width %.1f last round %d: %s", pulse.beam,
-                      pulse.dm_delay, pulse.width, pulse.last_round, text)
-        placed = all(pulse_matches(event, pulse, trial_scale) for event in triggers + found)
-        rows.append(PulseEvents(pulse, triggers, found, placed, text))
+        placed = all(pulse_matches(event, pulse, trial_scale) for event in near + found)
+        rows.append(PulseEvents(pulse, near, found, placed, text))
     return rows
 
 
@@ -327,6 +338,21 @@ def event_miss(rows, failed, what):
         f"beam {row.pulse.beam} delay {row.pulse.dm_delay:.1f} last round "
         f"{row.pulse.last_round} gives {len(row.triggers)} triggers and {len(row.records)} "
         f"records ({row.text})" for row in bad)
+
+
+OWN_RULES = {
+    "one record per event": (lambda row: not row.one_each,
+                             "without exactly one trigger and one record"),
+    "position": (lambda row: not (row.one_each and row.placed),
+                 "without exactly one trigger and one record, both within one trial and one "
+                 "sample"),
+}
+
+
+def own_rule_miss(rule, rows):
+    """Message for the pulses that fail the scenario's own rule, or None."""
+    failed, what = OWN_RULES[rule]
+    return event_miss(rows, failed, what)
 
 
 async def pulse_targets(dut, bench, recipe, half, trig):
@@ -400,16 +426,15 @@ def isolated_pulses():
 async def test_one_record_per_pulse(dut):
     """Isolated pulses of widths 5 to 9: one trigger and one record each, in place."""
     start = time.time()
-    recipe = isolated_pulses()
+    rule = PULSE_RULES["test_one_record_per_pulse"]
+    recipe = rule.recipe()
     bench = await recipes.run(dut, recipe)
     failures, overdue = await model_checks(bench)
-    half = N_BEAM * ISO_STAGGER // 2 - 5
-    rows, targets = await pulse_targets(dut, bench, recipe, half, q88(ISO_TRIG))
+    rows, targets = await pulse_targets(dut, bench, recipe, rule.half, rule.trig)
     log_time(dut, "isolated pulses", start)
     check_targets(dut, bench, "test_one_record_per_pulse", {
         "model": "; ".join(failures) or None,
-        "one record per event": event_miss(rows, lambda row: not row.one_each,
-                                           "without exactly one trigger and one record"),
+        rule.rule: own_rule_miss(rule.rule, rows),
         **targets,
         "invariant": invariant_miss(overdue)}, KNOWN_MISSES)
 
@@ -463,16 +488,15 @@ def bright_wide_pulses():
 async def test_wide_pulse_position(dut):
     """Bright 32-sample pulses at high DM: one trigger and record each, in place."""
     start = time.time()
-    recipe = bright_wide_pulses()
+    rule = PULSE_RULES["test_wide_pulse_position"]
+    recipe = rule.recipe()
     bench = await recipes.run(dut, recipe)
     failures, overdue = await model_checks(bench)
-    rows, targets = await pulse_targets(dut, bench, recipe, WIDE_WINDOW, q88(WIDE_TRIG))
+    rows, targets = await pulse_targets(dut, bench, recipe, rule.half, rule.trig)
     log_time(dut, "bright wide pulses", start)
     check_targets(dut, bench, "test_wide_pulse_position", {
         "model": "; ".join(failures) or None,
-        "position": event_miss(rows, lambda row: not (row.one_each and row.placed),
-                               "without exactly one trigger and one record, both within one "
-                               "trial and one sample"),
+        rule.rule: own_rule_miss(rule.rule, rows),
         **targets,
         "invariant": invariant_miss(overdue)}, KNOWN_MISSES)
 
@@ -532,9 +556,11 @@ def wide_x4_pulses(seed, resolutions, count, period):
                           period=period)
 
 
-async def run_wide_x4(dut, testcase, recipe):
+async def run_wide_x4(dut, testcase):
     """One trigger and one record for each pulse, each within one trial and one sample."""
     start = time.time()
+    rule = PULSE_RULES[testcase]
+    recipe = rule.recipe()
     bench = await recipes.run(dut, recipe)
     failures, overdue = await model_checks(bench)
     compared = 0
@@ -546,16 +572,13 @@ async def run_wide_x4(dut, testcase, recipe):
         await check_counters(bench)
     except AssertionError as error:
         failures.append(str(error))
-    trig = (R["RST_THRESH"] >> R["THR_TRIG_LSB"]) & 0xFFFF
-    half = N_BEAM * X4_STAGGER // 2 - 20
-    rows, targets = await pulse_targets(dut, bench, recipe, half, trig)
+    rows, targets = await pulse_targets(dut, bench, recipe, rule.half, rule.trig)
     dut._log.info("%d warm trial blocks equal the model's", compared)
     log_time(dut, testcase, start)
     assert compared > 0 or failures, "no warm trial block was compared"
     check_targets(dut, bench, testcase, {
         "model": "; ".join(failures) or None,
-        "one record per event": event_miss(rows, lambda row: not row.one_each,
-                                           "without exactly one trigger and one record"),
+        rule.rule: own_rule_miss(rule.rule, rows),
         **targets,
         "invariant": invariant_miss(overdue)}, KNOWN_MISSES)
 
@@ -567,8 +590,7 @@ X4_ALONE_PULSES = 8
 @cocotb.test(**watchdog("test_wide_pulses_x4"))
 async def test_wide_pulses_x4(dut):
     """Pulses of 64 to 96 samples at x4 alone: one trigger and one record each, in place."""
-    recipe = wide_x4_pulses(X4_ALONE_SEED, 1 << X4_RES, X4_ALONE_PULSES, LIGHT_ROUND_CYCLES)
-    await run_wide_x4(dut, "test_wide_pulses_x4", recipe)
+    await run_wide_x4(dut, "test_wide_pulses_x4")
 
 
 X4_MIXED_SEED = 84
@@ -578,15 +600,161 @@ X4_MIXED_PULSES = 6
 @cocotb.test(**watchdog("test_wide_pulses_x1_to_x8"))
 async def test_wide_pulses_x1_to_x8(dut):
     """The same kind of pulses with x1 to x8 enabled, at full rate."""
-    recipe = wide_x4_pulses(X4_MIXED_SEED, 0xF, X4_MIXED_PULSES, ROUND_CYCLES)
-    await run_wide_x4(dut, "test_wide_pulses_x1_to_x8", recipe)
+    await run_wide_x4(dut, "test_wide_pulses_x1_to_x8")
+
+
+# ============================================================================
+# Bright wide pulses over the upper trials
+# ============================================================================
+# Sets of the input of test_wide_pulse_position with the trial and the height of each
+# pulse drawn at random. Each set gives every beam one pulse, the pulses ending
+# WIDE_SPACING rounds apart, and a beam's next pulse reaches the top of the band only
+# after its previous cluster has closed.
+BRIGHT_SEED = 47
+BRIGHT_SETS = 3
+BRIGHT_TRIALS = (96, 127)
+BRIGHT_SIGMAS = (2.0, 2.4)
+BRIGHT_SET_ROUNDS = 240
+BRIGHT_TAIL = 160
+
+
+def path_recipe(seed, plan, shapes, n_rounds, config, steps, period):
+    """Recipe of top-hat pulses on the path delays of x1 trials (see path_pulse_data)."""
+    data = path_pulse_data(plan, shapes, n_rounds, seed)
+    pulses = [Pulse(beam, float(plan.trial_delay[trial]), float(width), end + 1.0, 0.0)
+              for beam, trial, end, width, _ in shapes]
+    return recipes.Recipe(seed, plan, data, pulses, recipes.FULL_SCALE,
+                          config.regs["RES_EN"], [recipes.Commit(config)] + steps,
+                          period=period)
+
+
+def bright_wide_sets():
+    plan = compile_plan()
+    rng = np.random.default_rng(BRIGHT_SEED)
+    shapes = []
+    for index in range(BRIGHT_SETS * N_BEAM):
+        end = WIDE_FIRST_END + (index // N_BEAM) * BRIGHT_SET_ROUNDS \
+            + (index % N_BEAM) * WIDE_SPACING
+        trial = int(rng.integers(BRIGHT_TRIALS[0], BRIGHT_TRIALS[1] + 1))
+        shapes.append((index % N_BEAM, trial, end, WIDE_WIDTH,
+                       float(rng.uniform(*BRIGHT_SIGMAS))))
+    config = config_for(plan, resolutions=0x1, cand=WIDE_CAND, trig=WIDE_TRIG,
+                        norm_ctrl=R["RST_NORM_CTRL"], cluster_ctrl=R["RST_CLUSTER_CTRL"])
+    return path_recipe(BRIGHT_SEED, plan, shapes, shapes[-1][2] + BRIGHT_TAIL, config,
+                       [recipes.Send()], LIGHT_ROUND_CYCLES)
+
+
+# The same kind of pulses with x1 to x8 searched at full rate, once the x4 streams are
+# live. Beams 0 and 1 carry pulses at trials 89 and 90, whose delays fall between x4
+# trials 22 and 23, and beams 2 and 3 pulses at trials drawn from MIXED_TRIALS. The x4
+# trials of larger delay still reach a pulse of delay D up to 4 x (N_DM - 1) - D rounds
+# after its end, and their points keep its cluster open, so the input runs on until
+# that round of every pulse and the cluster's close have passed.
+MIXED_SEED = 54
+MIXED_NEAR = (89, 90)
+MIXED_TRIALS = (64, 127)
+MIXED_MARGIN = 16               # rounds from the x4 live round to the first sweep
+MIXED_WATCH = 16                # rounds of the trial window at the first pulse's end
+
+
+def bright_wide_mixed():
+    plan = compile_plan()
+    rng = np.random.default_rng(MIXED_SEED)
+    first_end = live_round(plan, X4_RES) + MIXED_MARGIN + max(MIXED_NEAR) + WIDE_WIDTH
+    shapes = []
+    for beam in range(N_BEAM):
+        trial = MIXED_NEAR[beam] if beam < len(MIXED_NEAR) else \
+            int(rng.integers(MIXED_TRIALS[0], MIXED_TRIALS[1] + 1))
+        shapes.append((beam, trial, first_end + beam * WIDE_SPACING, WIDE_WIDTH,
+                       float(rng.uniform(*BRIGHT_SIGMAS))))
+    link_t = (R["RST_CLUSTER_CTRL"] >> R["CLU_LINK_T_LSB"]) & 0xFF
+    reach = max(end + (int(plan.trial_delay[-1]) << X4_RES) - int(plan.trial_delay[trial])
+                for _, trial, end, _, _ in shapes)
+    config = config_for(plan, resolutions=0xF, thresh=R["RST_THRESH"],
+                        norm_ctrl=R["RST_NORM_CTRL"], cluster_ctrl=R["RST_CLUSTER_CTRL"])
+    steps = [recipes.Watch(first_end - MIXED_WATCH // 2, MIXED_WATCH), recipes.Send()]
+    return path_recipe(MIXED_SEED, plan, shapes, reach + link_t + 2 * RES_LAG, config, steps,
+                       ROUND_CYCLES)
+
+
+@cocotb.test(**watchdog("test_bright_wide_pulses"))
+async def test_bright_wide_pulses(dut):
+    """Bright 32-sample pulses at trials 96 to 127: one trigger and one record each, in place."""
+    await run_bright_wide(dut, "test_bright_wide_pulses")
+
+
+@cocotb.test(**watchdog("test_bright_wide_pulses_x1_to_x8"))
+async def test_bright_wide_pulses_x1_to_x8(dut):
+    """The same kind of pulses with x1 to x8 at full rate, found at x4."""
+    await run_bright_wide(dut, "test_bright_wide_pulses_x1_to_x8")
+
+
+async def run_bright_wide(dut, testcase):
+    """Position of every pulse, with the jobs, trials, counters and events against the model."""
+    start = time.time()
+    rule = PULSE_RULES[testcase]
+    recipe = rule.recipe()
+    bench = await recipes.run(dut, recipe)
+    failures, overdue = await model_checks(bench)
+    if any(isinstance(step, recipes.Watch) for step in recipe.steps):
+        try:
+            compared = bench.check_trials()
+            dut._log.info("%d warm trial blocks equal the model's", compared)
+            assert compared > 0, "no warm trial block was compared"
+        except AssertionError as error:
+            failures.append(str(error))
+    try:
+        await check_counters(bench)
+    except AssertionError as error:
+        failures.append(str(error))
+    rows, targets = await pulse_targets(dut, bench, recipe, rule.half, rule.trig)
+    log_time(dut, testcase, start)
+    check_targets(dut, bench, testcase, {
+        "model": "; ".join(failures) or None,
+        rule.rule: own_rule_miss(rule.rule, rows),
+        **targets,
+        "invariant": invariant_miss(overdue)}, KNOWN_MISSES)
+
+
+# ============================================================================
+# Judging of the pulse scenarios
+# ============================================================================
+# model_scenarios.py runs the same recipes through the model alone and judges them with
+# pulse_events and OWN_RULES.
+class PulseRule(NamedTuple):
+    recipe: object              # function that returns the scenario's Recipe
+    half: int                   # rounds judged on each side of a pulse's last round
+    trig: int                   # THRESH.TRIG (Q8.8), below which records are not counted
+    rule: str                   # the scenario's own rule, a key of OWN_RULES
+
+
+RESET_TRIG = (R["RST_THRESH"] >> R["THR_TRIG_LSB"]) & 0xFFFF
+X4_HALF = N_BEAM * X4_STAGGER // 2 - 20
+
+PULSE_RULES = {
+    "test_one_record_per_pulse": PulseRule(isolated_pulses, N_BEAM * ISO_STAGGER // 2 - 5,
+                                           q88(ISO_TRIG), "one record per event"),
+    "test_wide_pulse_position": PulseRule(bright_wide_pulses, WIDE_WINDOW, q88(WIDE_TRIG),
+                                          "position"),
+    "test_wide_pulses_x4": PulseRule(partial(wide_x4_pulses, X4_ALONE_SEED, 1 << X4_RES,
+                                             X4_ALONE_PULSES, LIGHT_ROUND_CYCLES),
+                                     X4_HALF, RESET_TRIG, "one record per event"),
+    "test_wide_pulses_x1_to_x8": PulseRule(partial(wide_x4_pulses, X4_MIXED_SEED, 0xF,
+                                                   X4_MIXED_PULSES, ROUND_CYCLES),
+                                           X4_HALF, RESET_TRIG, "one record per event"),
+    "test_bright_wide_pulses": PulseRule(bright_wide_sets, WIDE_WINDOW, q88(WIDE_TRIG),
+                                         "position"),
+    "test_bright_wide_pulses_x1_to_x8": PulseRule(bright_wide_mixed, X4_HALF, RESET_TRIG,
+                                                  "position"),
+}
 
 
 # ============================================================================
 # pytest entries
 # ============================================================================
 SCENARIOS = ["test_ring_read_after_write", "test_one_record_per_pulse",
-             "test_wide_pulse_position", "test_wide_pulses_x4", "test_wide_pulses_x1_to_x8"]
+             "test_wide_pulse_position", "test_wide_pulses_x4", "test_wide_pulses_x1_to_x8",
+             "test_bright_wide_pulses", "test_bright_wide_pulses_x1_to_x8"]
 
 # Scenarios that fail on the current design, each listed in the README's known issues
 KNOWN_FAILING = {
@@ -604,6 +772,13 @@ KNOWN_FAILING = {
                                  "before the pulse's end, five of six triggers on side lobes, "
                                  "and 97 crossings of THRESH.TRIG triggered later than 64 "
                                  "spectra",
+    "test_bright_wide_pulses": "4 of 12 bright wide pulses reported 2 to 4 trials off and 1 "
+                               "or 2 samples early or late on diagonal ridges, and 20,463 "
+                               "crossings of THRESH.TRIG triggered later than 64 spectra",
+    "test_bright_wide_pulses_x1_to_x8": "the pulse at trial 90 reported at x4 trial 21, 1.5 x4 "
+                                        "trials off and one x4 sample early on a diagonal "
+                                        "ridge, and 4,638 crossings of THRESH.TRIG triggered "
+                                        "later than 64 spectra",
 }
 
 # Targets that a scenario's mark may excuse, each for a known issue of the README:
@@ -615,6 +790,9 @@ KNOWN_FAILING = {
 #   test_wide_pulses_x1_to_x8                        the normalizer's time constant, and a
 #                                                    side lobe that triggers first
 #                               invariant            the hold counted from the peak
+#   test_bright_wide_pulses,    position, accuracy   the estimate on a diagonal ridge
+#   test_bright_wide_pulses_x1_to_x8
+#                               invariant            the hold counted from the peak
 # The comparisons with the model and one record per event are never listed, so no mark
 # excuses them.
 KNOWN_MISSES = {
@@ -622,6 +800,8 @@ KNOWN_MISSES = {
     "test_wide_pulse_position": {"position", "accuracy", "invariant"},
     "test_wide_pulses_x4": {"accuracy", "invariant"},
     "test_wide_pulses_x1_to_x8": {"accuracy", "invariant"},
+    "test_bright_wide_pulses": {"position", "accuracy", "invariant"},
+    "test_bright_wide_pulses_x1_to_x8": {"position", "accuracy", "invariant"},
 }
 NEVER_EXCUSED = {"model", "one record per event"}
 assert not any(NEVER_EXCUSED & targets for targets in KNOWN_MISSES.values())
