@@ -227,7 +227,7 @@ eng_tr_warm          1           the stream's history is valid at this step
 eng_tr_since_gap     GAP_W       steps since the stream's last gap sample, saturating
 ===================  ==========  =============================================================
 
-The engine-to-matched-filter interface is an observation point: every warm trial must equal the model's. The matched filter adds ``mf_snr`` (SN_W), ``mf_box`` (BOX_W, width index) and ``mf_live`` and drops the value and warm bit. The peak finder forwards points only, with ``pk_snr``, ``pk_box``, ``pk_trial``, the run ends ``pk_run_lo`` and ``pk_run_hi`` and ``pk_gap``, and every job end marker.
+The engine-to-matched-filter interface is an observation point: every warm trial must equal the model's. The matched filter adds ``mf_snr`` (SN_W), ``mf_amp`` (AMP_W), ``mf_box`` (BOX_W, width index) and ``mf_live`` and drops the value and warm bit. The peak finder forwards points only, with ``pk_snr``, ``pk_amp``, ``pk_box``, ``pk_trial``, the run ends ``pk_run_lo`` and ``pk_run_hi`` and ``pk_gap``, and every job end marker.
 
 Detection outputs
 -----------------
@@ -338,6 +338,7 @@ Stage      Work
 7 to 11    numerator of each width, limited at zero, times its factor
 11 to 14   largest product and its width, one compare level per stage
 14 to 18   best product times the reciprocal sigma, shift and saturation
+14 to 18   amplitude of the best product, shifted and saturated in stage 14, delayed to stage 18
 18         output FIFO push, crossing test against THRESH.CAND
 4 to 22    statistics update and hold-off count, statistics written back
 =========  ==========================================================================================
@@ -361,12 +362,16 @@ The hold-off count H of every trial sits in the statistics word beside the mean 
 
 The reciprocal sigma is positive and common to every width of a trial, so the best width is found on the ten products num_w x F_w, and one multiplier per trial applies the reciprocal to the winner. The S/N stage therefore holds eleven multipliers (ten of POS_W x 16 bits and one of (POS_W + 16) x 16 bits, with POS_W = STATE_W + 13), each cut into four slices and summed over two more stages. The products are POS_W + 16 bits wide (43 on the chip), so the compare tree takes one level per stage and finishes the last three candidates with three compares in parallel. The factor read is issued in stage 5, three stages ahead of the products, to fit this tree into the 18-cycle latency that the statistics update expects.
 
+The amplitude is taken from the winning product in the candidate register of stage 14, beside the reciprocal multiplier. The product shifted right by AMP_SHIFT keeps POS_W + 4 bits (31 on the chip, 27 in the tests), and it saturates at 2^AMP_W - 1 when any bit above the lowest AMP_W of them is set. That test is an OR of a few register bits ahead of the stage 15 register, so it stays off the multiplier paths. The amplitude then travels beside the width index and leaves with the S/N in stage 18. Like the S/N and the width, it is forced to zero when the stream is not live, and the output FIFO word carries it, which widens the word by AMP_W bits in the FIFO's flops.
+
 Peak finder
 ===========
 
 The peak finder shifts each accepted trial into a window of 2 x RUN_REACH + 1 trials, newest first, and decides the trial at its centre as it leaves the centre. At that moment the RUN_REACH trials on either side are in view, so the local-maximum test and both runs of the point are formed from flops, with no search. Each entry carries a flag, set when it is accepted, that marks it as the next trial of the same beam after the entry before it. A run on either side is the unbroken prefix of entries that carry this link and reach the floor. The floor of the next centre is registered with the shift, which keeps its subtraction off the compares.
 
-The decision takes one stage and the run lengths, the run ends and the output register a second one. At RUN_REACH = 12 the window holds 25 trials of SN_W bits. The window, both stages and the output register advance together whenever the output register is free, so backpressure holds the whole finder. An end marker is not accepted while the centre or any trial to its right is held. It shifts empty entries in instead, at most RUN_REACH + 1 of them, and clears the window when it is accepted, so every window holds the trials of one job only and the marker leaves after the job's last point. A job therefore costs at most RUN_REACH + 1 cycles more than its trials.
+Every entry holds the trial's amplitude beside its S/N. With the floor, the shift also registers whether the next centre's S/N is at or above AMP_GATE. That bit chooses the floor, either the amplitude floor or the S/N floor widened to AMP_W bits, and it selects, for every entry, the value compared with it. The run stage therefore holds a 2:1 multiplexer driven from a flop and one AMP_W-bit compare per entry, and the centre's own amplitude travels with the point to ``pk_amp``.
+
+The decision takes one stage and the run lengths, the run ends and the output register a second one. At RUN_REACH = 12 the window holds 25 trials of SN_W + AMP_W bits. The window, both stages and the output register advance together whenever the output register is free, so backpressure holds the whole finder. An end marker is not accepted while the centre or any trial to its right is held. It shifts empty entries in instead, at most RUN_REACH + 1 of them, and clears the window when it is accepted, so every window holds the trials of one job only and the marker leaves after the job's last point. A job therefore costs at most RUN_REACH + 1 cycles more than its trials.
 
 The previous step's S/N of every stream and trial sits in two RAMs behind ``ovf_sram_sp``, one for even and one for odd trials, each N_BEAM x N_RES x N_DM / 2 words of SN_W bits at the address (beam x N_RES + resolution, d >> 1). An accepted trial reads its own bank, and its S/N (zero on a not-live step) waits in that bank's write buffer for the next cycle without a read there, which is the next cycle in steady state, because trials alternate between the banks. A trial that finds its bank's buffer still full is held for a cycle. The read data returns two cycles after the trial is accepted, while the trial sits at window index 0 or 1, and the compare sets the trial's rising flag, which travels with it to the centre. A word is read again only at the stream's next step, N_DM trials later, so no forwarding is needed.
 
@@ -379,8 +384,9 @@ The clusterer takes one item from its point FIFO when it is idle or in the last 
 Stage    Work
 =======  ======================================================================================
 COMPARE  linking and peak tests against every slot of the point's beam, joining rules, peak order
-         and estimate order
-SELECT   kept slot (or early-close victim), winning peak, free slot, floor, partial extents
+         and estimate orders
+SELECT   kept slot (or early-close victim), winning peak, free slot, floor, candidates above the
+         peak, partial extents
 MERGE    merged peak, estimate point, extents, flags and member counts
 WRITE    slot write, valid bits, creation order, record of an early close
 =======  ======================================================================================
@@ -397,9 +403,9 @@ SELECT reduces the widest boxes of the joined slots over pairs, and MERGE takes 
 
 Each slot holds its peak's round P and key P - D_P, written with the peak. The box starts after P when P + reach - R is negative, and after P + max(0, D - D_P) when that holds and P - D_P + extent - R is negative as well, so each slot takes two three-input sums in parallel with the linking test. The linked slots then split into those that have not triggered and those that have, an ``ovf_oldest`` under the creation order picks the earliest triggered one, and a follower among the untriggered ones drops the triggered ones. The follower bit of a slot is written with the entry, set when the point was late for any triggered slot or a joined slot was a follower.
 
-Each slot holds an estimate point (S/N, resolution, own trial, run ends, width, round, time and epoch), its ridge ends and its reported trial beside its peak. A point's run ends travel with it through the point FIFO and reach only the ridge ends, because the linking test and the delay span use the point's own trial. COMPARE ranks the estimates of the beam's slots pairwise, the coarser resolution first, then the higher S/N, then the earlier opening, and ranks each against the point, which loses a tie. SELECT registers the floor S - (S >> EST_SHIFT) of the merged peak's S/N and the peak's resolution. MERGE takes the best-ranked of the joined estimates and the point among those at or above the floor, and keeps it only when its resolution is coarser than the peak's. Otherwise the estimate is the peak. Neither an estimate nor the point can have a higher S/N than the merged peak, so the result equals that of the ordered rule in the interface specification. The trigger and the record take their position from the estimate and their S/N from the peak.
+Each slot holds an estimate point (S/N, amplitude, resolution, own trial, run ends, width, round, time and epoch), its ridge ends and its reported trial beside its peak, and a peak flag that is set when the estimate is the peak point itself. A point's run ends and amplitude travel with it through the point FIFO. The run ends reach only the ridge ends, because the linking test and the delay span use the point's own trial. Candidates of the estimate choice are compared by a rank key of the resolution, a bright bit that is set when the S/N is at or above AMP_GATE, and then the amplitude of a bright point or the S/N of any other. Within one resolution a bright point has a higher S/N than every point that is not bright, so comparing keys gives the pairwise rule of the interface specification. COMPARE compares the keys of the beam's estimates pairwise and registers two orders: the rank order (the higher key, then the earlier opening) and the strict order of the keys alone. It also registers, for every estimate, whether its key is at least the point's and whether it is higher. SELECT registers the floor S - (S >> EST_SHIFT) of the merged peak's S/N and, from the winning peak, which candidates lie above the merged peak. The merged peak is the point or the peak of a joined slot. In the second case that slot's estimate either is the peak, as its peak flag shows, or lies above it and reaches the floor, because it was chosen under the same peak. MERGE keeps the peak as the estimate when the peak is the point or its slot's estimate and no candidate at or above the floor lies above it. Otherwise it takes the best-ranked of the joined estimates and the point among those at or above the floor, where the point loses a tie. The result equals that of the ordered rule in the interface specification, ties included, and needs no amplitude of the peak. The written peak flag is set when the peak was kept. The trigger and the record take their position from the estimate and their S/N from the peak.
 
-The ridge ends follow the estimate. COMPARE tests every slot's estimate against the point for the same resolution and a round no more than 2^r back, with the point's S/N floor for an estimate beside the point and the estimate's own floor for the point beside it. SELECT reduces the own run ends of the joined estimates beside the point over pairs of slots, and forms for every slot its ends widened by the point's when the point lies beside it. MERGE takes the point's run widened by the first set when the point is the estimate, and otherwise the second set's entry of the estimate's slot. The reported trial is formed from the merged ends with one adder in WRITE, or taken as the estimate's own trial when the ridge reaches an end of the trial range, and ``ovf_cluster_emit`` reads it from its own field. ``ovf_cluster_emit`` selects the emitted slot with the registered one-hot select and packs the trigger and the record.
+The ridge ends follow the estimate. COMPARE tests every slot's estimate against the point for the same resolution and a round no more than 2^r back, with the point's S/N floor for an estimate beside the point and the estimate's own floor for the point beside it. SELECT reduces the own run ends of the joined estimates beside the point over pairs of slots, and forms for every slot its ends widened by the point's when the point lies beside it, or the own run of its estimate when that estimate is bright. MERGE takes the point's run widened by the first set when the point is the estimate, or the point's run alone when the point is bright, and otherwise the second set's entry of the estimate's slot. The reported trial is formed from the merged ends with one adder in WRITE, or taken as the estimate's own trial when the ridge reaches an end of the trial range, and ``ovf_cluster_emit`` reads it from its own field. ``ovf_cluster_emit`` selects the emitted slot with the registered one-hot select and packs the trigger and the record.
 
 The scan (``ovf_cluster_scan``) spends one cycle per beam marking the held peaks and the expired clusters. It then takes the marked clusters one at a time in creation order, held peaks first, with a pick cycle and an emit cycle each and one more cycle for a record after a trigger at close. The next item waits for the scan, so the longest scan is N_BEAM + 5 x N_BEAM x CLUSTER_SLOTS + 2 cycles.
 

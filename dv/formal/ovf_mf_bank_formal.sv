@@ -103,6 +103,7 @@ module ovf_mf_bank_formal #(
       .mf_tag          (),
       .mf_epoch        (),
       .mf_snr          (),
+      .mf_amp          (),
       .mf_box          (),
       .mf_live         (),
       .mf_since_gap    ()
