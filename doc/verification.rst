@@ -93,9 +93,9 @@ test_wide_pulse_position           one bright 32-sample pulse per beam at trials
 test_wide_pulses_x4                eight pulses of 64 to 96 samples on x4 trials, x4 alone,             2,194   150 to 190 s
                                    NORM_CTRL.SHIFT 4
 test_wide_pulses_x1_to_x8          six such pulses with x1 to x8 at full rate                           2,002   264 to 340 s
-test_bright_wide_pulses            three sets of one bright 32-sample pulse per beam at trials drawn    1,140   270 s
+test_bright_wide_pulses            three sets of one bright 32-sample pulse per beam at trials drawn    1,140   220 s
                                    from 96 to 127
-test_bright_wide_pulses_x1_to_x8   one bright 32-sample pulse per beam with x1 to x8 at full rate,      1,467   582 s
+test_bright_wide_pulses_x1_to_x8   one bright 32-sample pulse per beam with x1 to x8 at full rate,      1,467   523 s
                                    two of them at trials 89 and 90
 test_sim_speed                     idle, then full rate with monitors idle and on                       120     126 s
 test_sensitivity_grid              38 pulses over DM, width and phase at x1 to x8, narrow first (long)  2,989   1,605 s
@@ -285,9 +285,8 @@ test_wide_pulses_x4               accuracy, invariant            the leading edg
                                                                  triggers first, and the hold counted from the
                                                                  peak (R-5)
 test_wide_pulses_x1_to_x8         accuracy, invariant            as for test_wide_pulses_x4
-test_bright_wide_pulses           position, accuracy, invariant  the estimate on a diagonal ridge (ER-2) and
-                                                                 the hold counted from the peak (R-5)
-test_bright_wide_pulses_x1_to_x8  position, accuracy, invariant  as for test_bright_wide_pulses
+test_bright_wide_pulses           invariant                      the hold counted from the peak (R-5)
+test_bright_wide_pulses_x1_to_x8  invariant                      the hold counted from the peak (R-5)
 ================================  =============================  ==============================================
 
 ``test_ring_read_after_write`` checks that a ring read sees every ring write of earlier operations of its beam and step (interface specification, sections Dedispersion and Concurrent requests). The plan of largest delay 31 runs at x1 in three stretches of 150 rounds, each started by a plan swap. Each plan is the compiler's plan with four ADDs of one level (1, 2 or 4) rewritten, so that their delayed operand reads with LAG 0 the ring that an earlier ADD of the same level writes in the same step, 12, 4, 2 and 1 entries before them. No other field changes, so the plan keeps every rule of the plan format and writes no word twice in a step. The model runs such a plan entry by entry, exactly as the plan format defines it. The trial bus is compared with the model for 30 rounds of each stretch once its streams are warm, and CNT_PLAN_ERR must stay at zero. THRESH.CAND is 3.0, so that many points and records carry the rewritten trials. The log gives, for every rewritten ADD, the trials that depend on it and how many of them differ from the model.
@@ -300,7 +299,7 @@ test_bright_wide_pulses_x1_to_x8  position, accuracy, invariant  as for test_bri
 
 ``test_bright_wide_pulses`` and ``test_bright_wide_pulses_x1_to_x8`` check the position of bright wide pulses over a range of trials (requirements, arrival time to one sample and DM to one trial). Their input is that of ``test_wide_pulse_position``, noise of mean 100 and sigma 10 with pulses of 32 samples laid on the path delays of x1 trials of the full-range plan, and NORM_CTRL and MF_CTRL keep 0x608 and 0x100408. The height of each pulse is drawn from 2.0 to 2.4 sigma per sample. ``test_bright_wide_pulses`` runs x1 alone at 1,200 cycles a round with THRESH.CAND 6.0, THRESH.TRIG 10.0 and CLUSTER_CTRL at its reset value. It sends three sets of four pulses from seed 47, one per beam in each set, at trials drawn from 96 to 127. The pulses of a set end 40 rounds apart, the first set from round 380, and the sets start 240 rounds apart, so that a beam's cluster has closed before its next pulse reaches the band. ``test_bright_wide_pulses_x1_to_x8`` runs x1 to x8 (RES_EN 0xF) at full rate with THRESH and CLUSTER_CTRL at their reset values. Beams 0 and 1 carry pulses at trials 89 and 90, whose delays lie between x4 trials 22 and 23, and beams 2 and 3 pulses at trials drawn from 64 to 127 with seed 54. The first pulse ends at round 846, so that its whole sweep comes after the x4 streams are live at round 708, and the others follow 40 rounds apart. The x8 streams go live only at round 1,416, after the pulses, so every pulse is found at x4 or finer. The x4 trials of larger delay still reach a pulse of delay D up to 508 - D rounds after its end, and their points keep its cluster open, so the input runs on until that round of every pulse has passed and its cluster has closed. This scenario also compares the trial bus with the model for 16 rounds around the first pulse's end. Both scenarios compare every counter with the model at the end, and their own rule (position) is that of ``test_wide_pulse_position``, with the records at or above THRESH.TRIG within 100 rounds (x1) and 300 rounds (x1 to x8) of the pulse's last round. An event at x4 must lie within one x4 trial of D/4 and within 4 rounds of the last round of the x4 sample that holds the pulse's end.
 
-The table below gives the results on the present RTL. The wall times of the first three rows come from ``python3 -m pytest dv/tests/top/test_top_rules.py`` with ``OVF_TOP_JOBS=2`` on a build without coverage, at a machine load of about 7, those of the wide x4 scenarios from runs of every short top-level scenario with ``OVF_TOP_JOBS=4`` on a shared machine, and those of the bright wide-pulse scenarios from a run of the two with ``OVF_TOP_JOBS=2`` at a load of about 10. Targets that are not named were met.
+The table below gives the results on the present RTL. The wall times of the first three rows come from ``python3 -m pytest dv/tests/top/test_top_rules.py`` with ``OVF_TOP_JOBS=2`` on a build without coverage, at a machine load of about 7, those of the wide x4 scenarios from runs of every short top-level scenario with ``OVF_TOP_JOBS=4`` on a shared machine, and those of the bright wide-pulse scenarios from a run of the two with ``OVF_TOP_JOBS=2`` on a shared machine. Targets that are not named were met.
 
 ================================  ======  =========  ==========  ==========================================================
 Test                              Rounds  Cycles     Wall time   Result
@@ -348,29 +347,26 @@ test_wide_pulses_x1_to_x8         2,002   4,773,555  264 to      expected failur
                                                                  report side lobes. 97 of 13,154 crossings of
                                                                  THRESH.TRIG, all equal to the model, get their trigger
                                                                  later than 64 spectra, up to 84.9. CNT_STALL 0
-test_bright_wide_pulses           1,140   1,472,947  270 s       expected failure, position, accuracy and invariant
-                                                                 missed. Every pulse gives exactly one trigger and one
-                                                                 record at x1, with S/N 56.2 to 67.3, and jobs, triggers,
-                                                                 records and counters equal the model's. Four pulses are
-                                                                 reported off on diagonal ridges (ER-2): trial 119 at
-                                                                 117 and 2 samples early, 99 at 95 and 2 samples early,
-                                                                 102 at 104 and 2 samples late, and 113 at 111 and one
-                                                                 sample early. 20,463 of 66,120 crossings of THRESH.TRIG,
-                                                                 all equal to the model, get their trigger later than 64
-                                                                 spectra, up to 119.2, because the hold counts from the
-                                                                 peak (R-5). CNT_STALL 0
-test_bright_wide_pulses_x1_to_x8  1,467   3,548,940  582 s       expected failure, position, accuracy and invariant
-                                                                 missed. Every pulse gives exactly one trigger and one
-                                                                 record at x4, with S/N 60.0 to 71.1, and jobs,
-                                                                 triggers, records, counters and 112 warm trial blocks
-                                                                 equal the model's. The pulse at trial 89 is reported at
-                                                                 x4 trial 23, in place. The pulse at trial 90 (x4 trial
-                                                                 22.5) is reported at x4 trial 21 and one x4 sample
-                                                                 early, because its estimate is the x4 step before its
-                                                                 end and the ridge joins the runs of the steps beside
-                                                                 it, 20 to 21 and 22 to 23 (ER-2). 4,638 of 48,130
-                                                                 crossings of THRESH.TRIG, all equal to the model, get
-                                                                 their trigger later than 64 spectra, up to 99.3 (R-5).
+test_bright_wide_pulses           1,140   1,472,947  220 s       expected failure, invariant missed. Every pulse gives
+                                                                 exactly one trigger and one record at x1, with S/N 56.2
+                                                                 to 67.3, 11 of them at the pulse's trial and end and
+                                                                 the pulse at trial 109 at trial 108 one sample early,
+                                                                 and jobs, triggers, records and counters equal the
+                                                                 model's. Every pulse has its trigger within 22.4
+                                                                 spectra. 20,463 of 66,120 crossings of THRESH.TRIG,
+                                                                 all equal to the model, get their trigger later than
+                                                                 64 spectra, up to 119.2, because each pulse crosses
+                                                                 THRESH.TRIG at low trials long before it ends and the
+                                                                 hold counts from the peak (R-5). CNT_STALL 0
+test_bright_wide_pulses_x1_to_x8  1,467   3,548,940  523 s       expected failure, invariant missed. Every pulse gives
+                                                                 exactly one trigger and one record at x4, within one x4
+                                                                 trial and one x4 sample of it, with S/N 60.0 to 71.1
+                                                                 (x4 trials 22, 23, 23 and 17 for trials 89, 90, 96 and
+                                                                 69), and jobs, triggers, records, counters and 112 warm
+                                                                 trial blocks equal the model's. Every pulse has its
+                                                                 trigger within 18.6 spectra. 4,638 of 48,130 crossings
+                                                                 of THRESH.TRIG, all equal to the model, get their
+                                                                 trigger later than 64 spectra, up to 99.3 (R-5).
                                                                  CNT_STALL 0
 ================================  ======  =========  ==========  ==========================================================
 
@@ -534,9 +530,8 @@ one trigger and one record within one trial and one        test_top_rules.py tes
 sample for each wide pulse found at x4, with x4 alone      test_wide_pulses_x1_to_x8                             (accuracy,
 and with x1 to x8                                                                                                invariant)
 bright wide pulses at trials 96 to 127 (x1) and 64 to      test_top_rules.py test_bright_wide_pulses and         expected failure
-127 (x1 to x8) within one trial and one sample, one        test_bright_wide_pulses_x1_to_x8                      (position,
-trigger and one record                                                                                           accuracy,
-                                                                                                                 invariant)
+127 (x1 to x8) within one trial and one sample, one        test_bright_wide_pulses_x1_to_x8                      (invariant)
+trigger and one record
 =========================================================  ====================================================  ==================
 
 Design review items

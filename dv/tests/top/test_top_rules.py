@@ -772,13 +772,10 @@ KNOWN_FAILING = {
                                  "before the pulse's end, five of six triggers on side lobes, "
                                  "and 97 crossings of THRESH.TRIG triggered later than 64 "
                                  "spectra",
-    "test_bright_wide_pulses": "4 of 12 bright wide pulses reported 2 to 4 trials off and 1 "
-                               "or 2 samples early or late on diagonal ridges, and 20,463 "
-                               "crossings of THRESH.TRIG triggered later than 64 spectra",
-    "test_bright_wide_pulses_x1_to_x8": "the pulse at trial 90 reported at x4 trial 21, 1.5 x4 "
-                                        "trials off and one x4 sample early on a diagonal "
-                                        "ridge, and 4,638 crossings of THRESH.TRIG triggered "
-                                        "later than 64 spectra",
+    "test_bright_wide_pulses": "20,463 crossings of THRESH.TRIG triggered later than 64 "
+                               "spectra, because the hold counts from the peak",
+    "test_bright_wide_pulses_x1_to_x8": "4,638 crossings of THRESH.TRIG triggered later than 64 "
+                                        "spectra, because the hold counts from the peak",
 }
 
 # Targets that a scenario's mark may excuse, each for a known issue of the README:
@@ -790,9 +787,8 @@ KNOWN_FAILING = {
 #   test_wide_pulses_x1_to_x8                        the normalizer's time constant, and a
 #                                                    side lobe that triggers first
 #                               invariant            the hold counted from the peak
-#   test_bright_wide_pulses,    position, accuracy   the estimate on a diagonal ridge
+#   test_bright_wide_pulses,    invariant            the hold counted from the peak
 #   test_bright_wide_pulses_x1_to_x8
-#                               invariant            the hold counted from the peak
 # The comparisons with the model and one record per event are never listed, so no mark
 # excuses them.
 KNOWN_MISSES = {
@@ -800,8 +796,8 @@ KNOWN_MISSES = {
     "test_wide_pulse_position": {"position", "accuracy", "invariant"},
     "test_wide_pulses_x4": {"accuracy", "invariant"},
     "test_wide_pulses_x1_to_x8": {"accuracy", "invariant"},
-    "test_bright_wide_pulses": {"position", "accuracy", "invariant"},
-    "test_bright_wide_pulses_x1_to_x8": {"position", "accuracy", "invariant"},
+    "test_bright_wide_pulses": {"invariant"},
+    "test_bright_wide_pulses_x1_to_x8": {"invariant"},
 }
 NEVER_EXCUSED = {"model", "one record per event"}
 assert not any(NEVER_EXCUSED & targets for targets in KNOWN_MISSES.values())
