@@ -392,3 +392,42 @@ FR-13  The 64-spectrum bound assumes that the engine keeps up with   medium    F
                                                                                has no bound. Every top-level latency check requires          at full rate with CNT_STALL = 0 (make test-long)
                                                                                CNT_STALL = 0
 =====  ============================================================  ========  ============================================================  ====================================================
+
+Review of placement by amplitude
+================================
+
+Placement by amplitude (the amplitude run of a point at or above AMP_GATE, the rank of two estimate candidates at or above it and the own run of such an estimate) was reviewed from the requirements, the interface specification and the reference model. The rank is an order, so the estimate does not depend on the order of its candidates, and the amplitudes change no link, peak, trigger round or record count. The pulses counted below are 32-sample x1 pulses along trials 96 to 127 of the test-size plan, four per run on noise of mean 100 and sigma 10 with NORM_CTRL 0x608 and MF_CTRL.SHIFT 8, judged within one trial and one sample. The table below lists the faults shown.
+
+=====  ============================================================  ========  ============================================================  ====================================================================
+Case   Failing case                                                  Severity  Fix                                                           Covered by
+=====  ============================================================  ========  ============================================================  ====================================================================
+AR-1   Below AMP_GATE the noise estimates still pick the position.   high      Open. With AMP_GATE at S/N 16 the model places 70 of 75 and   test_amplitude_review.test_wide_pulse_below_the_gate (model,
+       A 32-sample x1 pulse along trial 123 in beam 3 ends at round            109 of 120, the 160 pulses of S/N 54 to 64 keep 151 in        failing)
+       500 (MF_CTRL.SHIFT 8, peak S/N 28.9). The measured sigma of             place, and of the short scenarios on the model
+       trial 115 is 11% below that of trial 123, so its point at               test_gaps_and_restart and test_beam_sleep_and_wake lose one
+       round 495 (S/N 28.88, amplitude 86,043, run 115 to 117) is              pulse each and test_repeat_pulse gains one. Placing by
+       the estimate, and trial 116 at round 495 is reported. The               amplitude at every S/N loses four pulses of
+       amplitudes peak at trial 123, round 500 (S/N 28.07,                     test_gaps_and_restart near THRESH.CAND, so a lower gate is
+       amplitude 93,338, run 121 to 126). On the model 35 of 75                still needed
+       such pulses of S/N 25 to 32 and 59 of 120 of S/N 16 to 27
+       are in place
+AR-2   A bright cluster's member of highest amplitude can lie below  medium    Open. Two candidates are to rank by amplitude whenever the    test_amplitude_review.test_bright_cluster_top_below_the_gate (model,
+       AMP_GATE, and it then ranks behind every member at or above             merged peak's S/N is at or above AMP_GATE. On the model this  failing)
+       it. A 32-sample x1 pulse along trial 114 in beam 0 ends at              reports trial 114 at round 380 here and changes none of the
+       round 380. Its points at trial 112, round 378 (S/N 32.31,               160 pulses of S/N 54 to 64
+       amplitude 97,845), trial 116, round 381 (32.31, 98,473) and
+       trial 116, round 382 (32.32, 98,525, run 115 to 119) rank by
+       amplitude, and the point at trial 114, round 380 (S/N 31.37,
+       amplitude 100,792, run 110 to 117) by S/N. Trial 117 at
+       round 382 is reported, while the specification says that a
+       bright cluster reports its point of highest amplitude
+AR-3   The note under the field table says that a cluster which      low       Open, with ER-6, whose fix takes no estimate candidate        test_amplitude_review.test_two_bright_events_report_the_larger_snr
+       links two events reports the position of the one with the               beyond LINK_DELAY of the peak point                           (model, failing)
+       larger S/N, which now fails at one resolution as well. x1
+       points at trial 100, round 300 (S/N 35.0, amplitude 104,800)
+       and trial 110, round 310 (S/N 34.0, amplitude 107,000) form
+       one cluster at the reset LINK_T and LINK_DELAY, and the
+       trigger and the record give trial 110 and round 310 with S/N
+       35.0
+=====  ============================================================  ========  ============================================================  ====================================================================
+
