@@ -419,8 +419,7 @@ AR-2   A bright cluster's member of highest amplitude can lie below  medium    O
        trial 116, round 382 (32.32, 98,525, run 115 to 119) rank by
        amplitude, and the point at trial 114, round 380 (S/N 31.37,
        amplitude 100,792, run 110 to 117) by S/N. Trial 117 at
-       round 382 is reported, while the specification says that a
-       bright cluster reports its point of highest amplitude
+       round 382 is reported, 3 trials and 2 samples off
 AR-3   The note under the field table says that a cluster which      low       Open, with ER-6, whose fix takes no estimate candidate        test_amplitude_review.test_two_bright_events_report_the_larger_snr
        links two events reports the position of the one with the               beyond LINK_DELAY of the peak point                           (model, failing)
        larger S/N, which now fails at one resolution as well. x1

@@ -408,7 +408,7 @@ When a new cluster finds the table full, the cluster opened earliest closes earl
 
 Each cluster also keeps an estimate point, whose resolution, width, round, time and epoch are the position that the trigger and the record report, together with the trial formed from its ridge ends below. A new cluster's estimate is its first point. When a point joins, the estimate is chosen after the merge and the peak update, from these candidates in this order: the merged peak, the estimates of the joined clusters in the order in which the clusters were opened, and the point. The floor is S - (S >> EST_SHIFT), where S is the merged peak's S/N. The choice starts at the peak, and each later candidate at or above the floor replaces the current choice when it has a higher resolution index than that choice, or the same index and a strictly higher rank. Two points whose S/N are both at or above AMP_GATE rank by amplitude, and any other pair by S/N. The result is the new estimate, so an estimate that falls below the floor when the peak rises is dropped. The rule is needed because a box wider than the pulse gives nearly equal S/N along a ridge of trials and rounds at a fine resolution, where noise would pick the reported position, while at a coarser resolution the same ridge lies within one trial and one sample.
 
-A bright wide pulse at a fine resolution has such a ridge, on which the S/N falls by about 1.5% a round on each side of the pulse's end, and the scatter of about 3% between the noise estimates of its trials at MF_CTRL.SHIFT 8 would decide its highest point. Its amplitudes keep the ridge's shape, so the estimate of a bright cluster is the point of highest amplitude. Below AMP_GATE the noise of the samples themselves dominates, and the S/N order and the ridge rules below place a point as well as the amplitude would.
+A bright wide pulse at a fine resolution has such a ridge, on which the S/N falls by about 1.5% a round on each side of the pulse's end, and the scatter of about 3% between the noise estimates of its trials at MF_CTRL.SHIFT 8 would decide its highest point. Its amplitudes keep the ridge's shape, so among the points of one resolution at or above AMP_GATE the estimate is the one of highest amplitude. Below AMP_GATE the S/N order and the ridge rules below are kept, because the amplitude order placed no more pulses of the top-level scenarios there, although the same scatter still moves the estimate of some pulses between S/N 16 and 32 (design review, AR-1).
 
 A candidate's S/N in this choice is its own, not that of its run. The linking test, the delay span and the peak use a point's own trial d, and only the reported trial comes from the runs.
 
@@ -434,7 +434,7 @@ T_BEFORE, T_AFTER                      the estimate point's round against the cl
 DELAY_MIN, DELAY_MAX, MEMBERS, FLAGS   the cluster's members
 =====================================  ==============================================================
 
-Note that the S/N therefore comes from another member than the position whenever the estimate is not the peak, and that a cluster which links two events reports the position of one with the larger S/N of the two.
+Note that the S/N therefore comes from another member than the position whenever the estimate is not the peak, and that a cluster which links two events reports the larger S/N of the two with the position of either (design review, ER-6 and AR-3).
 
 A cluster closes when the newest processed round passes its last round by more than LINK_T + 15, where 15 is the x16 resolution's lag in base rounds. The newest processed round is the round index of the latest job end marker, and a configuration marker's job does not advance it. Each closed cluster is counted in CNT_CLUSTERS and sent to the DMA as a record. At each end marker the triggers of held peaks are sent first and then the closed clusters, each group in the order in which the clusters were opened, across every beam. The first end marker of a new epoch belongs to the configuration marker's job, so it switches the clusterer's configuration and retires its tag without advancing the newest processed round. The clusterer takes one point every four cycles through a point FIFO, which backpressures the matched filter when full.
 

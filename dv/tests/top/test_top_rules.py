@@ -760,10 +760,8 @@ SCENARIOS = ["test_ring_read_after_write", "test_one_record_per_pulse",
 KNOWN_FAILING = {
     "test_one_record_per_pulse": "7 of 23 pulses reported 1.1 to 3.6 trials off in DM, one of "
                                  "them also 2 samples early",
-    "test_wide_pulse_position": "2 of 4 bright wide pulses reported off, trial 127 and 3 "
-                                "samples late for 123 at the top of the trial range, trial 104 "
-                                "and 3 samples early for 108 on a diagonal ridge, and 7,310 "
-                                "crossings of THRESH.TRIG triggered later than 64 spectra",
+    "test_wide_pulse_position": "7,310 crossings of THRESH.TRIG triggered later than 64 "
+                                "spectra, because the hold counts from the peak",
     "test_wide_pulses_x4": "every record on its pulse's leading edge, 7 to 18 samples before "
                            "the pulse's end, four of eight triggers on side lobes 35 to 46 "
                            "trials below the pulse, and 377 crossings of THRESH.TRIG triggered "
@@ -780,9 +778,7 @@ KNOWN_FAILING = {
 
 # Targets that a scenario's mark may excuse, each for a known issue of the README:
 #   test_one_record_per_pulse   accuracy             the estimate's accuracy
-#   test_wide_pulse_position    position, accuracy   the estimate on a diagonal ridge and at
-#                                                    the top of the trial range
-#                               invariant            the hold counted from the peak
+#   test_wide_pulse_position    invariant            the hold counted from the peak
 #   test_wide_pulses_x4,        accuracy             the leading edge of a pulse longer than
 #   test_wide_pulses_x1_to_x8                        the normalizer's time constant, and a
 #                                                    side lobe that triggers first
@@ -793,7 +789,7 @@ KNOWN_FAILING = {
 # excuses them.
 KNOWN_MISSES = {
     "test_one_record_per_pulse": {"accuracy"},
-    "test_wide_pulse_position": {"position", "accuracy", "invariant"},
+    "test_wide_pulse_position": {"invariant"},
     "test_wide_pulses_x4": {"accuracy", "invariant"},
     "test_wide_pulses_x1_to_x8": {"accuracy", "invariant"},
     "test_bright_wide_pulses": {"invariant"},
