@@ -80,7 +80,7 @@ Front end and detection
 
 Every stage follows the Processing section of the specification in integer arithmetic. The ingest learns idle input from its caller as the number of idle cycles since the last packet, and closes the rounds that are due by then. The RFI stage holds each spectral-kurtosis block and releases it with its masks when the block ends or a configuration marker arrives. The matched filter computes S/N with the statistics from before the step's update. The clusterer evaluates trigger hold and closing at every job end marker except that of a configuration marker, over the clusters of every beam in the order they were opened. A merged cluster keeps the opening order of its oldest part.
 
-The peak finder takes each point's run ends and centre trial from the S/N of the same stream step, and a run cut by trial 0 or N_DM - 1 keeps the point's own trial as its centre. The reported trial of a cluster is the centre of its ridge around the estimate point's own trial. The clusterer marks a cluster triggered at the end marker that raises its trigger, so a point of a later job sees it. Each cluster carries a follower flag, set when a point that is late for a triggered cluster opens or joins it and kept through merges. When a point becomes the estimate, it takes the own runs of the joined clusters' estimates beside it, as those clusters held them before the point arrived. Both ends of the delay window widen by the shorter of the point's box and the cluster's widest box, in base rounds, and the upper end also by the rounds since the cluster's last member. The trigger takes its trial from the ridge ends as they stand at its end marker, and the record from those at closing. The model tests check each case of these rules against values worked out from the specification (``test_estimate.py``, ``test_cluster_link.py``, ``test_cluster_ridge.py``), and ``test_estimate_review.py`` keeps the cases of the estimate review, with an expected-failure mark on each that the rules do not yet meet.
+The matched filter forwards each trial's amplitude with its S/N. The peak finder takes each point's run ends and centre trial from the same stream step, over the S/N of the trials or, for a point at or above AMP_GATE, over their amplitudes, and a run cut by trial 0 or N_DM - 1 keeps the point's own trial as its centre. The reported trial of a cluster is the centre of its ridge around the estimate point's own trial. The clusterer marks a cluster triggered at the end marker that raises its trigger, so a point of a later job sees it. Each cluster carries a follower flag, set when a point that is late for a triggered cluster opens or joins it and kept through merges. When a point below AMP_GATE becomes the estimate, it takes the own runs of the joined clusters' estimates beside it, as those clusters held them before the point arrived, and an estimate at or above AMP_GATE keeps its own run. Both ends of the delay window widen by the shorter of the point's box and the cluster's widest box, in base rounds, and the upper end also by the rounds since the cluster's last member. The trigger takes its trial from the ridge ends as they stand at its end marker, and the record from those at closing. The model tests check each case of these rules against values worked out from the specification (``test_estimate.py``, ``test_cluster_link.py``, ``test_cluster_ridge.py``, ``test_amplitude.py``), and ``test_estimate_review.py``, ``test_rule_review.py`` and ``test_amplitude_review.py`` keep the cases of the reviews, with an expected-failure mark on each that the rules do not yet meet.
 
 Scenario runs on the model
 --------------------------

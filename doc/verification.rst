@@ -4,7 +4,7 @@ Ovalle-FRB verification plan
 
 .. sectnum::
 
-The block is verified against one transaction-level reference model, described in the model document and written from the interface specification. The model tests run in seconds with pytest in ``dv/model/tests``. The top-level tests in ``dv/tests/top`` drive ``ovf_top`` at the test size with cocotb on Verilator, from random initial state with assertions on, and compare it with the model at the ports and at the observation points ``dec_job_*``, ``dec_jb_*``, ``eng_tr_*`` and ``mf_*``. Expected values come from the model only.
+The block is verified against one transaction-level reference model, described in the model document and written from the interface specification. The model tests in ``dv/model/tests`` run with pytest in about a minute. Of them 208 pass and 11 are strict expected failures, each for an open finding of the design review (``python3 -m pytest dv/model/tests``). The top-level tests in ``dv/tests/top`` drive ``ovf_top`` at the test size with cocotb on Verilator, from random initial state with assertions on, and compare it with the model at the ports and at the observation points ``dec_job_*``, ``dec_jb_*``, ``eng_tr_*`` and ``mf_*``. Expected values come from the model only.
 
 Bus models
 ==========
@@ -277,9 +277,7 @@ Test                              Targets                        Known issue
 ================================  =============================  ==============================================
 test_ring_read_after_write        none
 test_one_record_per_pulse         accuracy                       the estimate's accuracy
-test_wide_pulse_position          position, accuracy, invariant  the estimate on a diagonal ridge (ER-2) and at
-                                                                 the top of the trial range, and the hold
-                                                                 counted from the peak (R-5)
+test_wide_pulse_position          invariant                      the hold counted from the peak (R-5)
 test_wide_pulses_x4               accuracy, invariant            the leading edge of a pulse longer than the
                                                                  normalizer's time constant, a side lobe that
                                                                  triggers first, and the hold counted from the
@@ -293,7 +291,7 @@ test_bright_wide_pulses_x1_to_x8  invariant                      the hold counte
 
 ``test_one_record_per_pulse`` checks that an isolated pulse gives one record and one trigger (requirements, peak finder and clustering). It runs the full-range plan at x1 with THRESH and CLUSTER_CTRL at their reset values. Each beam carries pulses of S/N 11 to 20, widths 5 to 9 and delays 4 to 40 that end 200 rounds apart, and the beams are staggered by 50 rounds, 23 pulses in all. Each beam's input is one beam of a generator run with its own seed. Beams 0 to 2 take their input from seed 202 and beam 3 from seed 307, which hold two pulses (delays 10.2 and 10.5, widths 6.0 and 6.6, S/N 16.0 and 17.2) that split into two triggered records without the delay reach max(0, R - L) of the link test (LC-8). Beams are processed apart, so each beam behaves as in its source run. Its own rule (one record per event) takes the triggers and the records of the pulse's beam within 95 rounds of its last round, wherever they are reported in DM and time, and requires exactly one of each. Records below THRESH.TRIG are not counted, because at the ports a noise event near THRESH.CAND cannot be told from a weak part of the pulse. That every one of them lies within one trial and one sample of the pulse is the accuracy target.
 
-``test_wide_pulse_position`` checks the position of bright wide pulses (requirements, arrival time to one sample and DM to one trial). It runs the full-range plan at x1 with NORM_CTRL and CLUSTER_CTRL at their reset values, THRESH.CAND 6.0 and THRESH.TRIG 10.0. After 380 rounds of noise of mean 100 and sigma 10, each beam carries one pulse of 32 samples laid on the path delays of trials 105, 116, 123 and 108, with 2.1 to 2.3 sigma per sample, ending at rounds 380, 420, 460 and 500. The block reports them at S/N 59.6 to 69.9. Its own rule (position) requires that each pulse give exactly one trigger and one record at or above THRESH.TRIG within 100 rounds of its end, both within one trial of the trial that carries it and one sample of its end.
+``test_wide_pulse_position`` checks the position of bright wide pulses (requirements, arrival time to one sample and DM to one trial). It runs the full-range plan at x1 with NORM_CTRL and CLUSTER_CTRL at their reset values, THRESH.CAND 6.0 and THRESH.TRIG 10.0. After 380 rounds of noise of mean 100 and sigma 10, each beam carries one pulse of 32 samples laid on the path delays of trials 105, 116, 123 and 108, with 2.1 to 2.3 sigma per sample, ending at rounds 380, 420, 460 and 500. Its own rule (position) requires that each pulse give exactly one trigger and one record at or above THRESH.TRIG within 100 rounds of its end, both within one trial of the trial that carries it and one sample of its end.
 
 ``test_wide_pulses_x4`` and ``test_wide_pulses_x1_to_x8`` check that a wide pulse found at x4 gives one record and one trigger, in place (requirements, peak finder and clustering, and arrival time and DM). Each pulse adds 8 counts (0.8 sigma) to every channel for 64 to 96 base samples, laid on the path delays of an x4 trial drawn from 40 to 110 of the full-range plan, so that one x4 box of that trial holds the whole pulse. In one round the local maxima of such a pulse spread over several x4 trials, about as far in delay as its box is long, which is the case of LC-10 in the design review. The pulses end 160 rounds apart, the beams taking them in turn, and the first ends at round 820, 112 rounds after the x4 streams are live. The input runs on until the widest box of the coarsest enabled resolution has passed the last pulse and its cluster has closed. THRESH and CLUSTER_CTRL keep their reset values, RFI excision is off (RFI_CTRL 0x6000), and NORM_CTRL.SHIFT is 4 in place of the deployed 12, so the normalizer's running mean takes up a pulse within about 16 spectra. ``test_wide_pulses_x4`` runs x4 alone (RES_EN 0x4) at 1,200 cycles a round with eight pulses from seed 83, and ``test_wide_pulses_x1_to_x8`` runs x1 to x8 (RES_EN 0xF) at full rate with six pulses from seed 84. Both also compare the trial bus with the model for 16 rounds around the first pulse's end and every counter with the model at the end. Their own rule (one record per event) takes the triggers and the records at or above THRESH.TRIG of the pulse's beam within 300 rounds of its last round and requires exactly one of each.
 
@@ -317,17 +315,17 @@ test_one_record_per_pulse         1,500   1,904,896  113 s       expected failur
                                                                  early. The other 16 pulses have their trigger within
                                                                  20.8 spectra, and 3,453 crossings of THRESH.TRIG equal
                                                                  the model with the largest latency 31.8 spectra
-test_wide_pulse_position          660     896,895    52 s        expected failure, position, accuracy and invariant
-                                                                 missed. Beams 0 and 1
-                                                                 are reported in place. Beam 2's pulse (trial 123, end
-                                                                 460) is reported at trial 127 and round 463, and beam
-                                                                 3's (trial 108, end 500) at trial 104 and round 497,
-                                                                 each with one trigger and one record. 7,310 of 21,461
-                                                                 crossings of THRESH.TRIG, all equal to the model, get
-                                                                 their trigger later than 64 spectra, up to 122.2,
-                                                                 because each pulse crosses THRESH.TRIG at low trials
-                                                                 about 80 rounds before it ends and the hold counts from
-                                                                 the peak (R-5)
+test_wide_pulse_position          660     896,895    52 s        expected failure, invariant missed. Every pulse gives
+                                                                 exactly one trigger and one record at x1, within one trial
+                                                                 and one sample of it, with S/N 59.6 to 69.9 (reported at
+                                                                 trials 104, 117, 123 and 108 for pulses at 105, 116, 123
+                                                                 and 108), and jobs, triggers and records equal the
+                                                                 model's. Every pulse has its trigger within 23.2 spectra.
+                                                                 7,310 of 21,461 crossings of THRESH.TRIG, all equal to the
+                                                                 model, get their trigger later than 64 spectra, up to
+                                                                 122.2, because each pulse crosses THRESH.TRIG at low
+                                                                 trials about 80 rounds before it ends and the hold counts
+                                                                 from the peak (R-5). CNT_STALL 0
 test_wide_pulses_x4               2,194   2,737,746  150 to      expected failure, accuracy and invariant missed. Every
                                                      190 s       pulse gives exactly one trigger and one record, all at
                                                                  x4, and jobs, triggers, records, counters and 16 warm
@@ -414,6 +412,10 @@ own run of a bright estimate as its ridge, ridge rules 2
 and 3 below AMP_GATE
 bright 32-sample pulses at trials 105 to 123 on four       test_amplitude.py                                     passing (model)
 beams, each within one trial and one sample                test_bright_wide_pulses_through_the_model
+placement by amplitude review findings AR-1 to AR-3, the   test_amplitude_review.py                              passing (model),
+rank as an order, no trigger round or record count                                                               3 of 5 cases
+changed by the amplitudes                                                                                        expected failures
+                                                                                                                 (AR-1, AR-2, AR-3)
 delay window widened by LINK_DELAY + min(b, W_C), so that  test_cluster_link.py (wide-box cases) and             passing (model
 the maxima of one wide pulse link and a narrow event       test_link_review.py (LR-1 to LR-4),                   and unit)
 beside a wide cluster keeps its own record and trigger,    test_cluster.py cluster_widest_box
@@ -523,9 +525,7 @@ readers 1, 2, 4 and 12 entries after the writer, levels
 one record and one trigger per isolated pulse              test_top_rules.py test_one_record_per_pulse           expected failure
                                                                                                                  (accuracy)
 bright wide pulse within one trial and one sample, one     test_top_rules.py test_wide_pulse_position            expected failure
-trigger and one record                                                                                           (position,
-                                                                                                                 accuracy,
-                                                                                                                 invariant)
+trigger and one record                                                                                           (invariant)
 one trigger and one record within one trial and one        test_top_rules.py test_wide_pulses_x4 and             expected failure
 sample for each wide pulse found at x4, with x4 alone      test_wide_pulses_x1_to_x8                             (accuracy,
 and with x1 to x8                                                                                                invariant)
