@@ -137,11 +137,9 @@ ovf_decimator     20,995   9,670        2       277          present            
 ovf_dd_engine     92,181   140,934      96      118          present                                 present
 ovf_state_mem     331,805  10,990,266   3,264   46           present                                 without drive
                                                                                                      and load
-ovf_mf            328,618  570,245      408     26           present                                 without drive
-                                                                                                     and load
-ovf_peak          5,779    34,393       10      389          present logic, before the box-width     without drive
-                                                             decode moved into an include file       and load
-ovf_cluster       72,207   12,100       0       223          present                                 present
+ovf_mf            332,401  570,758      408     122.59       present                                 present
+ovf_peak          9,684    34,942       10      425          present                                 present
+ovf_cluster       79,397   13,163       0       346.9        present                                 present
 ovf_trigger       432      64           0       887          present                                 without drive
                                                                                                      and load
 ovf_dma           8,123    1,875        10      374          present                                 without drive
@@ -150,7 +148,7 @@ ovf_regs          9,274    1,288        0       563          older, before an ac
                                                              setup phase got its second wait state   and load
 ================  =======  ===========  ======  ===========  ======================================  ================
 
-The worst paths are the following. ovf_mf's runs inside the squarer of its statistics (26 ps over 33 cells), and the state memory's on the input path from ``eng_sm_wr_addr`` to ``sm_rd_stall``, which starts at the engine's registered head row (46 ps). In ovf_dd_engine the unit's worst path (118 ps over 22 cells, minimum period 1,463.58 ps) runs from the state memory's read data into a lane's write-back value. With the hierarchy kept (``SYNTH_HIERARCHICAL=1``) the engine alone has 10.14 ps, on a path from the level FIFO's bank write index through its drop decision into the plan-error count. The clusterer's runs from a registered beam view copy (``u_view.g_copy[3].vw_reg[11]``) to the merge stage's estimate register (``u_merge.mg_est[100]``), with 223 ps of slack over 29 cells and a minimum period of 1,443.97 ps, and no select or strobe decoded from its state drives the slots. Apart from the clock, the gated slot clocks, the reset and the tie cells, no net of the clusterer drives more than 38 loads. ovf_ingest's runs from the epoch input into the emitter's time multiplier (409 ps), ovf_norm_stats's from the epoch input into the seeding count, and ovf_rfi's through a stage inside its reciprocal square root.
+The worst paths are the following. ovf_mf's runs from the job input ``eng_tr_res`` into a stream's age count (122.59 ps over 20 cells), and the state memory's on the input path from ``eng_sm_wr_addr`` to ``sm_rd_stall``, which starts at the engine's registered head row (46 ps). In ovf_dd_engine the unit's worst path (118 ps over 22 cells, minimum period 1,463.58 ps) runs from the state memory's read data into a lane's write-back value. With the hierarchy kept (``SYNTH_HIERARCHICAL=1``) the engine alone has 10.14 ps, on a path from the level FIFO's bank write index through its drop decision into the plan-error count. The clusterer's runs from the merge stage's registered link hits (``u_merge.mg_hit``) to its estimate floor (``u_merge.se_floor``), with 346.9 ps of slack over 27 cells and a minimum period of 1,320.10 ps, and no select or strobe decoded from its state drives the slots. ovf_ingest's runs from the epoch input into the emitter's time multiplier (409 ps), ovf_norm_stats's from the epoch input into the seeding count, and ovf_rfi's through a stage inside its reciprocal square root.
 
 ovf_mf picks its best width on the ten numerator-by-factor products and multiplies only the winner by the reciprocal sigma, which leaves 78 multiplier slices at the test size. ovf_peak holds the previous step's S/N of every stream and trial in two RAMs (10 macros at the chip size), and its window holds 25 trials for the run of 12 trials on each side. The other wide operators of the datapath were reviewed for area (section Wide operators).
 
