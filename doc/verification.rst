@@ -416,6 +416,14 @@ placement by amplitude review findings AR-1 to AR-3, the   test_amplitude_review
 rank as an order, no trigger round or record count                                                               3 of 5 cases
 changed by the amplitudes                                                                                        expected failures
                                                                                                                  (AR-1, AR-2, AR-3)
+bright points placed by amplitude in the peak finder and   test_peak.py peak_amp_runs, peak_bright_random and    passing (unit)
+the clusterer: runs over the amplitudes, S/N and           peak_floor_values; test_cluster.py
+amplitudes on AMP_GATE and on the floors, saturated and    cluster_amplitude_rank, cluster_bright_ridge,
+repeated amplitudes, long runs, bridging points, under     cluster_amplitude_merge, cluster_random_bright and
+bubbles and backpressure                                   cluster_amplitude_edges
+every run end against the values of its job, and every     ovf_peak_chk (a_point_seen, a_run_inside,             passing in every
+estimate against its source and its peak's amplitude       a_run_end) and ovf_cluster_chk (a_peak_source,        cluster and peak
+                                                           a_est_source, a_est_peak_amp, a_est_amp_order)        unit test
 delay window widened by LINK_DELAY + min(b, W_C), so that  test_cluster_link.py (wide-box cases) and             passing (model
 the maxima of one wide pulse link and a narrow event       test_link_review.py (LR-1 to LR-4),                   and unit)
 beside a wide cluster keeps its own record and trigger,    test_cluster.py cluster_widest_box

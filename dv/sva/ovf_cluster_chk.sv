@@ -29,6 +29,10 @@ module ovf_cluster_chk #(
     f_rnd,
     clu_newest,
     it_rnd,
+    it_res,
+    it_snr,
+    it_trial,
+    it_amp,
     it_box_len,
     wb_write,
     mg_entry,
@@ -105,6 +109,10 @@ module ovf_cluster_chk #(
   input logic [RND_W-1:0] f_rnd;
   input logic [RND_W-1:0] clu_newest;
   input logic [RND_W-1:0] it_rnd;
+  input logic [RES_W-1:0] it_res;
+  input logic [SN_W-1:0] it_snr;
+  input logic [DM_W-1:0] it_trial;
+  input logic [AMP_W-1:0] it_amp;
   input logic [CLU_BOX_LEN_W-1:0] it_box_len;
   input logic wb_write;
   input logic [ENTRY_W-1:0] mg_entry;
@@ -278,14 +286,19 @@ module ovf_cluster_chk #(
   // ==========================================================================
   // The merge takes the peak's own fields from the estimate of the cluster
   // that held the peak when that slot's peak flag is set, so the flag must
-  // hold exactly when the estimate is the peak point. An estimate other than
-  // the peak lies at a coarser resolution or, ranked by amplitude, at the
-  // peak's resolution with both S/N at or above AMP_GATE.
+  // hold exactly when the estimate is the peak point.
+  //
+  // A point is known here by its beam, resolution, round and trial, so these
+  // checks assume that a beam never offers two points with the same
+  // resolution, round and trial. The block sends each round once per
+  // resolution, and the unit tests keep to the same rule.
   logic             est_peak;
   logic             est_is_peak;
   logic [RND_W-1:0] est_key;
+  logic [AMP_W-1:0] est_amp;
 
   assign est_peak = mg_entry[CE_EST_PEAK];
+  assign est_amp = mg_entry[CE_EST_AMP+:AMP_W];
   assign est_key = mg_entry[CE_EST_RND+:RND_W] - (RND_W'(mg_entry[CE_EST_TRIAL+:DM_W]) << est_res);
   assign est_is_peak = est_res == peak_res && est_snr == peak_snr &&
       mg_entry[CE_EST_RND+:RND_W] == mg_entry[CE_PRND+:RND_W] &&
@@ -293,10 +306,86 @@ module ovf_cluster_chk #(
 
   assert property (@(posedge clk) disable iff (!armed) wb_write |-> est_peak == est_is_peak);
   assert property (@(posedge clk) disable iff (!armed)
-      wb_write && !est_peak |-> (est_res > peak_res) ||
-      (est_res == peak_res && est_snr >= AMP_GATE && peak_snr >= AMP_GATE));
-  assert property (@(posedge clk) disable iff (!armed)
       wb_write |-> est_snr <= peak_snr && est_snr >= peak_snr - (peak_snr >> EST_SHIFT));
+
+  // Peak amplitude of every slot. The entry holds no amplitude of its peak,
+  // so a copy is kept here and written with the slot. The written peak is
+  // the point's own or that of exactly one joined cluster, whose copy it
+  // takes.
+  logic [    AMP_W-1:0] peak_amp_copy  [NS];
+  logic [    RND_W-1:0] point_key;
+  logic                 point_is_peak;
+  logic [    SLOTS-1:0] joined_is_peak;
+  logic [    AMP_W-1:0] entry_peak_amp;
+  logic [CE_PEAK_W-1:0] entry_peak;
+
+  assign point_key = it_rnd - (RND_W'(it_trial) << it_res);
+  assign entry_peak = mg_entry[CE_SNR+:CE_PEAK_W];
+  assign point_is_peak = peak_snr == it_snr && peak_res == it_res &&
+      mg_entry[CE_PRND+:RND_W] == it_rnd && mg_entry[CE_PKEY+:RND_W] == point_key;
+
+  always_comb begin
+    entry_peak_amp = point_is_peak ? it_amp : '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      joined_is_peak[slot] = cm_hit[slot] &&
+          v_slots[slot*ENTRY_W+CE_SNR+:CE_PEAK_W] == entry_peak;
+      if (joined_is_peak[slot]) begin
+        entry_peak_amp = peak_amp_copy[it_beam*SLOTS+slot];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int flat = 0; flat < NS; flat++) begin
+        peak_amp_copy[flat] <= '0;
+      end
+    end else begin
+      for (int flat = 0; flat < NS; flat++) begin
+        if (wb_write_strobe[flat]) begin
+          peak_amp_copy[flat] <= entry_peak_amp;
+        end
+      end
+    end
+  end
+
+  a_peak_source :
+  assert property (@(posedge clk) disable iff (!armed)
+      wb_write |-> $onehot({point_is_peak, joined_is_peak}));
+
+  // The written estimate is the point or the estimate of a joined cluster,
+  // with that point's amplitude.
+  logic             point_is_est;
+  logic [SLOTS-1:0] joined_is_est;
+
+  assign point_is_est = est_snr == it_snr && est_res == it_res &&
+      mg_entry[CE_EST_RND+:RND_W] == it_rnd && mg_entry[CE_EST_TRIAL+:DM_W] == it_trial &&
+      est_amp == it_amp;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      joined_is_est[slot] = cm_hit[slot] &&
+          v_slots[slot*ENTRY_W+CE_EST+:CE_EST_W] == mg_entry[CE_EST+:CE_EST_W] &&
+          v_slots[slot*ENTRY_W+CE_EST_AMP+:AMP_W] == est_amp;
+    end
+  end
+
+  a_est_source :
+  assert property (@(posedge clk) disable iff (!armed)
+      wb_write |-> $onehot({point_is_est, joined_is_est}));
+
+  // The estimate choice starts at the peak and moves only to a higher
+  // resolution or, within one, to a strictly higher rank. An estimate other
+  // than the peak therefore lies at a coarser resolution or, at the peak's,
+  // ranks above it by amplitude with both S/N at or above AMP_GATE.
+  a_est_peak_amp :
+  assert property (@(posedge clk) disable iff (!armed)
+      wb_write && est_peak |-> est_amp == entry_peak_amp);
+  a_est_amp_order :
+  assert property (@(posedge clk) disable iff (!armed)
+      wb_write && !est_peak |-> (est_res > peak_res) ||
+      (est_res == peak_res && est_snr >= AMP_GATE[SN_W-1:0] &&
+       peak_snr >= AMP_GATE[SN_W-1:0] && est_amp > entry_peak_amp));
 
   // ==========================================================================
   // Joining rules
@@ -434,6 +523,10 @@ bind ovf_cluster ovf_cluster_chk #(
     .f_rnd          (f_rnd),
     .clu_newest     (clu_newest),
     .it_rnd         (it_rnd),
+    .it_res         (it_res),
+    .it_snr         (it_snr),
+    .it_trial       (it_trial),
+    .it_amp         (it_amp),
     .it_box_len     (it_box_len),
     .wb_write       (wb_write),
     .mg_entry       (mg_entry),

@@ -28,6 +28,12 @@ RND_MOD = 1 << 24
 AMP_GATE = P["AMP_GATE"]
 AMP_MAX = (1 << P["AMP_W"]) - 1
 
+# S/N on AMP_GATE and on the estimate floors S - (S >> EST_SHIFT) of one
+# another, and amplitudes that repeat, 0 and 2^24 - 1 among them
+EDGE_SNR = [AMP_GATE - 1, AMP_GATE, AMP_GATE + 1, 0x2400, 0x2401, 0x23FF, 0x2800, 0x2AAB,
+            0x3000, 0x3001, 0x1800, 0x1E00, 0x1FFF, 0x1C00, 0x2555, 0x3555, 0x4000]
+EDGE_AMP = [0x10000, 0x20000, 0x20000, 0x30000, 0x30000, AMP_MAX, 0x2FFFF, 0]
+
 
 def time_of(tag):
     """Time the testbench's table returns for a tag."""
@@ -90,8 +96,45 @@ class Job:
         self.pause = pause         # idle cycles before the end marker
 
 
-def expected_events(jobs):
-    model = LoggedClusterer(TEST_SIZE)
+class Offered:
+    """Points offered so far, by beam, resolution, round and trial. The block
+    sends each round once per resolution, so random stimulus drops a point
+    that repeats all four, which the bound checker could not tell apart."""
+
+    def __init__(self):
+        self.keys = set()
+
+    def fresh(self, beam, res, rnd, trial):
+        key = (beam, res, rnd % RND_MOD, trial)
+        if key in self.keys:
+            return False
+        self.keys.add(key)
+        return True
+
+
+class EstimateCounts(Clusterer):
+    """The model, counting points that bridge clusters and the estimates
+    that lie at their peak's resolution without being the peak."""
+
+    def __init__(self, sizes):
+        super().__init__(sizes)
+        self.bridges = 0
+        self.placed = set()
+
+    def point(self, point, config):
+        table = self.slots[point.beam]
+        before = len(table)
+        super().point(point, config)
+        self.bridges += len(table) < before
+        for cluster in table:
+            est, peak = cluster.est, cluster.peak
+            if est is not peak and est.res == peak.res:
+                self.placed.add((est.beam, est.res, est.rnd, est.trial,
+                                 peak.res, peak.rnd, peak.trial))
+
+
+def replay(model, jobs):
+    """Every point and end marker of the jobs through the model."""
     points = 0
     for job in jobs:
         for point in job.points:
@@ -102,6 +145,18 @@ def expected_events(jobs):
             points += 1
         if not job.cfg:
             model.end_of_job(job.rnd, job.config)
+    return points
+
+
+def estimate_counts(jobs):
+    model = EstimateCounts(TEST_SIZE)
+    replay(model, jobs)
+    return model.bridges, len(model.placed)
+
+
+def expected_events(jobs):
+    model = LoggedClusterer(TEST_SIZE)
+    points = replay(model, jobs)
     return model.events, points
 
 
@@ -358,6 +413,7 @@ async def cluster_random(dut):
     configs = [make_config(link_t=6, link_d=6, hold=4, trig=0x0A00),
                make_config(link_t=3, link_d=10, hold=0, trig=0x0900),
                make_config(link_t=12, link_d=3, hold=8, trig=0x0C00)]
+    offered = Offered()
     jobs = []
     rnd = 1000
     tag = 0
@@ -384,8 +440,10 @@ async def cluster_random(dut):
                        min(N_DM - 1, trial + int(offsets.integers(0, 7))))
                 amp = int(amps.choice([amp_of(snr), amps.integers(0, AMP_MAX + 1),
                                        amps.integers(0x8000, 0x8003), AMP_MAX]))
-                points.append((beam, trial, int(rng.integers(0, 10)), snr, int(rng.random() < 0.05),
-                               run, amp))
+                point = (beam, trial, int(rng.integers(0, 10)), snr, int(rng.random() < 0.05), run,
+                         amp)
+                if offered.fresh(beam, res, rnd, trial):
+                    points.append(point)
         jobs.append(Job(epoch, config, res, rnd, tag, points))
         tag = (tag + 1) % 32
     jobs += flush_jobs(3, configs[2], rnd + 1, 40, tag)
@@ -409,6 +467,7 @@ async def cluster_random_bright(dut):
     config = make_config(link_t=4, link_d=6, hold=6, trig=0x1C00)
     centre = [int(rng.integers(10, N_DM - 10)) for _ in range(N_BEAM)]
     level = [AMP_GATE] * N_BEAM
+    offered = Offered()
     jobs = []
     rnd = 500
     for index in range(240):
@@ -429,7 +488,9 @@ async def cluster_random_bright(dut):
                                       rng.integers(0, AMP_MAX + 1)]))
                 run = (max(0, trial - int(rng.integers(0, 5))),
                        min(N_DM - 1, trial + int(rng.integers(0, 5))))
-                points.append((beam, trial, int(rng.integers(0, 10)), snr, 0, run, amp))
+                point = (beam, trial, int(rng.integers(0, 10)), snr, 0, run, amp)
+                if offered.fresh(beam, res, rnd, trial):
+                    points.append(point)
         jobs.append(Job(1, config, res, rnd, index % 32, points))
     jobs += flush_jobs(1, config, rnd + 1, 30, len(jobs))
     expected, points, cycles = await bench.run(jobs, bubble=0.1)
@@ -1017,6 +1078,52 @@ async def cluster_amplitude_merge(dut):
         (1, 0x3000, 60, time_of(0), 20, 60, 3),
         (2, 0x3000, 20, time_of(0), 20, 61, 4),
         (3, 0x3000, 22, time_of(1), 20, 22, 2)]
+
+
+@cocotb.test()
+async def cluster_amplitude_edges(dut):
+    """The estimate choice on boundary values against the model: S/N on
+    AMP_GATE and on the estimate floors of one another, amplitudes that
+    repeat, 0 and 2^24 - 1 among them, and points spread around one delay per
+    beam that open clusters side by side and bridge them, at x1 to x4, over
+    four epochs of random link lengths, hold and trigger threshold, with
+    bubbles."""
+    bench = Bench(dut, 54)
+    rng = np.random.default_rng(54)
+    await bench.start()
+    jobs = []
+    rnd = 300
+    tag = 0
+    for epoch in range(1, 5):
+        config = make_config(link_t=int(rng.integers(2, 10)), link_d=int(rng.integers(1, 6)),
+                             hold=int(rng.integers(0, 30)),
+                             trig=int(rng.choice([0x1000, 0x2400, 0xF000])))
+        jobs.append(Job(epoch, config, 0, rnd + 1, tag, [], cfg=True))
+        tag = (tag + 1) % 32
+        for _ in range(250):
+            rnd += int(rng.integers(1, 3))
+            res = int(rng.choice([0, 0, 0, 1, 1, 2]))
+            points = []
+            for beam in range(N_BEAM):
+                if rng.random() < 0.3:
+                    continue
+                count = int(rng.integers(1, 4))
+                spread = (20 + 10 * beam + rng.integers(-8, 9, size=count)) >> res
+                for trial in sorted(set(int(t) for t in spread)):
+                    run = (max(0, trial - int(rng.integers(0, 4))),
+                           min(N_DM - 1, trial + int(rng.integers(0, 4))))
+                    points.append((beam, trial, int(rng.integers(0, 10)), int(rng.choice(EDGE_SNR)),
+                                   0, run, int(rng.choice(EDGE_AMP))))
+            jobs.append(Job(epoch, config, res, rnd, tag, points))
+            tag = (tag + 1) % 32
+    jobs += flush_jobs(4, config, rnd + 1, 40, tag)
+    bridges, placed = estimate_counts(jobs)
+    expected, points, cycles = await bench.run(jobs, bubble=0.1)
+    compare(dut, bench.events, expected)
+    dut._log.info(f"{points} points, {bridges} bridging, {placed} estimates placed above their "
+                  f"peak by amplitude, {len(triggers(expected))} triggers, "
+                  f"{len(records(expected))} records in {cycles} cycles")
+    assert bridges > 30 and placed > 70
 
 
 @cocotb.test()

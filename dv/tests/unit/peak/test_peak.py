@@ -21,9 +21,9 @@ from ovfmodel.fdmt import TrialBlock  # noqa: E402
 from ovfmodel.frontend import Config  # noqa: E402
 
 # Simulated-time watchdog per test, about five times the longest passing run
-# (peak_bright_random, 0.21 ms), so that a lost point fails the test instead of
+# (peak_floor_values, 0.49 ms), so that a lost point fails the test instead of
 # leaving the monitor waiting.
-WATCHDOG_MS = 1
+WATCHDOG_MS = 2.5
 
 N_BEAM = TEST_SIZE.n_beam
 N_DM = TEST_SIZE.n_dm
@@ -31,6 +31,14 @@ GAP_MAX = (1 << TEST_SIZE.gap_w) - 1
 RUN_REACH = P["RUN_REACH"]
 AMP_MAX = (1 << P["AMP_W"]) - 1
 AMP_GATE = P["AMP_GATE"]
+
+# S/N on AMP_GATE, on the run floors S - (S >> RUN_SHIFT) of one another and
+# at the top of the range, and amplitudes on the floors of one another and at
+# 0, 1 and 2^24 - 1
+EDGE_SNR = [AMP_GATE - 1, AMP_GATE, AMP_GATE + 1, 0x1E00, 0x1DFF, 0x1E01, 0x2400, 0x21C0, 0x21BF,
+            0xFFFF, 0xF000, 0xF001, 0x0800, 0x0780, 0x077F]
+EDGE_AMP = [0x100000, 0x0F0000, 0x0EFFFF, 0x0F0001, AMP_MAX, AMP_MAX - (AMP_MAX >> 4), 0xF00000,
+            0xEFFFFF, 0, 1, 0x10]
 
 
 def thresh(cand, trig=0x0800):
@@ -532,6 +540,45 @@ async def peak_bright_random(dut):
     wide = [e for e in bright if e["run_hi"] - e["run_lo"] >= 2 * RUN_REACH]
     dut._log.info(f"{len(points)} points, {len(bright)} bright, {len(wide)} at both reaches")
     assert len(bright) > 300 and len(wide) > 5
+
+
+@cocotb.test(timeout_time=WATCHDOG_MS, timeout_unit="ms")
+async def peak_floor_values(dut):
+    """S/N and amplitudes drawn from values on AMP_GATE, on the run floors of
+    one another and at the ends of their ranges, with long equal stretches
+    that reach RUN_REACH and the trial range ends, not-live blocks, every
+    resolution, bubbles and heavy backpressure, against the model."""
+    bench = Bench(dut, 28)
+    rng = np.random.default_rng(28)
+    await bench.start()
+    jobs = priming_jobs(1, thresh(0x0600), 0)
+    for index in range(60):
+        blocks = []
+        for beam in range(N_BEAM):
+            snr = rng.choice(EDGE_SNR, size=N_DM).astype(np.int64)
+            amp = rng.choice(EDGE_AMP, size=N_DM).astype(np.int64)
+            if rng.random() < 0.5:
+                low = int(rng.integers(0, N_DM))
+                high = min(N_DM, low + int(rng.integers(5, 40)))
+                amp[low:high] = rng.choice(EDGE_AMP)
+                snr[low:high] = np.maximum(snr[low:high], AMP_GATE)
+            box = rng.integers(0, 10, size=N_DM)
+            blocks.append((beam, snr, box, bool(rng.random() < 0.9), GAP_MAX, amp))
+        jobs.append(Job(1, thresh(0x0600), int(rng.integers(0, N_RES)), 10 + index, index % 32,
+                        blocks))
+    expected = await bench.run(jobs, ready_prob=0.5, bubble=0.2)
+    compare(dut, bench.outputs, expected)
+    points = [e for e in expected if not e["mark"]]
+    bright = [e for e in points if e["snr"] >= AMP_GATE]
+    reach = [e for e in bright if e["run_hi"] - e["run_lo"] == 2 * RUN_REACH]
+    ends = [e for e in points if e["run_lo"] == 0 or e["run_hi"] == N_DM - 1]
+    gate = [e for e in points if e["snr"] in (AMP_GATE - 1, AMP_GATE)]
+    extremes = [e for e in bright if e["amp"] in (0, AMP_MAX)]
+    dut._log.info(f"{len(points)} points, {len(bright)} bright, {len(reach)} at both reaches, "
+                  f"{len(ends)} at a range end, {len(gate)} at or one below AMP_GATE, "
+                  f"{len(extremes)} bright with amplitude 0 or 2^24 - 1")
+    assert len(bright) > 1000 and len(reach) > 0 and len(ends) > 0
+    assert len(gate) > 0 and len(extremes) > 0
 
 
 # ============================================================================
