@@ -107,8 +107,8 @@ Every figure below names the make target or test that measured it, and the targe
 |---|---|---|---|
 | lint at both sizes | clean | clean | `make lint` |
 | elaboration | no unintended latch, loop, undriven or multiply driven net | 45 latches, all in clock gates, 0 problems | `make elab` |
-| tests | pass | 241 passed and 16 strict expected failures (the scenarios of known issues 3 to 9 and eleven model tests of known issue 10), 1,641 s in the CI run | `make test` |
-| CI run | about half an hour | 3,137 s, passed (tools 9, lint 46, test 1,641, elab 10, coverage 10, formal 460, mutants 961), on a fresh clone with an empty HOME on 8 cores shared with two layouts, a gate-level synthesis and a whole-chip synthesis, which put it above the aim (the previous run on a less loaded machine took 1,571 s). The tree differed from the present one in documents, the layout configuration of ovf_dd_plan and the synthesis summary script only | `.ci/run` |
+| tests | pass | 274 passed and 21 strict expected failures (the scenarios of known issues 3 to 9 and eleven model tests of known issue 10), 2,133 s in the CI run | `make test` |
+| CI run | about half an hour | 3,628 s, passed (tools 2, lint 48, test 2,133, elab 14, coverage 9, formal 451, mutants 971), on a fresh clone with an empty HOME on 8 cores shared with three layouts, the whole-chip synthesis and the gate-level test, which put it above the aim | `.ci/run` |
 | top-level simulation speed | 50,000 cycles per second (aim) | 19,400 cycles per CPU second at full rate, plain build of older RTL (known issue 17) | test_top.test_sim_speed |
 | spectra dropped, four beams at full rate, random AW, W and B backpressure | none | none (input stall, late, bad-packet and gap counters zero) | test_top.test_pulses_full_rate |
 | host ring under random AW, W and B stalls with software service over APB | every record once in ring order, ring full honoured, at most four outstanding | met, seeds 1 and 2 in `make test`, seeds 3 to 6 in `make test-long` | test_top_host.test_host_ring_stress |
@@ -121,9 +121,9 @@ Every figure below names the make target or test that measured it, and the targe
 | trials equal to the model | every warm trial | equal in every scenario run | test_engine and the top-level observation point `eng_tr_*` |
 | plan path-delay error, largest and mean | information | 0.99 and 0.28 samples at the test size, 1.49 and 0.35 at the chip size | dv/model/tests/test_plan.py |
 | engine load of the compiled plan | within a round | 26,046 of 36,621 cycles (71%) at the chip size, 1,757 of 2,289 (77%) at the test size | plan compiler |
-| coverage of the RTL | 90% of lines and of branches, every cover point hit | 99.3% of lines (3,758 of 3,786), 94.4% of branches (12,328 of 13,064), 15 of 15 cover points, 20 exclusions with reasons | `make coverage` after `make test` |
-| formal proofs | pass, depth stated | 17 tasks pass, 14 unbounded and 3 bounded at 8 cycles (known issue 25), 460 s | `make formal` |
-| mutants | every mutant killed or proved equivalent | 27 killed, 1 proved equivalent by eqy, 2 waived with reasons (`dv/mutants/waivers.tsv`), 961 s | `make mutants` |
+| coverage of the RTL | 90% of lines and of branches, every cover point hit | 99.3% of lines (3,790 of 3,818), 94.4% of branches (12,417 of 13,152), 15 of 15 cover points, 20 exclusions with reasons | `make coverage` after `make test` |
+| formal proofs | pass, depth stated | 17 tasks pass, 14 unbounded and 3 bounded at 8 cycles (known issue 25), 451 s | `make formal` |
+| mutants | every mutant killed or proved equivalent | 27 killed, 1 proved equivalent by eqy, 2 waived with reasons (`dv/mutants/waivers.tsv`), 971 s | `make mutants` |
 | targeted faults outside the drawn 30 | information | 24 of 25 killed, T27 survives (known issue 26) | `scripts/run_mutants.py --table dv/mutants/targeted.tsv --all` |
 | unit timing at 1,667 ps, slow corner, chip size | no negative slack | every unit meets, the tightest ovf_state_mem with 46 ps and ovf_norm_stats with 94 ps. ovf_mf has 122.59 ps (worst path from the trial bus's resolution into the stream age registers) and its module ovf_mf_snr alone 73.87 ps, ovf_cluster 346.9 ps and ovf_peak 425 ps. ovf_regs was synthesized before an access without a setup phase got its second wait state, and every unit but ovf_dd_engine, ovf_mf, ovf_peak and ovf_cluster without the port drive and load | `make synth TOP=<unit> FILELIST=<its file list>` |
 | whole-chip timing at 1,667 ps, chip size | no negative slack | met with the hierarchy kept, +70.78 ps with 989,005 cells and 3,835 macros, worst path from the level FIFO's bank read index into the engine's plan-error count. Missed flat by 197.58 ps on older RTL, for information (known issue 18) | `make synth SYNTH_HIERARCHICAL=1`, `make synth` |
