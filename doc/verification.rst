@@ -647,23 +647,23 @@ Coverage
 Figures
 -------
 
-The present ``.ci/run`` gives 99.3% of lines (3,758 of 3,786) and 94.4% of branches (12,328 of 13,064), with 15 of 15 cover points and the 20 exclusions below applied. The table below gives the figures of each unit, merged from the data of its ``make test`` run over every unit test folder, the model tests and the short top-level tests (74 data files).
+The present ``.ci/run`` gives 99.3% of lines (3,790 of 3,818) and 94.4% of branches (12,417 of 13,152), with 15 of 15 cover points and the 20 exclusions below applied. The table below gives the figures of each unit, merged from the data of its ``make test`` run over every unit test folder, the model tests and the short top-level tests (74 data files).
 
 =========  =======================  =========================
 Unit       Lines                    Branches
 =========  =======================  =========================
 common     100.0% (279 of 279)      84.4% (2,918 of 3,459)
 decim      100.0% (245 of 245)      100.0% (624 of 624)
-detect     99.8% (819 of 821)       99.1% (2,463 of 2,486)
+detect     99.8% (851 of 853)       99.1% (2,551 of 2,574)
 engine     98.9% (831 of 840)       97.0% (2,202 of 2,270)
 include    100.0% (16 of 16)        93.8% (90 of 96)
 ingest     100.0% (328 of 328)      98.5% (800 of 812)
-norm       96.7% (438 of 453)       93.7% (1,018 of 1,086)
+norm       96.7% (438 of 453)       93.8% (1,019 of 1,086)
 output     97.7% (84 of 86)         96.5% (191 of 198)
 regs       100.0% (147 of 147)      98.4% (368 of 374)
 rfi        100.0% (427 of 427)      99.5% (1,099 of 1,104)
 state_mem  100.0% (144 of 144)      100.0% (555 of 555)
-total      99.3% (3,758 of 3,786)   94.4% (12,328 of 13,064)
+total      99.3% (3,790 of 3,818)   94.4% (12,417 of 13,152)
 =========  =======================  =========================
 
 Exclusions
@@ -830,7 +830,7 @@ Mutants
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to its own copy of the tree and runs the row's unit test there. A row gives the file, the line, the old text, the new text and the test. The 30 rows were drawn across the units with shuf, half of them in control logic. A row leaves the table only when it does not build or its line is gone, and later draws only add rows. A row applies to the line nearest its line number that holds its old text, so edits above a drawn line do not lose it. Before any mutant runs, each distinct test command of the selected rows runs on an unmutated copy of the tree. A row whose command fails there or passes no pytest entry is marked "baseline failed" and fails the target, because a renamed test (``COCOTB_TEST_FILTER`` matching nothing) or a test that already fails would otherwise count the mutant as killed. A row whose test fails is killed. A row that does not build, whose text is gone or whose test runs past the time limit is undecided and fails the target. Rows listed in ``dv/mutants/equivalent.tsv`` are checked with eqy against the unmutated module at the test size instead, and at most two rows may be waived with a reason in ``dv/mutants/waivers.tsv``.
 
-The table below gives the outcome of ``make mutants`` in the present ``.ci/run`` (961 s), after every row's test had passed on the unmutated tree. M022 sits on the record's width field, where it gives the width less one.
+The table below gives the outcome of ``make mutants`` in the present ``.ci/run`` (971 s), after every row's test had passed on the unmutated tree. M022 sits on the record's width field, where it gives the width less one.
 
 ========================  ====  ============
 Outcome                   Rows  Mutants
