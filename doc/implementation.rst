@@ -550,12 +550,12 @@ Verilator needs about 6 kB for every statement of the two-state netlist, which p
 Results
 -------
 
-The gate-level test passes on the test-size netlist of the present RTL. The netlist keeps the hierarchy and has 1,016,160 cells with 272 macros, and its synthesis took 33 min on the shared machine (peak 3.63 GB). Started from X in Icarus, every control output was known from the first cycle of reset. The whole test then passed in Verilator on the two-state form of the same netlist, with register reads and errors, 2,250 plan writes, the commit and 116 rounds of spectra at 1,200 cycles a round. The 336 warm trial blocks at the engine's output, the trigger (beam 0, x1, trial 82, width 2) and its record equal the model's, and 11 counters equal the model's (CNT_JOBS 116, CNT_POINTS 67, CNT_PLAN_ERR 0). ``make gls-sim`` took 38.5 minutes for the whole target, with its libraries built again, and peaked at 4.30 GB in the Icarus build. The table below gives the runs of the whole test.
+The gate-level test passes on the test-size netlist of the present RTL. The netlist keeps the hierarchy and has 1,031,175 cells with 272 macros, and its synthesis took 43 min on the shared machine (peak 3.67 GB). Started from X in Icarus, every control output was known from the first cycle of reset. The whole test then passed in Verilator on the two-state form of the same netlist, with register reads and errors, 2,250 plan writes, the commit and 116 rounds of spectra at 1,200 cycles a round. The 336 warm trial blocks at the engine's output, the trigger (beam 0, x1, trial 82, width 2) and its record equal the model's, and 11 counters equal the model's (CNT_JOBS 116, CNT_POINTS 67, CNT_PLAN_ERR 0). ``make gls-sim GLS_ARGS=--verilator`` took about an hour for the whole target on the shared machine, with its libraries built anew, and its largest Verilator build peaked at 1.64 GB. The table below gives the runs of the whole test.
 
 =====================================  ========  ===============  ==========  ==================================================================================
 Target                                 Design    Cycles           Simulation  Result
 =====================================  ========  ===============  ==========  ==================================================================================
 ``make gls-rtl``                       RTL       150,074          13 s        passed: 336 warm trial blocks, 1 trigger, 1 record and the counters equal
-``make gls-sim GLS_ARGS=--verilator``  netlist   about 150,000    1,191 s     passed: the same comparisons, with the trigger in the RTL's cycle
+``make gls-sim GLS_ARGS=--verilator``  netlist   about 150,000    1,934 s     passed: the same comparisons, with the trigger at cycle 119,023
                                                  (250,177 ns)
 =====================================  ========  ===============  ==========  ==================================================================================

@@ -129,7 +129,7 @@ Every figure below names the make target or test that measured it, and the targe
 | whole-chip timing at 1,667 ps, chip size | no negative slack | met with the hierarchy kept, +70.78 ps with 989,005 cells and 3,835 macros, worst path from the level FIFO's bank read index into the engine's plan-error count. Missed flat by 197.58 ps on older RTL, for information (known issue 18) | `make synth SYNTH_HIERARCHICAL=1`, `make synth` |
 | layout | every unit routed, no DRC, slew or capacitance violation, no negative slack at WC and BC | 21 units and modules clean with the present SDC. ovf_state_mem routes with no DRC, slew or capacitance violation but misses BC hold by 44.1 ps, and ovf_mf_ram is clean through global routing with the old SDC only (table below, known issue 19) | `make pnr-<unit>` |
 | power at WC, activity of test_pulses_full_rate from 0 to 2,700.5 us | reported | 174.674 mW for the 13 units at the test size on older RTL (ovf_peak from its layout and the others from netlists before placement), and about 764 mW estimated at the chip size (known issues 18 and 22) | `make power` |
-| gate-level test from X | control outputs known after reset, one top-level test on the netlist | passed on the test-size netlist of the present RTL (1,016,160 cells with 272 macros). Every control output is known from the first cycle of reset in Icarus, and the whole test runs in Verilator on the same netlist (250,177 ns simulated in 1,191 s) with 336 warm trial blocks, the trigger, the record and 11 counters equal to the model (known issue 23) | `make gls`, `make gls-sim GLS_ARGS=--verilator` |
+| gate-level test from X | control outputs known after reset, one top-level test on the netlist | passed on the test-size netlist of the present RTL (1,031,175 cells with 272 macros). Every control output is known from the first cycle of reset in Icarus, and the whole test runs in Verilator on the same netlist (250,177 ns simulated in 1,934 s) with 336 warm trial blocks, the trigger, the record and 11 counters equal to the model (known issue 23) | `make gls`, `make gls-sim GLS_ARGS=--verilator` |
 | macro memory at the chip size | reported | 278.4 Mbit in 3,809 fakeram macros, of which 3,321 fakeram7_2048x39 | `make synth` |
 
 The layouts are summarized below (`make pnr-<unit>`, slack in ps at 1,667 ps). The present SDC drives every input but the clock from a BUFx2_ASAP7_75t_R and loads every output with 4 fF. The row with the old SDC was timed with ideal input edges and unloaded outputs and did not finish detailed routing, so it does not sign its unit off. Cells, area, run times and memory are given in the implementation document (section Layout).
