@@ -555,7 +555,8 @@ The gate-level test passes on the test-size netlist of the present RTL. The netl
 =====================================  ========  ===============  ==========  ==================================================================================
 Target                                 Design    Cycles           Simulation  Result
 =====================================  ========  ===============  ==========  ==================================================================================
-``make gls-rtl``                       RTL       150,074          13 s        passed: 336 warm trial blocks, 1 trigger, 1 record and the counters equal
+``make gls-rtl``                       RTL       150,074          13 s        passed on the RTL before the amplitude order: 336 warm trial blocks, 1 trigger,
+                                                                                1 record and the counters equal
 ``make gls-sim GLS_ARGS=--verilator``  netlist   about 150,000    1,934 s     passed: the same comparisons, with the trigger at cycle 119,023
                                                  (250,177 ns)
 =====================================  ========  ===============  ==========  ==================================================================================
