@@ -48,24 +48,24 @@ driving cell of every input but ``clk``   ``BUFx2_ASAP7_75t_R``  output stage of
 load on every output                      4 fF                   a few input pins of the neighbouring unit and wire
 ========================================  =====================  ====================================================
 
-The driving cell and the load are set in the SDC, because the flow adds them only to the constraints of its own synthesis mapping. Without them every input would be timed with an ideal edge and every output with no load. Layouts made with an SDC that lacked them are marked "old SDC" in section Layout.
+The driving cell and the load are set in the SDC, because the flow adds them only to the constraints of its own synthesis mapping. Without them every input would be timed with an ideal edge and every output with no load. Every layout of section Layout was made with them. Layouts made with an SDC that lacked them are called old-SDC layouts in section Power.
 
 The ports of a unit face flops of a neighbouring unit, and those flops sit behind a clock tree like this unit's own. The port delays are therefore given against a virtual clock ``clk_io`` of the same period, whose source latency stands for that tree. Source latency is used because network latency on a virtual clock is dropped once the flow propagates the clocks after clock tree synthesis. The trees of the units reach their flops between about 40 and 130 ps at the slow corner, and 60 ps lies between the fast-corner and slow-corner insertion delay of a small unit. ``OVF_IO_LATENCY`` moves the value for a unit whose tree differs much from it.
 
-ovf_state_mem uses 600 ps, because clock tree synthesis balances its flops against the clock pins of its macro row. The value was set on a layout of four beams and 16 macros, whose tree reached the sinks 668 to 847 ps from the port at the slow corner and 462 to 614 ps at the fast corner, and where 60 ps left the inputs needing 4,171 hold buffers. On that layout port slack followed the latency one for one from 450 to 700 ps, and a neighbouring flop anywhere on the slow-corner span left the inputs at least 55 ps of setup slack and the outputs at least 82 ps of hold slack. The present two-beam layout's tree reaches its sinks 355 to 446 ps (WC) and 196 to 274 ps (BC) from the port, so 600 ps does not stand for a neighbour on a tree like this one (README, known issues).
+ovf_state_mem uses 265 ps. Clock tree synthesis balances its flops against the clock pins of its macro row, and its routed two-beam tree reaches the flops 294 to 350 ps from the port at the slow corner and 164 to 212 ps at the fast corner, so 265 ps lies between the two spans. At 600 ps, which was chosen on a layout of four beams and 16 macros whose tree reached its sinks 668 to 847 ps (slow) and 462 to 614 ps (fast), and at 450 ps, hold repair chained buffers on the outputs (nine on ``sm_rd_data[18]`` at 450 ps), and the routed outputs missed hold at the fast corner by 44.1 and 39.0 ps. At 265 ps every port path meets at both corners (README, known issues).
 
-ovf_mf_ram uses 380 ps (``OVF_GATED_MACRO_UNITS`` in the configuration), as ovf_mf_tables did before its present layout. Their macros are clocked through the macro clock gates, and on their layouts, made before the macro clock gates were resized to ICGx4, clock tree synthesis balanced the flops against the gated macro branches by delaying the whole flop tree at its root. The table below gives the latencies of their flops after clock tree synthesis and before hold repair on those layouts. At 60 ps the inputs of ovf_mf_ram and ovf_mf_tables miss hold by up to 354 and 459 ps, more than hold repair can buffer, and 380 ps lies below every slow-corner span and above every fast-corner span. With the gates resized, ovf_mf_tables's tree is no longer delayed in this way (below), and the next layout of ovf_mf_ram must check the same.
+ovf_mf_ram uses 340 ps (``OVF_GATED_MACRO_UNITS`` in the configuration). Its macros are clocked through the macro clock gates, and with the gates resized to ICGx4 clock tree synthesis no longer delays its flop tree to the gated branches. Hold repair after clock tree synthesis works from placement parasitics, and these put the flops of this unit about 100 ps later than the routed tree does, mostly in the first buffer of the register tree (118.8 ps at the fast corner after clock tree synthesis, 46.5 ps routed). The table below gives the clock arrival at its flops at both stages. At 240 ps, which lies between the routed spans, the estimate left 2,370 endpoints short of hold, the inputs by up to 88 ps at the slow corner, and hold repair stopped the flow at its buffer limit after 3,972 buffers. At 340 ps, between the estimated spans, hold repair met every endpoint with 20 ps of margin before routing, but the routed outputs miss hold at the fast corner by up to 33.8 ps (README, known issues).
 
-=============  ===================  ===================
-Module         Flops, slow corner   Flops, fast corner
-=============  ===================  ===================
-ovf_mf_ram     460 to 521 ps        285 to 333 ps
-ovf_mf_tables  484 to 583 ps        291 to 369 ps
-=============  ===================  ===================
+==========  ===========================  ===============
+Corner      After clock tree synthesis   Routed
+==========  ===========================  ===============
+slow (WC)   383 to 439 ps                268 to 299 ps
+fast (BC)   248 to 292 ps                152 to 172 ps
+==========  ===========================  ===============
 
 ovf_rfi also clocks its ten macros through the gates, but clock tree synthesis does not delay its flop tree to them, and its routed layout reaches the sinks 149 to 337 ps from the port at the slow corner and 149 to 215 ps at the fast corner. At 60 ps its output ``nst_ready`` misses setup by 104 ps after clock tree synthesis and hold repair takes 3,624 buffers, and at 380 ps its outputs miss hold at the fast corner by up to 39.7 ps. The unit therefore uses 300 ps, at which its layout meets setup and hold at both corners, with 0.01 ps of hold slack on the output ``rfi_valid`` at the fast corner.
 
-ovf_dd_plan and ovf_mf_tables use 240 ps. ovf_mf_tables's present tree reaches its flops 150 to 359 ps from the port, and at 380 ps its outputs missed hold at the fast corner by 41.4 ps. With its macro clock gates resized to ICGx4, clock tree synthesis no longer delays its flops to the gated branches, and its tree reaches the flops 248 to 316 ps from the port at the slow corner and 173 to 227 ps at the fast corner. At 380 ps hold repair chained buffers on the outputs, and ``hdr_level_end``, which also takes ``act_bank`` through its read multiplexer, missed setup after global routing. 240 ps lies below the slow-corner span and above the fast-corner span.
+ovf_dd_plan and ovf_mf_tables use 240 ps. With their macro clock gates resized to ICGx4, clock tree synthesis no longer delays their flops to the gated branches. ovf_dd_plan's tree reaches the flops 248 to 316 ps from the port at the slow corner and 173 to 227 ps at the fast corner, and at 380 ps hold repair chained buffers on its outputs, and ``hdr_level_end``, which also takes ``act_bank`` through its read multiplexer, missed setup after global routing. ovf_mf_tables's tree reaches its flops 150 to 359 ps from the port, and at 380 ps its outputs missed hold at the fast corner by 41.4 ps. 240 ps lies below the slow-corner span of ovf_dd_plan and above its fast-corner span.
 
 Three timing exceptions are stated, each with its reason in the SDC:
 
@@ -102,7 +102,7 @@ macro clock gates         ICGx4 before clock tree synthesis (``syn/macro_clock_g
 
 At its layout size the state memory holds 8 fakeram7_2048x39 macros, which are 166.6 um high. Its core of about 216 um by 194 um (42,275 um^2) takes them in one row on its bottom edge and leaves a band of about 22 um for the cells above them (section Router memory). Banks 0 and 1 sit left of a channel of cells in the middle and banks 2 and 3 right of it, with the right group against the right edge of the core. Every macro stands upright or mirrored left to right, so that its clock, enable and address pins, which sit at the top of its pin edge, face the cells. The row is placed by hand because the macro placer turns macros upside down to bring their read data pins up, which leaves their clock pins far from the nearest cell row and breaks hold at the address pins.
 
-The clock gate wrapper instantiates ICGx1, the smallest gate, because clock tree synthesis buffers the fan-out of a gate that clocks flops. A gate in front of a macro drives the macro's clock pin alone (25 fF), and clock tree synthesis adds no buffer after it, so an ICGx1 there reaches 514 ps of slew at WC against the library's limit of 320 ps. Before clock tree synthesis the flow therefore resizes every ICGx1 whose gated clock reaches macro pins only to ICGx4, which stays within the limit up to 92 fF, and the detailed placement after clock tree synthesis legalizes the wider cells. The netlist of synthesis and the gate-level test keep ICGx1, which has the same function. The old-SDC layout of ovf_mf_ram was made without this step and keeps ICGx1 in front of its macros.
+The clock gate wrapper instantiates ICGx1, the smallest gate, because clock tree synthesis buffers the fan-out of a gate that clocks flops. A gate in front of a macro drives the macro's clock pin alone (25 fF), and clock tree synthesis adds no buffer after it, so an ICGx1 there reaches 514 ps of slew at WC against the library's limit of 320 ps. Before clock tree synthesis the flow therefore resizes every ICGx1 whose gated clock reaches macro pins only to ICGx4, which stays within the limit up to 92 fF, and the detailed placement after clock tree synthesis legalizes the wider cells. The netlist of synthesis and the gate-level test keep ICGx1, which has the same function.
 
 ovf_dd_issue is laid out with the LVT cells of the platform beside the RVT cells. Laid out alone, the module holds a combinational path from ``lf_total`` to ``lf_pop``, and the SDC charges it with both port delays, which leaves 617 ps for its logic. In the engine this path runs from register to register through the level FIFO. With RVT cells only, the repairs after clock tree synthesis and global routing find no move on its chain of OR gates and the routed layout misses setup on it. With LVT cells available the routed layout meets at both corners. The LVT cells add leakage to this module only.
 
@@ -182,7 +182,7 @@ At the chip size the block holds 278.4 Mbit in 3,809 fakeram macros, of which 3,
 Layout
 ======
 
-``make pnr-<unit>`` lays out one unit at its size of section Layout sizes, and ``make pnr-sub-<unit>`` the modules of a split unit. The table below gives the best layout of each unit and module, with the slack in ps at 1,667 ps and the cell count after layout, or after global routing where detailed routing did not finish. The SDC column says whether the layout was made with the present SDC or with the old SDC, which timed every input with an ideal edge and every output with no load, so an old-SDC row does not sign the unit off. Every layout with the present SDC was checked for slew and capacitance and has no violation.
+``make pnr-<unit>`` lays out one unit at its size of section Layout sizes, and ``make pnr-sub-<unit>`` the modules of a split unit. The table below gives the best layout of each unit and module, with the slack in ps at 1,667 ps and the cell count after layout. Every layout was made with the present SDC and checked for slew and capacitance, and none has a violation.
 
 ======================  ==========  ===========  ==============  ================  ================  ===  =======  ======================
 Unit                    Size        Cells        Cell area       WC setup / hold   BC setup / hold   DRC  SDC      State
@@ -192,13 +192,13 @@ ovf_trigger             test        790          86              718.2 / 25.5   
 ovf_regs                test        11,419       1,433           412.5 / 40.4      757.5 / 27.3      0    present  clean
 ovf_norm_requant        test        16,018       2,337           235.9 / 47.7      517.8 / 32.0      0    present  clean
 ovf_norm_stats          test        23,427       3,984           13.6 / 54.5       354.5 / 20.6      0    present  clean
-ovf_peak                test        6,400        4,409 with 10   168.1 / 58.4      407.8 / 14.8      0    present  clean
+ovf_peak                test        10,738       5,014 with 10   139.8 / 63.0      404.6 / 16.8      0    present  clean
                                                  macros
 ovf_dma                 test        10,861       2,239           264.1 / 45.5      690.3 / 17.2      0    present  clean
 ovf_ingest              test        28,979       4,319           225.0 / 70.8      433.8 / 25.5      0    present  clean
 ovf_decimator           layout      21,827       3,848 with 2    94.2 / 57.8       647.2 / 13.0      0    present  clean
                                                  macros
-ovf_state_mem           layout      13,608       28,945 with 8   210.9 / 27.5      404.5 / -44.1     0    present  miss (BC hold)
+ovf_state_mem           layout      13,054       28,893 with 8   379.2 / 26.2      675.9 / -6.4      0    present  miss (BC hold)
                                                  macros
 ovf_rfi                 test        47,214       10,119 with 10  58.0 / 53.0       355.6 / 0.01      0    present  clean
                                                  macros
@@ -214,8 +214,8 @@ ovf_dd_issue            layout      23,195       2,748           22.0 / 51.1    
 ovf_mf_stats            layout      14,524       2,203           20.6 / 49.9       588.5 / 18.4      0    present  clean
 ovf_mf_box              layout      2,796        412             274.9 / 29.9      702.6 / 21.6      0    present  clean
 ovf_mf_snr              layout      28,101       3,980           86.8 / 50.8       600.4 / 19.6      0    present  clean
-ovf_mf_ram              layout      23,833       11,934 with 24  536.7 / 39.2      624.0 / 18.1           old      clean through global
-                                                 macros                                                            routing
+ovf_mf_ram              layout      22,170       11,916 with 24  435.3 / 56.6      618.1 / -33.8     0    present  miss (BC hold)
+                                                 macros
 ovf_mf_tables           N_DM 512    8,664        16,521 with 44  449.0 / 60.5      672.9 / 14.3      0    present  clean
                                                  macros
 ======================  ==========  ===========  ==============  ================  ================  ===  =======  ======================
@@ -232,17 +232,19 @@ ovf_norm_requant  53.6 min in all, run as the flow to global routing and then ``
 ovf_norm_stats    worst WC path from the input port ``ing_epoch`` into the seeding count, and 44.7 ps on the
                   port-to-port path from ``ing_epoch`` to ``ing_ready``. 31.2 min in all, detailed routing
                   23.0 min and 8.70 GB at two threads
-ovf_peak          ten macro clock gates resized to ICGx4 by the flow. 24.7 min in all, 4.50 GB at two threads
+ovf_peak          ten macro clock gates resized to ICGx4 by the flow, 1,111 hold buffers after clock tree
+                  synthesis. 75.5 min in all, detailed routing 54.8 min and 5.70 GB at two threads
 ovf_dma           full hold-buffer allowance, 2,247 hold buffers after layout. 37.4 min in all, run as the flow
                   to global routing and then ``make pnr-ovf_dma``, detailed routing 29.7 min and 3.50 GB at one
                   thread
 ovf_ingest        4 router threads. Detailed routing 34.8 min, 43.8 min in all, 11.07 GB
 ovf_decimator     1,381 hold buffers after clock tree synthesis. Global routing on two threads, then detailed
                   routing 26.5 min on three threads, 7.47 GB
-ovf_state_mem     two beams and 8 macros on a compact core, port latency 600 ps. Routed with no DRC, slew or
-                  capacitance violation and met setup at both corners, but its outputs miss hold at BC by 44.1
-                  ps (TNS -811 ps), because its tree reaches 163 to 336 ps. Detailed routing 41.8 min at two
-                  threads, 8.05 GB
+ovf_state_mem     two beams and 8 macros on a compact core, port latency 265 ps, 272 hold buffers after clock
+                  tree synthesis and 135 after global routing. Routed with no DRC, slew or capacitance
+                  violation, and every port path and setup met at both corners, but 13 write-data pins of the
+                  macros (``wd_in``) miss hold at BC by up to 6.4 ps (TNS -18.0 ps). 2 h 13 min in all, detailed
+                  routing 1 h 50 min and 8.09 GB at two threads
 ovf_rfi           whole unit at a port latency of 300 ps. Its output rfi_valid keeps 0.01 ps of BC hold slack
                   (flop out_valid at 187 ps on the BC tree against 300 ps latency and a 40 ps minimum output
                   delay). Global routing 16 min at four threads, detailed routing 47.2 min at three threads with
@@ -265,8 +267,10 @@ ovf_mf_box        11.1 min, 1.33 GB at one thread
 ovf_mf_snr        LVT cells beside RVT, 2,409 LVT cells after layout, worst WC path from the input port
                   ``sn_factors`` into width 6's first multiplier stage. 43.0 min in all, detailed routing
                   25.7 min and 8.46 GB at two threads
-ovf_mf_ram        port latency 380 ps, clean through global routing. The router ran out of a 7 GB limit just
-                  past 10% of its first pass on one thread
+ovf_mf_ram        port latency 340 ps, 3,101 hold buffers after clock tree synthesis and 1,622 after global
+                  routing. Routed with no DRC, slew or capacitance violation and met setup at both corners, but
+                  334 outputs miss hold at BC by up to 33.8 ps (TNS -6,409 ps). 3 h 3 min in all, detailed
+                  routing 2 h 22 min and 11.07 GB at two threads
 ovf_mf_tables     port latency 240 ps. 21.8 min in all, detailed routing 16.0 min at four threads, 11.4 GB. At
                   380 ps the same layout missed hold at BC by 41.4 ps on its outputs
 ================  ==============================================================================================
@@ -307,11 +311,11 @@ limit reached                  at 15% (worker      at about 21%
                                1,024)
 =============================  ==================  ==================
 
-Both layouts are clean at both corners through global routing. The router of the two-beam layout still needs more than 5 GB on one thread, which is in line with 0.38 MB per cell, so the unit has not been routed.
+Both layouts are clean at both corners through global routing. The router of the two-beam layout needs more than 5 GB on one thread, which is in line with 0.38 MB per cell, and on two threads it routes the unit at a peak of 8.09 GB (section Layout).
 
 ovf_decimator (21,845 cells after global routing, 2 macros, core 9,053 um^2, about 625 workers) needs more than 6 GB on one thread (over 0.28 MB per cell). Under a 6 GB address-space limit its first pass held 1.95 GB at 10%, 4.14 GB at 20%, 5.01 GB at 30% and 40%, and 5.58 GB at 60% and 70% with 1,706 violations, and it ran out at about 75%. Its memory grew fastest over the first group (the first quarter of the workers) and slowly after it, as the batches that follow reuse most of it. On two threads it routed at a peak of 7.4 GB.
 
-The matched filter's macro modules show the same. ovf_mf_tables (5,765 cells after synthesis, 44 macros, 11,159 instances after global routing) held 937 MB after track assignment. In the first pass of detailed routing it then grew by about 1.5 GB a minute, to 7.3 GB at 30% and 8.2 GB at 50% on two threads (353 violations), and on one thread it ran out of a 7.5 GB address-space limit after 20% (peak 7.14 GB). A run on two threads reached 90% of the first pass with 1,062 violations at 8.75 GB (peak 9.36 GB) and was stopped to free memory. A run without the router's maze log grew at the same rate. ovf_mf_ram (16,621 cells, 24 macros, 23,833 instances after global routing, core 28,404 um^2) held 1,183 MB after track assignment and 3,519 MB at 10% of the first pass, and ran out of a 7 GB address-space limit soon after on one thread (peak 6,656 MB). Neither module has been routed.
+The matched filter's macro modules show the same. ovf_mf_tables (5,765 cells after synthesis, 44 macros, 11,159 instances after global routing) held 937 MB after track assignment. In the first pass of detailed routing it then grew by about 1.5 GB a minute, to 7.3 GB at 30% and 8.2 GB at 50% on two threads (353 violations), and on one thread it ran out of a 7.5 GB address-space limit after 20% (peak 7.14 GB). A run on two threads reached 90% of the first pass with 1,062 violations at 8.75 GB (peak 9.36 GB) and was stopped to free memory. A run without the router's maze log grew at the same rate. ovf_mf_ram (16,621 cells, 24 macros, 23,833 instances after global routing, core 28,404 um^2) held 1,183 MB after track assignment and 3,519 MB at 10% of the first pass, and ran out of a 7 GB address-space limit soon after on one thread (peak 6,656 MB). Both modules route on more threads, ovf_mf_tables at a peak of 11.4 GB on four and ovf_mf_ram at 11.07 GB on two (section Layout).
 
 Sub-blocks
 ==========

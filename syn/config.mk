@@ -96,31 +96,30 @@ ifeq ($(OVF_TOP),ovf_state_mem)
 export CORE_UTILIZATION  = 68
 export CORE_ASPECT_RATIO = 0.9
 
-# Clock tree synthesis balances the flops against the macro row. With 16
-# macros the tree reached its sinks 668 to 847 ps from the port at the slow
-# corner and 462 to 614 ps at the fast one, and the flops at the other end of
-# each port sit on the same balanced chip tree, so clk_io gets about this
-# insertion delay. At the default 60 ps, hold repair chained 4,171 buffers on
-# the inputs. The two-beam tree reaches its sinks 355 to 446 ps and 196 to
-# 274 ps from the port after global routing, where the unit is clean with
-# this value.
-export OVF_IO_LATENCY    = 600
+# Clock tree synthesis balances the flops against the macro row. The routed
+# two-beam tree reaches its flops 294 to 350 ps from the port at the slow
+# corner and 164 to 212 ps at the fast one, and 265 ps lies between the two
+# spans. At 600 ps, chosen on a four-beam tree, and at 450 ps, hold repair
+# chained buffers on the outputs against the estimate after global routing,
+# and the routed outputs missed hold at the fast corner by 44 and 39 ps.
+export OVF_IO_LATENCY    = 265
 
 # The macro placer turned most macros upside down, so their clock and
 # address pins ended 165 um below the cells. The row is placed by hand.
 export MACRO_PLACEMENT_TCL = $(OVF_ROOT)/syn/state_mem_macros.tcl
 endif
 
-# ovf_mf_ram clocks its macros through the macro clock gates, and on its last
-# layout, made with ICGx1 gates, clock tree synthesis delayed the whole flop
-# tree to match the gated branches. Its flops sat 460 to 521 ps from the port
-# at the slow corner and 285 to 333 ps at the fast one, and at the default
-# 60 ps hold repair ran out of buffers on the inputs. 380 ps lies below the
-# slow-corner span and above the fast-corner span.
+# ovf_mf_ram clocks its macros through the macro clock gates. Its routed tree
+# reaches the flops 268 to 299 ps from the port at the slow corner and 152 to
+# 172 ps at the fast one, but the estimate after clock tree synthesis, which
+# hold repair works from, puts them at 383 to 449 ps and 248 to 299 ps. At
+# 240 ps that estimate left the inputs 88 ps short of hold at the slow corner,
+# and hold repair stopped the flow at its buffer limit. 340 ps lies between
+# the estimated spans.
 OVF_GATED_MACRO_UNITS = ovf_mf_ram
 
 ifneq ($(filter $(OVF_TOP),$(OVF_GATED_MACRO_UNITS)),)
-export OVF_IO_LATENCY = 380
+export OVF_IO_LATENCY = 340
 endif
 
 # With their macro clock gates resized to ICGx4, the trees of ovf_dd_plan and
