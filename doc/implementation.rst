@@ -220,7 +220,7 @@ ovf_mf_tables           N_DM 512    8,664        16,521 with 44  449.0 / 60.5   
                                                  macros
 ======================  ==========  ===========  ==============  ================  ================  ===  =======  ======================
 
-The notes below give the run of each row. The runs shared the machine with other layouts, syntheses and simulations, so their wall times are longer than on an idle machine. Each peak is that of the run's largest process.
+The rows of ovf_cluster and ovf_mf_snr were laid out from the RTL before the amplitude order of the clusterer. The notes below give the run of each row. The runs shared the machine with other layouts, syntheses and simulations, so their wall times are longer than on an idle machine. Each peak is that of the run's largest process.
 
 ================  ==============================================================================================
 Unit              Run
