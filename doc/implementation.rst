@@ -160,17 +160,17 @@ The whole chip is synthesized at the chip size with the hierarchy kept, which is
 ========================  ==============================================================
 Figure                    ``make synth SYNTH_HIERARCHICAL=1``
 ========================  ==============================================================
-cells                     989,005 with 3,835 macros (279,293,440 bits)
-area                      11,864,452.8 um^2
-worst slack               +70.78 ps, no failing endpoint
+cells                     996,692 with 3,835 macros (279,293,440 bits)
+area                      11,866,100.6 um^2
+worst slack               +113.38 ps, no failing endpoint
 total negative slack      0
-minimum period            1,596.22 ps
-worst path                ``u_dd_engine/u_level_fifo/bf_rd_idx[2]`` to
-                          ``u_dd_engine/ev_err_pend[8]``, 32 cells
-run time                  about 1 h of work on a shared machine, peak 6.48 GB
+minimum period            1,553.62 ps
+worst path                ``u_dd_engine/u_level_fifo/avail[0]`` to
+                          ``u_dd_engine/u_level_fifo/total[12]``, 29 cells
+run time                  1 h 36 min on a shared machine, peak 6.51 GB
 ========================  ==============================================================
 
-The worst path runs from the level FIFO's bank read index through its drop decision into the engine's plan-error count. The level FIFO keeps its prefetch count in a register of its own, equal to the difference of its prefetch pointers, because the issue stage's pop decision reads the count and writes the pointers in the same cycle, and a count formed from the pointers put the pointer subtraction into that loop.
+The worst path runs from the level FIFO's prefetch count (``avail``) through the issue stage's pop decision into the FIFO's entry count (``total``). The level FIFO keeps its prefetch count in a register of its own, equal to the difference of its prefetch pointers, because the issue stage's pop decision reads the count and writes the pointers in the same cycle, and a count formed from the pointers put the pointer subtraction into that loop.
 
 The flat run (``make synth``) is reported for information and was made on older RTL (README, known issue 18). Its worst path, -197.58 ps inside ovf_ingest's time accumulator, has 524 ps of slack in ovf_ingest's own synthesis. ABC maps the flat top as one network with one delay budget and recovers area on every path that is not its critical one, up to that budget, and OpenSTA then times those paths later than ABC estimated, so the flat figure follows the mapping more than the RTL.
 

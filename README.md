@@ -126,7 +126,7 @@ Every figure below names the make target or test that measured it, and the targe
 | mutants | every mutant killed or proved equivalent | 27 killed, 1 proved equivalent by eqy, 2 waived with reasons (`dv/mutants/waivers.tsv`), 961 s | `make mutants` |
 | targeted faults outside the drawn 30 | information | 24 of 25 killed, T27 survives (known issue 26) | `scripts/run_mutants.py --table dv/mutants/targeted.tsv --all` |
 | unit timing at 1,667 ps, slow corner, chip size | no negative slack | every unit meets, the tightest ovf_state_mem with 46 ps and ovf_norm_stats with 94 ps. ovf_mf has 122.59 ps (worst path from the trial bus's resolution into the stream age registers) and its module ovf_mf_snr alone 73.87 ps, ovf_cluster 346.9 ps and ovf_peak 425 ps. ovf_regs was synthesized before an access without a setup phase got its second wait state, and every unit but ovf_dd_engine, ovf_mf, ovf_peak and ovf_cluster without the port drive and load | `make synth TOP=<unit> FILELIST=<its file list>` |
-| whole-chip timing at 1,667 ps, chip size | no negative slack | met with the hierarchy kept, +70.78 ps with 989,005 cells and 3,835 macros, worst path from the level FIFO's bank read index into the engine's plan-error count. Missed flat by 197.58 ps on older RTL, for information (known issue 18) | `make synth SYNTH_HIERARCHICAL=1`, `make synth` |
+| whole-chip timing at 1,667 ps, chip size | no negative slack | met with the hierarchy kept, +113.38 ps with 996,692 cells and 3,835 macros, worst path from the level FIFO's prefetch count through the issue stage's pop decision into the FIFO's entry count. Missed flat by 197.58 ps on older RTL, for information (known issue 18) | `make synth SYNTH_HIERARCHICAL=1`, `make synth` |
 | layout | every unit routed, no DRC, slew or capacitance violation, no negative slack at WC and BC | 21 of 23 units and modules clean, ovf_cluster and ovf_mf_snr on the RTL before the amplitude order. ovf_state_mem and ovf_mf_ram route with no DRC, slew or capacitance violation and meet setup, but miss BC hold by 6.4 ps and 33.8 ps (table below, known issue 19) | `make pnr-<unit>` |
 | power at WC, activity of test_pulses_full_rate from 0 to 2,700.5 us | reported | 174.674 mW for the 13 units at the test size on older RTL (ovf_peak from its layout and the others from netlists before placement), and about 764 mW estimated at the chip size (known issues 18 and 22) | `make power` |
 | gate-level test from X | control outputs known after reset, one top-level test on the netlist | passed on the test-size netlist of the present RTL (1,016,160 cells with 272 macros). Every control output is known from the first cycle of reset in Icarus, and the whole test runs in Verilator on the same netlist (250,177 ns simulated in 1,191 s) with 336 warm trial blocks, the trigger, the record and 11 counters equal to the model (known issue 23) | `make gls`, `make gls-sim GLS_ARGS=--verilator` |
