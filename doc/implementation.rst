@@ -202,7 +202,7 @@ ovf_state_mem           layout      13,054       28,893 with 8   379.2 / 26.2   
                                                  macros
 ovf_rfi                 test        47,214       10,119 with 10  58.0 / 53.0       355.6 / 0.01      0    present  clean
                                                  macros
-ovf_cluster             layout      61,049       9,098           20.3 / 64.6       691.5 / 8.7       0    present  clean
+ovf_cluster             layout      67,022       9,909           10.75 / 73.78     719.95 / 19.14    0    present  clean
 ovf_dd_seq              layout      3,600        470             21.9 / 23.1       336.1 / 26.3      0    present  clean
 ovf_dd_lane             layout      2,479        393             358.3 / 21.9      746.6 / 19.8      0    present  clean
 ovf_dd_jobbuf           layout      11,821       1,879           256.4 / 49.8      703.4 / 36.7      0    present  clean
@@ -220,7 +220,7 @@ ovf_mf_tables           N_DM 512    8,664        16,521 with 44  449.0 / 60.5   
                                                  macros
 ======================  ==========  ===========  ==============  ================  ================  ===  =======  ======================
 
-The rows of ovf_cluster and ovf_mf_snr were laid out from the RTL before the amplitude order of the clusterer. The notes below give the run of each row. The runs shared the machine with other layouts, syntheses and simulations, so their wall times are longer than on an idle machine. Each peak is that of the run's largest process.
+The row of ovf_mf_snr was laid out from the RTL before its amplitude output. The notes below give the run of each row. The runs shared the machine with other layouts, syntheses and simulations, so their wall times are longer than on an idle machine. Each peak is that of the run's largest process.
 
 ================  ==============================================================================================
 Unit              Run
@@ -249,11 +249,10 @@ ovf_rfi           whole unit at a port latency of 300 ps. Its output rfi_valid k
                   (flop out_valid at 187 ps on the BC tree against 300 ps latency and a 40 ps minimum output
                   delay). Global routing 16 min at four threads, detailed routing 47.2 min at three threads with
                   a peak of 15.04 GB
-ovf_cluster       whole unit. 5,697 hold buffers after clock tree synthesis, WC setup 0.19 ps after global
-                  routing and 20.3 ps routed. Worst WC path from a beam view copy to the merge stage's estimate
-                  register, worst BC hold into the same register. Global routing 27 min at four threads,
-                  detailed routing 1 h 34 min at four threads (a first pass with 17,270 violations and four
-                  optimization iterations) with a peak of 19.50 GB
+ovf_cluster       whole unit. 7,030 hold buffers after clock tree synthesis, WC setup 3.55 ps after global
+                  routing and 10.75 ps routed. Detailed routing 2 h 24 min at four threads (a first pass with
+                  19,109 violations and four optimization iterations) with a peak of 22.72 GB, for part of
+                  which the machine held nothing else
 ovf_dd_seq        16.0 min, 1.54 GB at one thread
 ovf_dd_lane       four instances, laid out once. 14.8 min, 1.32 GB at one thread
 ovf_dd_jobbuf     detailed routing 48.5 min and 4.33 GB at one thread

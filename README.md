@@ -127,7 +127,7 @@ Every figure below names the make target or test that measured it, and the targe
 | targeted faults outside the drawn 30 | information | 24 of 25 killed, T27 survives (known issue 26) | `scripts/run_mutants.py --table dv/mutants/targeted.tsv --all` |
 | unit timing at 1,667 ps, slow corner, chip size | no negative slack | every unit meets, the tightest ovf_state_mem with 46 ps and ovf_norm_stats with 94 ps. ovf_mf has 122.59 ps (worst path from the trial bus's resolution into the stream age registers) and its module ovf_mf_snr alone 73.87 ps, ovf_cluster 346.9 ps and ovf_peak 425 ps. ovf_regs was synthesized before an access without a setup phase got its second wait state, and every unit but ovf_dd_engine, ovf_mf, ovf_peak and ovf_cluster without the port drive and load | `make synth TOP=<unit> FILELIST=<its file list>` |
 | whole-chip timing at 1,667 ps, chip size | no negative slack | met with the hierarchy kept, +113.38 ps with 996,692 cells and 3,835 macros, worst path from the level FIFO's prefetch count through the issue stage's pop decision into the FIFO's entry count. Missed flat by 197.58 ps on older RTL, for information (known issue 18) | `make synth SYNTH_HIERARCHICAL=1`, `make synth` |
-| layout | every unit routed, no DRC, slew or capacitance violation, no negative slack at WC and BC | 21 of 23 units and modules clean, ovf_cluster and ovf_mf_snr on the RTL before the amplitude order. ovf_state_mem and ovf_mf_ram route with no DRC, slew or capacitance violation and meet setup, but miss BC hold by 6.4 ps and 33.8 ps (table below, known issue 19) | `make pnr-<unit>` |
+| layout | every unit routed, no DRC, slew or capacitance violation, no negative slack at WC and BC | 21 of 23 units and modules clean, 20 of them on the present RTL and ovf_mf_snr on the RTL before its amplitude output. ovf_state_mem and ovf_mf_ram route with no DRC, slew or capacitance violation and meet setup, but miss BC hold by 6.4 ps and 33.8 ps (table below, known issue 19) | `make pnr-<unit>` |
 | power at WC, activity of test_pulses_full_rate from 0 to 2,700.5 us | reported | 174.674 mW for the 13 units at the test size on older RTL (ovf_peak from its layout and the others from netlists before placement), and about 764 mW estimated at the chip size (known issues 18 and 22) | `make power` |
 | gate-level test from X | control outputs known after reset, one top-level test on the netlist | passed on the test-size netlist of the present RTL (1,031,175 cells with 272 macros). Every control output is known from the first cycle of reset in Icarus, and the whole test runs in Verilator on the same netlist (250,177 ns simulated in 1,934 s) with 336 warm trial blocks, the trigger, the record and 11 counters equal to the model (known issue 23) | `make gls`, `make gls-sim GLS_ARGS=--verilator` |
 | macro memory at the chip size | reported | 278.4 Mbit in 3,809 fakeram macros, of which 3,321 fakeram7_2048x39 | `make synth` |
@@ -146,9 +146,9 @@ The layouts are summarized below (`make pnr-<unit>`, slack in ps at 1,667 ps). T
 | ovf_dd_lane | engine layout | 358.3 / 21.9 | 746.6 / 19.8 | clean, present SDC |
 | ovf_dd_issue | engine layout | 22.0 / 51.1 | 325.1 / 27.2 | clean, present SDC |
 | ovf_mf_box | mf layout | 274.9 / 29.9 | 702.6 / 21.6 | clean, present SDC |
-| ovf_mf_snr | mf layout | 86.8 / 50.8 | 600.4 / 19.6 | clean, present SDC, RTL before the amplitude order |
+| ovf_mf_snr | mf layout | 86.8 / 50.8 | 600.4 / 19.6 | clean, present SDC, RTL before its amplitude output |
 | ovf_ingest | test | 225.0 / 70.8 | 433.8 / 25.5 | clean, present SDC |
-| ovf_cluster | layout | 20.3 / 64.6 | 691.5 / 8.7 | clean, present SDC, RTL before the amplitude order |
+| ovf_cluster | layout | 10.75 / 73.78 | 719.95 / 19.14 | clean, present SDC |
 | ovf_decimator | layout | 94.2 / 57.8 | 647.2 / 13.0 | clean, present SDC |
 | ovf_rfi | test | 58.0 / 53.0 | 355.6 / 0.01 | clean, present SDC |
 | ovf_state_mem | layout | 379.2 / 26.2 | 675.9 / -6.4 | miss (BC hold), present SDC |
@@ -182,8 +182,8 @@ Each line gives an issue and its reason. The top-level scenarios that miss a det
 16. The normalizer holds the ingest's output briefly at an epoch change, so a source running ahead of the ingest's pace at a commit can count a few cycles in CNT_STALL although the job queue is not full.
 17. The top level simulates at 19,400 cycles per CPU second in a plain build of older RTL (known issue 18), short of the 50,000 aim, and `make test` builds with coverage, which is 3% to 35% slower and needs about 2.8 times the memory per build.
 18. Older RTL in this README means RTL from before the idle close, the LAG-0 hold, the own run ends of ridge rule 2 and both delay reaches of the link test (LC-8 and LC-10). The flat whole-chip synthesis was run only on older RTL and misses by 197.58 ps inside ovf_ingest's time accumulator, because ABC maps the flat top as one network and recovers area on paths that OpenSTA then times later than ABC estimated. The run with the hierarchy kept, which is the sign-off figure before layout, meets on the present RTL.
-19. `make pnr` does not pass. ovf_state_mem and ovf_mf_ram route with no DRC, slew or capacitance violation and meet setup at both corners, but miss hold at BC, each after a second run at a port latency taken from its measured tree. ovf_state_mem misses by 6.4 ps (TNS -18.0 ps) at 13 write-data pins of its macros, paths inside the unit that hold repair left at least 20 ps above zero after global routing and that detailed routing brings below zero. Every port path of it meets at 265 ps, while at 600 ps and 450 ps its outputs missed by 44.1 and 39.0 ps. ovf_mf_ram misses by 33.8 ps (TNS -6,409 ps) on 334 outputs at 340 ps, because hold repair buffers them against an estimate that puts its flops about 100 ps later than the routed tree (implementation document, section Constraints). A run at 240 ps, which lies inside the routed spans, stopped in clock tree synthesis at the hold-buffer limit for the same reason. A larger hold margin, as on ovf_dd_plan, has not been run on either unit. ovf_cluster and ovf_mf_snr are clean on the RTL before the amplitude order and have not been laid out from the present RTL. Every other unit and module is clean at WC and BC with the present SDC, among them ovf_rfi at its port latency of 300 ps with a BC hold slack of 0.01 ps on the output rfi_valid.
-20. The port timing of a unit stands for a neighbour whose tree has the unit's port latency, and no unit has been taken through the whole chip's clock tree. ovf_cluster's layout, on the RTL before the amplitude order, keeps the default 60 ps while its per-slot gated tree reaches its sinks 221 to 527 ps from the clock port (5,697 hold buffers after clock tree synthesis), and ovf_peak keeps 60 ps with a tree of 105 to 236 ps. ovf_state_mem uses 265 ps, between its routed flop trees (294 to 350 ps at WC, 164 to 212 ps at BC). ovf_mf_ram uses 340 ps, between its flop trees as estimated after clock tree synthesis (383 to 439 ps and 248 to 292 ps) and above its routed ones (268 to 299 ps and 152 to 172 ps), so its outputs miss hold (known issue 19). ovf_dd_plan and ovf_mf_tables, whose present trees reach their flops 248 to 316 ps and 150 to 359 ps from the port (WC), use 240 ps, and ovf_rfi uses 300 ps.
+19. `make pnr` does not pass. ovf_state_mem and ovf_mf_ram route with no DRC, slew or capacitance violation and meet setup at both corners, but miss hold at BC, each after a second run at a port latency taken from its measured tree. ovf_state_mem misses by 6.4 ps (TNS -18.0 ps) at 13 write-data pins of its macros, paths inside the unit that hold repair left at least 20 ps above zero after global routing and that detailed routing brings below zero. Every port path of it meets at 265 ps, while at 600 ps and 450 ps its outputs missed by 44.1 and 39.0 ps. ovf_mf_ram misses by 33.8 ps (TNS -6,409 ps) on 334 outputs at 340 ps, because hold repair buffers them against an estimate that puts its flops about 100 ps later than the routed tree (implementation document, section Constraints). A run at 240 ps, which lies inside the routed spans, stopped in clock tree synthesis at the hold-buffer limit for the same reason. A larger hold margin, as on ovf_dd_plan, has not been run on either unit. ovf_mf_snr is clean on the RTL before its amplitude output. On the present RTL it reached global routing, and its detailed router was stopped so that ovf_cluster's, which took 22.7 GB, could finish, so it has not been routed from the present RTL. Every other unit and module is clean at WC and BC with the present SDC, among them ovf_rfi at its port latency of 300 ps with a BC hold slack of 0.01 ps on the output rfi_valid.
+20. The port timing of a unit stands for a neighbour whose tree has the unit's port latency, and no unit has been taken through the whole chip's clock tree. ovf_cluster's layout keeps the default 60 ps while its per-slot gated tree reaches its sinks 235 to 528 ps from the clock port (7,030 hold buffers after clock tree synthesis), and ovf_peak keeps 60 ps with a tree of 105 to 236 ps. ovf_state_mem uses 265 ps, between its routed flop trees (294 to 350 ps at WC, 164 to 212 ps at BC). ovf_mf_ram uses 340 ps, between its flop trees as estimated after clock tree synthesis (383 to 439 ps and 248 to 292 ps) and above its routed ones (268 to 299 ps and 152 to 172 ps), so its outputs miss hold (known issue 19). ovf_dd_plan and ovf_mf_tables, whose present trees reach their flops 248 to 316 ps and 150 to 359 ps from the port (WC), use 240 ps, and ovf_rfi uses 300 ps.
 21. The state memory is laid out at two beams, two lanes, four banks and write buffers of four entries. `make formal` proves it at those lanes and that depth with two rows per bank, because the bank proof cannot look into the fakeram7_2048x39 macros of the layout's depth, and `make test` runs the layout size in the flop mapping of the RAM wrapper.
 22. Power comes from netlists before placement for every unit but ovf_peak, so their switching and clock power is low, and the chip-size figure is an estimate from the test-size dump and the synthesis counts. ovf_peak's figure is of its old-SDC layout, and in the dump's window only four records reach the DMA.
 23. The gate-level test runs one resolution on the 31-sample plan, so the other four resolutions, the RFI flags and DMA backpressure have not run as gates. Icarus checks only reset on the netlist, because it runs about one cycle per second there. Verilator settles a combinational loop across the library wrappers of ovf_dd_engine and ovf_state_mem (eng_sm_rd_valid to sm_rd_stall) by iterating, because a wrapper hides that sm_rd_stall is a register.
