@@ -112,7 +112,7 @@ endif
 # ovf_mf_ram clocks its macros through the macro clock gates. Its routed tree
 # reaches the flops 268 to 299 ps from the port at the slow corner and 152 to
 # 172 ps at the fast one, but the estimate after clock tree synthesis, which
-# hold repair works from, puts them at 383 to 449 ps and 248 to 299 ps. At
+# hold repair works from, puts them at 383 to 439 ps and 248 to 292 ps. At
 # 240 ps that estimate left the inputs 88 ps short of hold at the slow corner,
 # and hold repair stopped the flow at its buffer limit. 340 ps lies between
 # the estimated spans.
