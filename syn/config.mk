@@ -147,7 +147,7 @@ endif
 # corners. On ovf_dma the 280 data pins of its ten record RAMs took the whole
 # default allowance of hold buffers (20% of the instances) and were left
 # failing, so units listed here may insert buffers up to their instance count.
-OVF_HOLD_BUFFER_UNITS = ovf_dma ovf_dd_plan
+OVF_HOLD_BUFFER_UNITS = ovf_dma ovf_dd_plan ovf_mf_ram
 
 ifneq ($(filter $(OVF_TOP),$(OVF_HOLD_BUFFER_UNITS)),)
 export OVF_MAX_BUFFER_PERCENT = 100
@@ -158,6 +158,21 @@ endif
 # aims 70 ps above zero, which needs more buffers than the default allowance.
 ifeq ($(OVF_TOP),ovf_dd_plan)
 export HOLD_SLACK_MARGIN = 70
+endif
+
+# ovf_state_mem's macro write-data pins lost up to 26 ps of fast-corner hold
+# slack from global to detailed routing, so they are repaired to 70 ps as on
+# ovf_dd_plan.
+ifeq ($(OVF_TOP),ovf_state_mem)
+export HOLD_SLACK_MARGIN = 70
+endif
+
+# ovf_mf_ram's outputs lost up to 54 ps of fast-corner hold slack from the
+# estimate that hold repair works from to the routed layout, because the
+# estimate puts its flops about 100 ps late. Its hold repair aims 90 ps above
+# zero, with the full buffer allowance.
+ifeq ($(OVF_TOP),ovf_mf_ram)
+export HOLD_SLACK_MARGIN = 90
 endif
 
 # Laid out alone, ovf_dd_issue holds a combinational path from lf_total to
