@@ -147,7 +147,7 @@ endif
 # corners. On ovf_dma the 280 data pins of its ten record RAMs took the whole
 # default allowance of hold buffers (20% of the instances) and were left
 # failing, so units listed here may insert buffers up to their instance count.
-OVF_HOLD_BUFFER_UNITS = ovf_dma ovf_dd_plan ovf_mf_ram
+OVF_HOLD_BUFFER_UNITS = ovf_dma ovf_dd_plan ovf_mf_ram ovf_state_mem
 
 ifneq ($(filter $(OVF_TOP),$(OVF_HOLD_BUFFER_UNITS)),)
 export OVF_MAX_BUFFER_PERCENT = 100
@@ -161,10 +161,12 @@ export HOLD_SLACK_MARGIN = 70
 endif
 
 # ovf_state_mem's macro write-data pins lost up to 26 ps of fast-corner hold
-# slack from global to detailed routing, so they are repaired to 70 ps as on
-# ovf_dd_plan.
+# slack from global to detailed routing, so its hold repair aims 50 ps above
+# zero, with the full buffer allowance. At 70 ps, 2,118 endpoints lay under
+# the margin after clock tree synthesis and their buffers reached the
+# default allowance.
 ifeq ($(OVF_TOP),ovf_state_mem)
-export HOLD_SLACK_MARGIN = 70
+export HOLD_SLACK_MARGIN = 50
 endif
 
 # ovf_mf_ram's outputs lost up to 54 ps of fast-corner hold slack from the
