@@ -171,10 +171,14 @@ endif
 
 # ovf_mf_ram's outputs lost up to 54 ps of fast-corner hold slack from the
 # estimate that hold repair works from to the routed layout, because the
-# estimate puts its flops about 100 ps late. Its hold repair aims 90 ps above
-# zero, with the full buffer allowance.
+# estimate puts its flops about 100 ps late, while its other endpoints kept
+# their margin. Hold repair therefore sees 90 ps of hold uncertainty from clk
+# to the port clock, 80 ps above the SDC's, on its outputs alone
+# (syn/repair_buffers.tcl). At a margin of 90 ps on every endpoint, 6,320
+# endpoints lay under it after clock tree synthesis and their buffers reached
+# the full allowance.
 ifeq ($(OVF_TOP),ovf_mf_ram)
-export HOLD_SLACK_MARGIN = 90
+export OVF_OUTPUT_HOLD_UNCERTAINTY = 90
 endif
 
 # Laid out alone, ovf_dd_issue holds a combinational path from lf_total to
