@@ -135,14 +135,22 @@ formal:
 # ============================================================================
 # Synthesis and layout
 # ============================================================================
+# make synth keeps the hierarchy, because the flat netlist of the whole chip
+# misses timing where the hierarchical one meets. The unit layouts stay flat
+# (syn/config.mk). The flow rebuilds by file time only, so the flat run
+# has a folder of its own.
+SYNTH_HIERARCHICAL ?= 1
+SYNTH_HOME = $(CURDIR)/$(BUILD)/syn/$(if $(filter 0,$(SYNTH_HIERARCHICAL)),chip_flat,chip)
+
 synth: check-filelist
 	@test -d $(FLOW_HOME) || { echo "error: FLOW_HOME $(FLOW_HOME) not found"; exit 1; }
-	OVF_DATA_PINS_ONLY=1 $(ORFS) WORK_HOME=$(CURDIR)/$(BUILD)/syn/chip OVF_SIZE=chip synth-report
-	$(PYTHON) scripts/synth_summary.py $(BUILD)/syn/chip/reports/asap7/$(TOP)_chip/base
+	OVF_DATA_PINS_ONLY=1 $(ORFS) WORK_HOME=$(SYNTH_HOME) OVF_SIZE=chip \
+	  SYNTH_HIERARCHICAL=$(SYNTH_HIERARCHICAL) synth-report
+	$(PYTHON) scripts/synth_summary.py $(SYNTH_HOME)/reports/asap7/$(TOP)_chip/base
 
-# make pnr lays out each unit alone at the test size or at its PNR_PARAMS_*
-# size, because the whole block is past the flow's practical size. PNR_UNITS
-# picks the units, and UNIT_LIST_* gives each one its file list.
+# make pnr lays out each unit as a design of its own at the test size or at
+# its PNR_PARAMS_* size, because the whole block is past the flow's practical
+# size. PNR_UNITS picks the units, and UNIT_LIST_* gives each one its file list.
 PNR_UNITS ?= ovf_regs ovf_trigger ovf_peak ovf_ingest ovf_dma \
              ovf_decimator ovf_norm_requant ovf_norm_stats ovf_rfi \
              ovf_mf ovf_cluster ovf_state_mem ovf_dd_engine
@@ -206,61 +214,96 @@ PNR_PARAMS_ovf_dd_bank_fifo += WIDTH 9 DEPTH 256
 # the chip size, and gives 5,765 cells and 44 macros.
 PNR_PARAMS_ovf_mf_tables := N_BEAM 2 N_CHAN 32 N_DM 512 STREAM_WORDS 512
 
-PNR_BLOCKS = $(filter-out $(PNR_SPLIT_UNITS),$(PNR_UNITS)) \
-             $(foreach unit,$(filter $(PNR_SPLIT_UNITS),$(PNR_UNITS)),$(SUB_BLOCKS_$(unit)))
+PNR_BLOCKS = $(strip $(filter-out $(PNR_SPLIT_UNITS),$(PNR_UNITS)) \
+             $(foreach unit,$(filter $(PNR_SPLIT_UNITS),$(PNR_UNITS)),$(SUB_BLOCKS_$(unit))))
 
-# The detailed router needed about 0.38 MB a cell at one thread on ovf_regs
-# and 8% more at two, and its memory also grows with the core area. Most of
-# it is held by finished workers awaiting write-back, which the thread count
-# does not change, so ovf_rfi and ovf_cluster run on four threads with the
-# machine to themselves (ovf_cluster peaked at 19.4 GB). The modules of split
-# units run on two threads, and on one where two needed more memory than the
-# machine had beside its other jobs. ovf_decimator was laid out clean on two.
+# Router threads of each layout. Most of the router's memory is held by
+# finished workers awaiting write-back, which the thread count does not
+# change, so ovf_ingest, ovf_rfi and ovf_cluster run on four. The modules of
+# split units run on two, and on one where two once needed more memory than
+# the machine had beside its other jobs.
+PNR_CORES_ovf_trigger      := 1
+PNR_CORES_ovf_regs         := 1
+PNR_CORES_ovf_norm_requant := 1
+PNR_CORES_ovf_norm_stats   := 2
+PNR_CORES_ovf_peak         := 2
+PNR_CORES_ovf_dma          := 1
+PNR_CORES_ovf_ingest       := 4
+PNR_CORES_ovf_decimator    := 2
+PNR_CORES_ovf_state_mem    := 2
 PNR_CORES_ovf_rfi          := 4
 PNR_CORES_ovf_cluster      := 4
-PNR_CORES_ovf_state_mem    := 1
-PNR_CORES_ovf_decimator    := 2
 PNR_CORES_ovf_dd_jobbuf    := 1
 PNR_CORES_ovf_dd_trial_out := 1
-PNR_CORES_ovf_mf_ram       := 1
+PNR_CORES_ovf_mf_ram       := 2
 PNR_CORES_ovf_mf_tables    := 1
 PNR_CORES_ovf_mf_stats     := 1
 
-PNR_HOME = $(CURDIR)/$(BUILD)/pnr
+# Memory of each layout in GB, the peak of its last run (implementation
+# document, section Layout) plus about 10%, rounded up to 0.5 GB. A module
+# measured on one thread that now runs on two gets 0.3 GB for the second
+# thread (section Router memory). ovf_rfi is taken from its 16.3 GB on four
+# threads, because its last run routed on three. ovf_cluster needs more than
+# a 24 GiB machine less the reserve, so it runs alone.
+PNR_MEMORY_ovf_trigger      := 1.5
+PNR_MEMORY_ovf_regs         := 4.0
+PNR_MEMORY_ovf_norm_requant := 6.0
+PNR_MEMORY_ovf_norm_stats   := 10.0
+PNR_MEMORY_ovf_peak         := 6.5
+PNR_MEMORY_ovf_dma          := 4.0
+PNR_MEMORY_ovf_ingest       := 12.5
+PNR_MEMORY_ovf_decimator    := 8.5
+PNR_MEMORY_ovf_state_mem    := 9.0
+PNR_MEMORY_ovf_rfi          := 18.0
+PNR_MEMORY_ovf_cluster      := 25.0
+PNR_MEMORY_ovf_dd_seq       := 2.5
+PNR_MEMORY_ovf_dd_lane      := 2.0
+PNR_MEMORY_ovf_dd_jobbuf    := 5.0
+PNR_MEMORY_ovf_dd_plan      := 5.0
+PNR_MEMORY_ovf_dd_trial_out := 7.5
+PNR_MEMORY_ovf_dd_bank_fifo := 6.5
+PNR_MEMORY_ovf_dd_issue     := 8.5
+PNR_MEMORY_ovf_mf_stats     := 5.5
+PNR_MEMORY_ovf_mf_box       := 2.0
+PNR_MEMORY_ovf_mf_snr       := 9.5
+PNR_MEMORY_ovf_mf_ram       := 12.5
+PNR_MEMORY_ovf_mf_tables    := 13.0
+
+# Budgets of make pnr. An empty PNR_MEMORY gives the machine's memory less
+# 1.5 GB. PNR_ARGS goes to scripts/run_pnr.py (--dry-run prints the start
+# order and stops make pnr there).
+PNR_MEMORY  ?=
+PNR_THREADS ?= $(shell nproc)
+PNR_ARGS    ?=
+
+PNR_HOME     = $(CURDIR)/$(BUILD)/pnr
+PNR_LOG_HOME = $(PNR_HOME)/run
+PNR_JOBS     = $(foreach block,$(PNR_BLOCKS),$(block)=$(PNR_MEMORY_$(block)):$(PNR_CORES_$(block)))
+
 UNIT_FLOW = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk OVF_TOP=$* \
             OVF_FILELIST=$(UNIT_LIST_$*) OVF_SIZE=test OVF_PARAMS="$(PNR_PARAMS_$*)" \
             WORK_HOME=$(PNR_HOME) $(if $(PNR_CORES_$*),NUM_CORES=$(PNR_CORES_$*))
 
-# The flow names a unit's folders by unit and size only, and its synthesis
-# does not depend on parameters, so a unit whose set has changed is cleared.
-PNR_FRESH = stamp=$(PNR_HOME)/$*.params; \
-            if [ "$$(cat $$stamp 2>/dev/null)" != "$(PNR_PARAMS_$*)" ]; then \
-              echo "$*: parameter set changed, clearing its flow folders"; \
-              rm -rf $(foreach dir,logs objects reports results,$(PNR_HOME)/$(dir)/asap7/$*_test); \
-              mkdir -p $(PNR_HOME); echo "$(PNR_PARAMS_$*)" > $$stamp; \
-            fi
+PNR_FRESH = $(PYTHON) scripts/pnr_stamp.py $(PNR_HOME) $* $(UNIT_LIST_$*) "$(PNR_PARAMS_$*)"
 
-# Every unit is laid out even after one fails, so that one run shows them all.
-# A unit whose flow stopped keeps older reports, so it is failed by name.
+# Every block is laid out even after one fails, so that one run shows them
+# all. A block whose flow stopped keeps older reports, so it is failed by
+# name. Bad arguments (exit 2) and an interrupt stop make pnr before the
+# summary.
 pnr:
-	@failed=""; \
-	for unit in $(PNR_BLOCKS); do \
-	  $(MAKE) pnr-$$unit || failed="$$failed $$unit"; \
-	done; \
-	$(PYTHON) scripts/check_pnr.py --summary $(PNR_HOME) $(PNR_BLOCKS); \
-	if [ -n "$$failed" ]; then echo "pnr: FAIL ($$failed )"; exit 1; fi
-	@echo "pnr: passed ($(PNR_BLOCKS))"
+	@status=0; \
+	$(PYTHON) scripts/run_pnr.py $(if $(PNR_MEMORY),--memory $(PNR_MEMORY)) --threads $(PNR_THREADS) \
+	  --log-dir $(PNR_LOG_HOME) $(PNR_ARGS) $(PNR_JOBS) || status=$$?; \
+	if [ $$status -eq 2 ] || [ $$status -gt 128 ]; then exit $$status; fi; \
+	if [ -n "$(filter --dry-run,$(PNR_ARGS))" ]; then echo "pnr: dry run, nothing laid out"; exit 0; fi; \
+	$(PYTHON) scripts/check_pnr.py --summary $(PNR_HOME) $(PNR_BLOCKS) || status=1; \
+	if [ $$status -ne 0 ]; then echo "pnr: FAIL (logs in $(PNR_LOG_HOME))"; exit 1; fi; \
+	echo "pnr: passed ($(PNR_BLOCKS))"
 
-# Sub-blocks of one split unit
+# Modules of one split unit
 pnr-sub-%:
 	@test -n "$(SUB_BLOCKS_$*)" || { echo "error: $* is not laid out as sub-blocks"; exit 1; }
-	@failed=""; \
-	for block in $(SUB_BLOCKS_$*); do \
-	  $(MAKE) pnr-$$block || failed="$$failed $$block"; \
-	done; \
-	$(PYTHON) scripts/check_pnr.py --summary $(PNR_HOME) $(SUB_BLOCKS_$*); \
-	if [ -n "$$failed" ]; then echo "pnr-sub-$*: FAIL ($$failed )"; exit 1; fi
-	@echo "pnr-sub-$*: passed ($(SUB_BLOCKS_$*))"
+	$(MAKE) pnr PNR_UNITS=$*
 
 pnr-synth-sub-%:
 	@test -n "$(SUB_BLOCKS_$*)" || { echo "error: $* is not laid out as sub-blocks"; exit 1; }

@@ -8,8 +8,9 @@ capacitance limits and port clocks.
 Usage: check_pnr.py WORK_HOME UNIT
        check_pnr.py --summary WORK_HOME UNIT...
 
-Reports are read from reports/asap7/UNIT_test/base under WORK_HOME. A missing
-report or value, and a line that is not understood, fail the unit.
+Reports are read from reports/asap7/UNIT_test/base under WORK_HOME, and the
+final SDC from results/asap7/UNIT_test/base. A missing report or value, and a
+line that is not understood, fail the unit.
 """
 import json
 import re
@@ -75,8 +76,17 @@ def read_port_clock(path):
     return float(tree.group(1)), float(tree.group(2)), sorted({float(p[2]) for p in paths})
 
 
+def inter_clock_uncertainty(path):
+    """set_clock_uncertainty commands of the final SDC that name a clock pair."""
+    commands = re.split(r"[;\n]", read(path).replace("\\\n", " "))
+    return [command.strip() for command in commands
+            if re.match(r"\s*set_clock_uncertainty\b", command)
+            and re.search(r"(?<!\S)-(?:rise_|fall_)?(?:from|to)(?!\S)", command)]
+
+
 def check(work_home, unit):
     reports = work_home / "reports" / PLATFORM / f"{unit}_test" / "base"
+    results = work_home / "results" / PLATFORM / f"{unit}_test" / "base"
     logs = work_home / "logs" / PLATFORM / f"{unit}_test" / "base"
     result = {"unit": unit}
     failures = []
@@ -106,6 +116,14 @@ def check(work_home, unit):
         raise CheckError("6_ovf_check_setup.rpt has no title line")
     if len(lines) > 1:
         failures.append(f"check_setup reported {len(lines) - 1} lines")
+
+    # Timing repair may add an inter-clock uncertainty for a while
+    # (syn/repair_buffers.tcl), and sign-off must see the constraint file's
+    # margins only.
+    pairs = inter_clock_uncertainty(results / "6_final.sdc")
+    if pairs:
+        more = f" and {len(pairs) - 1} more" if len(pairs) > 1 else ""
+        failures.append(f"inter-clock uncertainty in 6_final.sdc ('{pairs[0]}'{more})")
 
     route_file = logs / "5_2_route.json"
     try:

@@ -40,7 +40,7 @@ Ovalle-FRB is a four-beam real-time fast-radio-burst search engine for the digit
 
 All sizes are top-level parameters fixed for the chip (N_CHAN = 1,024, N_DM = 1,024, STREAM_WORDS = 331,776). Every simulation and formal proof runs the same RTL at the test size (N_CHAN = 64, N_DM = 128, STREAM_WORDS = 6,144). `make synth` synthesizes the chip size.
 
-`make pnr` lays the block out unit by unit from one configuration and one SDC, because the whole block is past the flow's practical size. Units under 40,000 cells are laid out at the test size, and the larger units at reduced sizes (`PNR_PARAMS_<unit>` in the Makefile), each of which keeps every pipeline stage and every kind of memory. The reasons for each size are given in the implementation document (section Layout sizes).
+`make pnr` lays the block out unit by unit from one configuration and one SDC, because the whole block is past the flow's practical size. Units under 40,000 cells are laid out at the test size, and the larger units at reduced sizes (`PNR_PARAMS_<unit>` in the Makefile), each of which keeps every pipeline stage and every kind of memory. The reasons for each size are given in the implementation document (section Layout sizes). The layouts run several at a time through `scripts/run_pnr.py`, largest memory first. A layout starts when its memory (`PNR_MEMORY_<unit>`, the peak of its last run plus about 10%) and its router threads (`PNR_CORES_<unit>`) fit in what the running layouts leave of `PNR_MEMORY` and `PNR_THREADS`, which default to the machine's memory less 1.5 GB and to every core. A layout larger than either budget runs alone, as ovf_cluster does on a 24 GiB machine. Every layout runs even after another fails, each logs to `build/pnr/run/<unit>.log`, and `make pnr` fails if any flow fails or any layout misses a sign-off check. `PNR_UNITS` picks a subset, and a unit's flow folders are cleared whenever its parameters, sources, configuration, SDC or flow scripts change.
 
 ovf_dd_engine and ovf_mf exceed the machine's memory at every size that the RTL accepts, so each module of their hierarchy is laid out alone at the unit's layout size (`SUB_BLOCKS_<unit>`), and the glue logic of those two top modules is not laid out.
 
@@ -78,8 +78,8 @@ The make targets are listed below.
 | `make coverage` | merges the coverage data of the last `make test` and fails below 90% of lines or branches or on a missed cover point |
 | `make formal` | the SymbiYosys proofs of `dv/formal`, failing on any result other than a pass |
 | `make mutants` | the 30 drawn mutants of `dv/mutants/mutants.tsv` against their unit tests |
-| `make synth` | chip-size synthesis (`TOP` and `FILELIST` select one unit, `SYNTH_HIERARCHICAL=1` keeps the hierarchy), failing on negative slack |
-| `make pnr` | the layout of every unit, or of the modules of a split unit (`make pnr-<unit>`, `make pnr-sub-<unit>`, `make pnr-synth-<unit>`) |
+| `make synth` | chip-size synthesis with the hierarchy kept (`SYNTH_HIERARCHICAL=0` flattens it, `TOP` and `FILELIST` select one unit), failing on negative slack |
+| `make pnr` | the layout of every unit and module, several at a time within the machine's memory and cores, failing if any flow fails or any layout misses (`PNR_UNITS` picks units, `make pnr-<unit>` lays out one, `make pnr-sub-<unit>` the modules of a split unit, `make pnr-synth-<unit>` synthesizes one) |
 | `make power` | switching activity of test_pulses_full_rate and report_power of each unit (`make power-activity`, `make power-<unit>`, `make power-summary`) |
 | `make gls` | test-size synthesis of `ovf_top` and the gate-level test from X (`make gls-sim` on a netlist already built, `make gls-rtl` on the RTL) |
 
