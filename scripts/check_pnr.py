@@ -52,6 +52,8 @@ def read_signoff(path):
         match = re.fullmatch(r"(\w+)\s+(\S+)", line.strip())
         if not match or match.group(1) not in SIGNOFF_KEYS:
             raise CheckError(f"{path.name}: unparsed line '{line}'")
+        if match.group(1) in values:
+            raise CheckError(f"{path.name}: {match.group(1)} given twice")
         values[match.group(1)] = match.group(2)
     missing = [key for key in SIGNOFF_KEYS if key not in values]
     if missing:
@@ -132,7 +134,10 @@ def check(work_home, unit):
         raise CheckError(f"{route_file.name} is not valid JSON: {error}") from error
     if "detailedroute__route__drc_errors" not in metrics:
         raise CheckError(f"DRC count not found in {route_file.name}")
-    result["drc"] = int(metrics["detailedroute__route__drc_errors"])
+    drc = metrics["detailedroute__route__drc_errors"]
+    if type(drc) is not int or drc < 0:
+        raise CheckError(f"DRC count in {route_file.name} is {drc!r}, not a count")
+    result["drc"] = drc
     if result["drc"] != 0:
         failures.append(f"{result['drc']} router DRC violations")
     return result, failures
