@@ -52,9 +52,11 @@ The driving cell and the load are set in the SDC, because the flow adds them onl
 
 The ports of a unit face flops of a neighbouring unit, and those flops sit behind a clock tree like this unit's own. The port delays are therefore given against a virtual clock ``clk_io`` of the same period, whose source latency stands for that tree. Source latency is used because network latency on a virtual clock is dropped once the flow propagates the clocks after clock tree synthesis. The trees of the units reach their flops between about 40 and 130 ps at the slow corner, and 60 ps lies between the fast-corner and slow-corner insertion delay of a small unit. ``OVF_IO_LATENCY`` moves the value for a unit whose tree differs much from it.
 
-ovf_state_mem uses 265 ps. Clock tree synthesis balances its flops against the clock pins of its macro row, and its routed two-beam tree reaches the flops 294 to 350 ps from the port at the slow corner and 164 to 212 ps at the fast corner, so 265 ps lies between the two spans. At 600 ps, which was chosen on a layout of four beams and 16 macros whose tree reached its sinks 668 to 847 ps (slow) and 462 to 614 ps (fast), and at 450 ps, hold repair chained buffers on the outputs (nine on ``sm_rd_data[18]`` at 450 ps), and the routed outputs missed hold at the fast corner by 44.1 and 39.0 ps. At 265 ps every port path meets at both corners (README, known issues).
+ovf_state_mem uses 265 ps. Clock tree synthesis balances its flops against the clock pins of its macro row, and its routed two-beam tree reaches the flops 294 to 350 ps from the port at the slow corner and 164 to 212 ps at the fast corner, so 265 ps lies between the two spans. At 600 ps, which was chosen on a layout of four beams and 16 macros whose tree reached its sinks 668 to 847 ps (slow) and 462 to 614 ps (fast), and at 450 ps, hold repair chained buffers on the outputs (nine on ``sm_rd_data[18]`` at 450 ps), and the routed outputs missed hold at the fast corner by 44.1 and 39.0 ps. At 265 ps every port path meets at both corners (README, known issues). Inside the unit, the write-data pins of its macros need a larger hold margin than the default (section Flow settings).
 
-ovf_mf_ram uses 340 ps (``OVF_GATED_MACRO_UNITS`` in the configuration). Its macros are clocked through the macro clock gates, and with the gates resized to ICGx4 clock tree synthesis no longer delays its flop tree to the gated branches. Hold repair after clock tree synthesis works from placement parasitics, and these put the flops of this unit about 100 ps later than the routed tree does, mostly in the first buffer of the register tree (118.8 ps at the fast corner after clock tree synthesis, 46.5 ps routed). The table below gives the clock arrival at its flops at both stages. At 240 ps, which lies between the routed spans, the estimate left 2,370 endpoints short of hold, the inputs by up to 88 ps at the slow corner, and hold repair stopped the flow at its buffer limit after 3,972 buffers. At 340 ps, between the estimated spans, hold repair met every endpoint with 20 ps of margin before routing, but the routed outputs miss hold at the fast corner by up to 33.8 ps (README, known issues).
+ovf_mf_ram uses 340 ps (``OVF_GATED_MACRO_UNITS`` in the configuration). Its macros are clocked through the macro clock gates, and with the gates resized to ICGx4 clock tree synthesis no longer delays its flop tree to the gated branches. Hold repair after clock tree synthesis works from placement parasitics, and these put the flops of this unit about 100 ps later than the routed tree does, mostly in the first buffer of the register tree (118.8 ps at the fast corner after clock tree synthesis, 46.5 ps routed). The table below gives the clock arrival at its flops at both stages. At 240 ps, which lies between the routed spans, the estimate left 2,370 endpoints short of hold, the inputs by up to 88 ps at the slow corner, and hold repair stopped the flow at its buffer limit after 3,972 buffers. At 340 ps, between the estimated spans, hold repair with the default margin of 20 ps met every endpoint before routing. The outputs then lost up to 54 ps from that estimate to the routed layout and missed hold at the fast corner by up to 33.8 ps (README, known issues), while the other endpoints kept their margin.
+
+Hold repair on ovf_mf_ram therefore sees a hold uncertainty of 90 ps from ``clk`` to ``clk_io``, that is on the unit's outputs, in place of the SDC's 10 ps (``OVF_OUTPUT_HOLD_UNCERTAINTY``). Every endpoint keeps the margin of 20 ps, and the unit has the full buffer allowance (section Flow settings). ``syn/repair_buffers.tcl`` sets the uncertainty just before each hold repair and restores the SDC's value as soon as the repair returns, so the SDC that the flow writes and that sign-off reads is the constraint file's. A margin of 90 ps on every endpoint instead left 6,320 endpoints under it after clock tree synthesis when its buffers reached the full allowance.
 
 ==========  ===========================  ===============
 Corner      After clock tree synthesis   Routed
@@ -83,14 +85,20 @@ The flow runs with the settings below. Everything not listed keeps the platform'
 ========================  =============================================================
 Setting                   Value
 ========================  =============================================================
-synthesis front end       slang, ``SYNTH_ARGS = -noabc``, flattened
+synthesis front end       slang, ``SYNTH_ARGS = -noabc``, hierarchy kept for
+                          ``make synth`` and ``make gls``, flattened for the unit
+                          layouts and their power netlists
 corners                   WC (slow) for the flow, WC and BC for sign-off
 macros                    fakeram7 macros in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``
 core utilization          40%
 placement density         0.55
 macro halo                2 um by 2 um
-hold repair margin        20 ps (``HOLD_SLACK_MARGIN``), 70 ps on ovf_dd_plan
-hold buffer allowance     100% of the instance count on ovf_dma and ovf_dd_plan, 20% elsewhere
+hold repair margin        20 ps (``HOLD_SLACK_MARGIN``), 70 ps on ovf_dd_plan, 50 ps on
+                          ovf_state_mem
+hold buffer allowance     100% of the instance count on ovf_dma, ovf_dd_plan,
+                          ovf_state_mem and ovf_mf_ram, 20% elsewhere
+output hold uncertainty   90 ps from ``clk`` to ``clk_io`` during hold repair on
+                          ovf_mf_ram (``OVF_OUTPUT_HOLD_UNCERTAINTY``)
 state memory core         68% utilization, aspect ratio 0.9 (height to width)
 state memory macros       one row placed by hand (``syn/state_mem_macros.tcl``)
 flop-memory units         30% utilization, placement density 0.45, one site of padding
@@ -108,9 +116,9 @@ ovf_dd_issue is laid out with the LVT cells of the platform beside the RVT cells
 
 ovf_mf_snr is laid out with LVT cells beside RVT for the same reason. It takes the factors of the ten widths at its ports and feeds them straight into the first partial-product stage of each width's product multiplier, so the 500 ps input delay and about 1.2 ns of multiplier logic share one cycle. In the matched filter the factors come from the registered read data of ovf_mf_tables through one copy multiplexer. With RVT cells only, its routed layout with the old SDC missed WC setup by 19.7 ps (TNS -33.7 ps) at two endpoints of width 7, both from ``sn_factors``, with every register-to-register path met.
 
-ovf_dd_plan repairs hold with a margin of 70 ps. At the margin of 20 ps its layout routes with no DRC violation and meets setup at both corners, but 163 of its outputs (``fetch_data``, ``hdr_level_end``, ``hdr_warmup`` and ``hdr_loaded``) lose about 45 ps of hold between global and detailed routing and miss hold at BC by up to 26.1 ps. Other units lose up to 5 ps there, which the default margin covers. At 70 ps the repair after clock tree synthesis needs more buffers than the default allowance, so the module is also listed in ``OVF_HOLD_BUFFER_UNITS``.
+ovf_dd_plan repairs hold with a margin of 70 ps and ovf_state_mem with 50 ps. At the margin of 20 ps the layout of ovf_dd_plan routes with no DRC violation and meets setup at both corners, but 163 of its outputs (``fetch_data``, ``hdr_level_end``, ``hdr_warmup`` and ``hdr_loaded``) lose about 45 ps of hold between global and detailed routing and miss hold at BC by up to 26.1 ps. ovf_state_mem loses up to 26 ps there on the write-data pins of its macros (``wd_in``), and at 20 ps 13 of them missed hold at BC by up to 6.4 ps. The other units lose up to 5 ps there, which the default margin covers, and the outputs of ovf_mf_ram are repaired against a larger uncertainty (section Constraints). At 70 ps the repair after clock tree synthesis of ovf_dd_plan needs more buffers than the default allowance. On ovf_state_mem a repair to 70 ps with the default allowance reached that allowance with 2,118 endpoints still under the margin, and the unit repairs to 50 ps with the full allowance. Both are listed in ``OVF_HOLD_BUFFER_UNITS``.
 
-The fakeram Liberty gives every macro input a hold time of 50 ps at both corners, and that figure is kept. The flow calls ``repair_timing`` without a buffer limit of its own, so hold repair stops once it has inserted buffers for 20% of the instances. On ovf_dma the data pins of the ten record RAMs need more than that, and so does ovf_dd_plan with its larger hold margin. For the units in ``OVF_HOLD_BUFFER_UNITS`` the configuration therefore sets ``OVF_MAX_BUFFER_PERCENT``, and ``syn/repair_buffers.tcl``, sourced through the flow's ``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL`` hooks, passes it to every timing repair of those two steps as ``-max_buffer_percent``.
+The fakeram Liberty gives every macro input a hold time of 50 ps at both corners, and that figure is kept. The flow calls ``repair_timing`` without a buffer limit of its own, so hold repair stops once it has inserted buffers for 20% of the instances. On ovf_dma the data pins of the ten record RAMs need more than that, and so do ovf_dd_plan and ovf_state_mem with their larger hold margins. For the units in ``OVF_HOLD_BUFFER_UNITS`` (ovf_dma, ovf_dd_plan, ovf_state_mem and ovf_mf_ram) the configuration therefore sets ``OVF_MAX_BUFFER_PERCENT`` to 100, and ``syn/repair_buffers.tcl``, sourced through the flow's ``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL`` hooks, passes it to every timing repair of those two steps as ``-max_buffer_percent``. The same script applies ``OVF_OUTPUT_HOLD_UNCERTAINTY`` during those repairs. Every unit without either setting gets the flow's own repair.
 
 Synthesis
 =========
@@ -118,7 +126,7 @@ Synthesis
 Unit synthesis
 --------------
 
-Each unit is synthesized at the chip size with ``make synth TOP=<unit> FILELIST=<its file list>`` and timed before placement at the slow corner on data pins only. The table below gives the results, with the macros included in the area. The RTL column states whether the run was on the present RTL of the unit, and the SDC column whether it had the port drive and load.
+Each unit is synthesized flat at the chip size with ``make synth SYNTH_HIERARCHICAL=0 TOP=<unit> FILELIST=<its file list>`` and timed before placement at the slow corner on data pins only. The table below gives the results, with the macros included in the area. The RTL column states whether the run was on the present RTL of the unit, and the SDC column whether it had the port drive and load.
 
 ================  =======  ===========  ======  ===========  ======================================  ================
 Unit              Cells    Area (um^2)  Macros  Worst slack  RTL                                     SDC
@@ -148,41 +156,49 @@ ovf_regs          9,274    1,288        0       563          older, before an ac
                                                              setup phase got its second wait state   and load
 ================  =======  ===========  ======  ===========  ======================================  ================
 
-The worst paths are the following. ovf_mf's runs from the job input ``eng_tr_res`` into a stream's age count (122.59 ps over 20 cells), and the state memory's on the input path from ``eng_sm_wr_addr`` to ``sm_rd_stall``, which starts at the engine's registered head row (46 ps). In ovf_dd_engine the unit's worst path (118 ps over 22 cells, minimum period 1,463.58 ps) runs from the state memory's read data into a lane's write-back value. With the hierarchy kept (``SYNTH_HIERARCHICAL=1``) the engine alone has 10.14 ps, on a path from the level FIFO's bank write index through its drop decision into the plan-error count. The clusterer's runs from the merge stage's registered link hits (``u_merge.mg_hit``) to its estimate floor (``u_merge.se_floor``), with 346.9 ps of slack over 27 cells and a minimum period of 1,320.10 ps, and no select or strobe decoded from its state drives the slots. ovf_ingest's runs from the epoch input into the emitter's time multiplier (409 ps), ovf_norm_stats's from the epoch input into the seeding count, and ovf_rfi's through a stage inside its reciprocal square root.
+The worst paths are the following. ovf_mf's runs from the job input ``eng_tr_res`` into a stream's age count (122.59 ps over 20 cells), and the state memory's on the input path from ``eng_sm_wr_addr`` to ``sm_rd_stall``, which starts at the engine's registered head row (46 ps). In ovf_dd_engine the unit's worst path (118 ps over 22 cells, minimum period 1,463.58 ps) runs from the state memory's read data into a lane's write-back value. With the hierarchy kept (``make synth TOP=ovf_dd_engine FILELIST=rtl/engine/engine.f``) the engine alone has 10.14 ps, on a path from the level FIFO's bank write index through its drop decision into the plan-error count. The clusterer's runs from the merge stage's registered link hits (``u_merge.mg_hit``) to its estimate floor (``u_merge.se_floor``), with 346.9 ps of slack over 27 cells and a minimum period of 1,320.10 ps, and no select or strobe decoded from its state drives the slots. ovf_ingest's runs from the epoch input into the emitter's time multiplier (409 ps), ovf_norm_stats's from the epoch input into the seeding count, and ovf_rfi's through a stage inside its reciprocal square root.
 
 ovf_mf picks its best width on the ten numerator-by-factor products and multiplies only the winner by the reciprocal sigma, which leaves 78 multiplier slices at the test size. ovf_peak holds the previous step's S/N of every stream and trial in two RAMs (10 macros at the chip size), and its window holds 25 trials for the run of 12 trials on each side. The other wide operators of the datapath were reviewed for area (section Wide operators).
 
 Whole chip
 ----------
 
-The whole chip is synthesized at the chip size with the hierarchy kept, which is the block's sign-off figure before layout, and timed at the slow corner on data pins. The table below gives the run on the present RTL.
+The whole chip is synthesized at the chip size with the hierarchy kept (``make synth``), which is the block's sign-off figure before layout, and timed at the slow corner on data pins. The flat run (``make synth SYNTH_HIERARCHICAL=0``) misses timing and is given for information (README, known issue 18). The table below gives both runs on the present RTL.
 
-========================  ==============================================================
-Figure                    ``make synth SYNTH_HIERARCHICAL=1``
-========================  ==============================================================
-cells                     996,692 with 3,835 macros (279,293,440 bits)
-area                      11,866,100.6 um^2
-worst slack               +113.38 ps, no failing endpoint
-total negative slack      0
-minimum period            1,553.62 ps
-worst path                ``u_dd_engine/u_level_fifo/avail[0]`` to
-                          ``u_dd_engine/u_level_fifo/total[12]``, 29 cells
-run time                  1 h 36 min on a shared machine, peak 6.51 GB
-========================  ==============================================================
+========================  ===================================  ===================================
+Figure                    ``make synth``                       ``make synth SYNTH_HIERARCHICAL=0``
+========================  ===================================  ===================================
+cells                     996,692 with 3,835 macros            982,580 with 3,835 macros
+macro bits                279,293,440                          279,293,440
+area                      11,866,100.6 um^2                    11,861,574.6 um^2
+worst slack               +113.38 ps, no failing endpoint      -207.27 ps
+total negative slack      0                                    -175,292.81 ps
+minimum period            1,553.62 ps                          1,874.27 ps
+worst path                in ``u_dd_engine/u_level_fifo``      in ``u_dd_engine.u_level_fifo``
+                          from ``avail[0]`` to ``total[12]``,  from ``bf_rd_idx[0]`` to the
+                          29 cells                             address of ``g_bank[7]``'s macro,
+                                                               30 cells
+run time                  1 h 36 min on a shared machine,      55 min from a clean checkout on
+                          peak 6.51 GB                         8 cores, peak 6.1 GB
+========================  ===================================  ===================================
 
-The worst path runs from the level FIFO's prefetch count (``avail``) through the issue stage's pop decision into the FIFO's entry count (``total``). The level FIFO keeps its prefetch count in a register of its own, equal to the difference of its prefetch pointers, because the issue stage's pop decision reads the count and writes the pointers in the same cycle, and a count formed from the pointers put the pointer subtraction into that loop.
+The worst path with the hierarchy kept runs from the level FIFO's prefetch count (``avail``) through the issue stage's pop decision into the FIFO's entry count (``total``). The level FIFO keeps its prefetch count in a register of its own, equal to the difference of its prefetch pointers, because the issue stage's pop decision reads the count and writes the pointers in the same cycle, and a count formed from the pointers put the pointer subtraction into that loop.
 
-The flat run (``make synth``) is reported for information and was made on older RTL (README, known issue 18). Its worst path, -197.58 ps inside ovf_ingest's time accumulator, has 524 ps of slack in ovf_ingest's own synthesis. ABC maps the flat top as one network with one delay budget and recovers area on every path that is not its critical one, up to that budget, and OpenSTA then times those paths later than ABC estimated, so the flat figure follows the mapping more than the RTL.
+The flat run's worst path runs from the level FIFO's bank read index (``bf_rd_idx``) into the address pins of bank 7's fakeram7_256x32 macro. It lies inside ovf_dd_engine, whose own flat synthesis meets with 118 ps (section Unit synthesis).
 
 Macro memory
 ------------
 
-At the chip size the block holds 278.4 Mbit in 3,809 fakeram macros, of which 3,321 are fakeram7_2048x39. The state memory uses 36% of its macro bits, because its 14-bit words sit in fakeram7_2048x39 macros, the only deep macro of the nine ASAP7 fakeram7 macros. The 64-word and 256-word macros that waste fewer bits would need 103,680 or 25,920 instances instead of 3,264, each with its halo. Packing two words into one row would make every write a read-modify-write, because the macros have no write mask. A 2048x14 macro at the platform's 0.042 um^2 per bit would take 1,204 um^2 instead of 3,354 um^2, saving 7.0 of the 11.0 mm^2 of state-memory macros (64%). The fakeram Liberty files give every macro the same 128.9 uW of leakage whatever its size, so the model puts the state memory at 420.7 mW in either case. A real array, whose leakage follows its bit count, would save the same 64%.
+At the chip size the block holds 279.3 Mbit in 3,835 fakeram macros (``make synth``), of which the state memory's 3,264 are fakeram7_2048x39. The state memory uses 36% of its macro bits, because its 14-bit words sit in fakeram7_2048x39 macros, the only deep macro of the nine ASAP7 fakeram7 macros. The 64-word and 256-word macros that waste fewer bits would need 103,680 or 25,920 instances instead of 3,264, each with its halo. Packing two words into one row would make every write a read-modify-write, because the macros have no write mask. A 2048x14 macro at the platform's 0.042 um^2 per bit would take 1,204 um^2 instead of 3,354 um^2, saving 7.0 of the 11.0 mm^2 of state-memory macros (64%). The fakeram Liberty files give every macro the same 128.9 uW of leakage whatever its size, so the model puts the state memory at 420.7 mW in either case. A real array, whose leakage follows its bit count, would save the same 64%.
 
 Layout
 ======
 
-``make pnr-<unit>`` lays out one unit at its size of section Layout sizes, and ``make pnr-sub-<unit>`` the modules of a split unit. The table below gives the best layout of each unit and module, with the slack in ps at 1,667 ps and the cell count after layout. Every layout was made with the present SDC and checked for slew and capacitance, and none has a violation.
+``make pnr-<unit>`` lays out one unit at its size of section Layout sizes, and ``make pnr-sub-<unit>`` the modules of a split unit.
+
+``make pnr`` lays out every unit and module through ``scripts/run_pnr.py``, several at a time. Each has a router thread count (``PNR_CORES_<unit>``) and a memory allowance (``PNR_MEMORY_<unit>``), which is the peak of its measured run (the notes below and section Router memory) plus about 10%, rounded up to 0.5 GB. The largest allowance starts first, and a layout starts once its allowance and threads fit in what the running layouts leave of ``PNR_MEMORY`` and ``PNR_THREADS`` (the machine's memory less 1.5 GB, and every core). A layout above either budget runs alone, so ovf_cluster (25 GB) has a 24 GiB machine to itself. Every layout runs even after another fails, and ``make pnr`` fails if any flow fails or any unit fails its sign-off checks (section Sign-off checks). A unit's flow folders are cleared before its layout whenever the hash of its parameter set, configuration, SDC, flow scripts, sources and includes differs from the stamp of its last layout, or no stamp exists, so the first ``make pnr`` in a work area lays out every unit and module. The whole ``make pnr`` has not been run as one command. Replaying the wall times of the runs below through the same start order gives an estimate of about 11.8 h on 8 cores and 24 GiB, of which ovf_cluster runs alone for about 3.5 h.
+
+Every layout below but those of ovf_state_mem, ovf_mf_ram and ovf_mf_snr was made before the present hold repair settings of ovf_state_mem and ovf_mf_ram (section Flow settings) and before the present sign-off checks, and none of them has been laid out again since. Those repair settings leave the flow of every other unit as it was. The table below gives the best layout of each unit and module, with the slack in ps at 1,667 ps and the cell count after layout. Every layout was made with the present SDC and checked for slew and capacitance, and none has a violation.
 
 ======================  ==========  ===========  ==============  ================  ================  ===  =======  ======================
 Unit                    Size        Cells        Cell area       WC setup / hold   BC setup / hold   DRC  SDC      State
@@ -319,7 +335,7 @@ The matched filter's macro modules show the same. ovf_mf_tables (5,765 cells aft
 Sub-blocks
 ==========
 
-ovf_dd_engine and ovf_mf are past the router's memory on this machine at every parameter set that the RTL accepts. They are laid out as the modules of their own hierarchy instead, each module alone with the unit's file list, layout parameters, configuration and SDC. ``make pnr-sub-<unit>`` lays out the modules of one unit, and ``make pnr`` lays out the modules in place of the unit. A module instantiated more than once (the four engine lanes) is laid out once. Each module runs the router on two threads, or on one where two threads needed more memory than the machine had beside its other jobs (``PNR_CORES_<module>`` in the Makefile).
+ovf_dd_engine and ovf_mf are past the router's memory on this machine at every parameter set that the RTL accepts. They are laid out as the modules of their own hierarchy instead, each module alone with the unit's file list, layout parameters, configuration and SDC. ``make pnr-sub-<unit>`` lays out the modules of one unit in the same way as ``make pnr``, which lays out the modules in place of the unit. A module instantiated more than once (the four engine lanes) is laid out once. Each module runs the router on two threads, or on one where two threads needed more memory than the machine had beside its other jobs (``PNR_CORES_<module>`` in the Makefile).
 
 The modules are listed below with their cells after synthesis at the unit's layout parameters (``make pnr-synth-<module>``). The count of ovf_dd_issue was measured on older RTL, before the hold of LAG-0 ring reads. The unit's own top module holds about 9% of the cells of ovf_dd_engine and about 10% of those of ovf_mf, from the modules' syntheses.
 
@@ -333,7 +349,7 @@ ovf_dd_engine  ovf_dd_jobbuf                      1          12,238  0       1
                ovf_dd_lane                        4          2,254   0       2
                ovf_dd_bank_fifo (the level FIFO)  1          17,931  0       2
                ovf_dd_trial_out                   1          21,042  0       1
-ovf_mf         ovf_mf_ram                         1          16,621  24      1
+ovf_mf         ovf_mf_ram                         1          16,621  24      2
                ovf_mf_tables                      1          5,765   44      1
                ovf_mf_box                         1          2,325   0       2
                ovf_mf_stats                       1          13,696  0       1
@@ -418,16 +434,17 @@ The exact changes that add no state (the reciprocal square root, the squarers, t
 Sign-off checks
 ===============
 
-``make pnr`` lays out every unit, even after one fails, and then prints one table of all of them. A unit passes only when all of the following hold:
+After the layouts ``make pnr`` checks every unit and module and prints one table of all of them (``scripts/check_pnr.py --summary``). A unit passes only when all of the following hold:
 
 - every net is routed and the design reports itself routed;
 - the detailed router leaves no DRC violation;
 - worst setup and hold slack and their total negative slack are not below zero at WC and at BC;
 - ``check_setup`` reports no unconstrained endpoint, missing clock, loop or multiple clock;
 - no pin exceeds its library's maximum slew or capacitance at any corner (the violators are listed in ``6_ovf_drv.rpt``);
-- the input paths at both corners are launched by ``clk_io`` carrying its source latency after clock tree synthesis.
+- the input paths at both corners are launched by ``clk_io`` carrying its source latency after clock tree synthesis;
+- the final SDC (``6_final.sdc``) sets no uncertainty between two clocks (``set_clock_uncertainty`` with ``-from``, ``-to`` or their rise and fall forms), because hold repair on ovf_mf_ram raises the uncertainty from ``clk`` to ``clk_io`` while it runs (section Constraints), and sign-off must time with the constraint file's values alone.
 
-The summary reads a report that the flow writes at the end of each run, together with the router's metrics. A missing report or value, or a line that it does not know, fails the unit. A unit whose flow stops is also failed by name, because its older reports could otherwise be read.
+The summary reads a report that the flow writes at the end of each run, together with the router's metrics and the final SDC. A missing report, file or value, a line that it does not know, a key given twice in the report, or a DRC count that is not a non-negative integer fails the unit. A unit whose flow stops is also failed by name, because its older reports could otherwise be read.
 
 Power
 =====

@@ -40,7 +40,7 @@ Ovalle-FRB is a four-beam real-time fast-radio-burst search engine for the digit
 
 All sizes are top-level parameters fixed for the chip (N_CHAN = 1,024, N_DM = 1,024, STREAM_WORDS = 331,776). Every simulation and formal proof runs the same RTL at the test size (N_CHAN = 64, N_DM = 128, STREAM_WORDS = 6,144). `make synth` synthesizes the chip size.
 
-`make pnr` lays the block out unit by unit from one configuration and one SDC, because the whole block is past the flow's practical size. Units under 40,000 cells are laid out at the test size, and the larger units at reduced sizes (`PNR_PARAMS_<unit>` in the Makefile), each of which keeps every pipeline stage and every kind of memory. The reasons for each size are given in the implementation document (section Layout sizes). The layouts run several at a time through `scripts/run_pnr.py`, largest memory first. A layout starts when its memory (`PNR_MEMORY_<unit>`, the peak of its last run plus about 10%) and its router threads (`PNR_CORES_<unit>`) fit in what the running layouts leave of `PNR_MEMORY` and `PNR_THREADS`, which default to the machine's memory less 1.5 GB and to every core. A layout larger than either budget runs alone, as ovf_cluster does on a 24 GiB machine. Every layout runs even after another fails, each logs to `build/pnr/run/<unit>.log`, and `make pnr` fails if any flow fails or any layout misses a sign-off check. `PNR_UNITS` picks a subset, and a unit's flow folders are cleared whenever its parameters, sources, configuration, SDC or flow scripts change.
+`make pnr` lays the block out unit by unit from one configuration and one SDC, because the whole block is past the flow's practical size. Units under 40,000 cells are laid out at the test size, and the larger units at reduced sizes (`PNR_PARAMS_<unit>` in the Makefile), each of which keeps every pipeline stage and every kind of memory. The reasons for each size are given in the implementation document (section Layout sizes).
 
 ovf_dd_engine and ovf_mf exceed the machine's memory at every size that the RTL accepts, so each module of their hierarchy is laid out alone at the unit's layout size (`SUB_BLOCKS_<unit>`), and the glue logic of those two top modules is not laid out.
 
@@ -53,6 +53,10 @@ The layout sizes of the larger units are listed below.
 | ovf_cluster | N_BEAM 2, N_CHAN 64, N_DM 128, STREAM_WORDS 6,144 |
 | ovf_dd_engine (as modules) | N_BEAM 2, N_CHAN 32, N_DM 64, STREAM_WORDS 1,536 |
 | ovf_mf (as modules) | N_BEAM 2, N_CHAN 32, N_DM 32, STREAM_WORDS 512, and N_DM 512 for ovf_mf_tables |
+
+The layouts of the units and modules run several at a time through `scripts/run_pnr.py`, largest memory first. A layout starts when its memory (`PNR_MEMORY_<unit>`, the peak of its measured run plus about 10%) and its router threads (`PNR_CORES_<unit>`) fit in what the running layouts leave of `PNR_MEMORY` and `PNR_THREADS`, which default to the machine's memory less 1.5 GB and to every core. A layout larger than either budget runs alone, as ovf_cluster (25 GB) does on a 24 GiB machine. Every layout runs even after another fails, each logs to `build/pnr/run/<unit>.log`, and `make pnr` fails if any flow fails or any layout misses a sign-off check. `PNR_UNITS` picks a subset, and `PNR_ARGS=--dry-run` prints the start order and lays out nothing.
+
+A unit's flow folders are cleared before its layout whenever the hash of its parameters, sources, includes, configuration, SDC and flow scripts differs from the stamp of its last layout, or no stamp exists, so the first `make pnr` in a work area lays out every unit and module. The whole `make pnr` has not been run as one command. Replaying the wall times of the units' and modules' own runs (`make pnr-<unit>`) through the start order of `scripts/run_pnr.py` gives an estimate of about 11.8 h on 8 cores and 24 GiB, of which ovf_cluster runs alone for about 3.5 h.
 
 ## 4. Building and testing
 
@@ -79,7 +83,7 @@ The make targets are listed below.
 | `make formal` | the SymbiYosys proofs of `dv/formal`, failing on any result other than a pass |
 | `make mutants` | the 30 drawn mutants of `dv/mutants/mutants.tsv` against their unit tests |
 | `make synth` | chip-size synthesis with the hierarchy kept (`SYNTH_HIERARCHICAL=0` flattens it, `TOP` and `FILELIST` select one unit), failing on negative slack |
-| `make pnr` | the layout of every unit and module, several at a time within the machine's memory and cores, failing if any flow fails or any layout misses (`PNR_UNITS` picks units, `make pnr-<unit>` lays out one, `make pnr-sub-<unit>` the modules of a split unit, `make pnr-synth-<unit>` synthesizes one) |
+| `make pnr` | the layout of every unit and module, several at a time within the machine's memory and cores, failing if any flow fails or any layout misses a sign-off check (`PNR_UNITS` picks units, `make pnr-<unit>` lays out one, `make pnr-sub-<unit>` the modules of a split unit, `make pnr-synth-<unit>` synthesizes one) |
 | `make power` | switching activity of test_pulses_full_rate and report_power of each unit (`make power-activity`, `make power-<unit>`, `make power-summary`) |
 | `make gls` | test-size synthesis of `ovf_top` and the gate-level test from X (`make gls-sim` on a netlist already built, `make gls-rtl` on the RTL) |
 
@@ -125,14 +129,14 @@ Every figure below names the make target or test that measured it, and the targe
 | formal proofs | pass, depth stated | 17 tasks pass, 14 unbounded and 3 bounded at 8 cycles (known issue 25), 451 s | `make formal` |
 | mutants | every mutant killed or proved equivalent | 27 killed, 1 proved equivalent by eqy, 2 waived with reasons (`dv/mutants/waivers.tsv`), 971 s | `make mutants` |
 | targeted faults outside the drawn 30 | information | 24 of 25 killed, T27 survives (known issue 26) | `scripts/run_mutants.py --table dv/mutants/targeted.tsv --all` |
-| unit timing at 1,667 ps, slow corner, chip size | no negative slack | every unit meets, the tightest ovf_state_mem with 46 ps and ovf_norm_stats with 94 ps. ovf_mf has 122.59 ps (worst path from the trial bus's resolution into the stream age registers) and its module ovf_mf_snr alone 73.87 ps, ovf_cluster 346.9 ps and ovf_peak 425 ps. ovf_regs was synthesized before an access without a setup phase got its second wait state, and every unit but ovf_dd_engine, ovf_mf, ovf_peak and ovf_cluster without the port drive and load | `make synth TOP=<unit> FILELIST=<its file list>` |
-| whole-chip timing at 1,667 ps, chip size | no negative slack | met with the hierarchy kept, +113.38 ps with 996,692 cells and 3,835 macros, worst path from the level FIFO's prefetch count through the issue stage's pop decision into the FIFO's entry count. Missed flat by 197.58 ps on older RTL, for information (known issue 18) | `make synth SYNTH_HIERARCHICAL=1`, `make synth` |
+| unit timing at 1,667 ps, slow corner, chip size | no negative slack | every unit meets, the tightest ovf_state_mem with 46 ps and ovf_norm_stats with 94 ps. ovf_mf has 122.59 ps (worst path from the trial bus's resolution into the stream age registers) and its module ovf_mf_snr alone 73.87 ps, ovf_cluster 346.9 ps and ovf_peak 425 ps. ovf_regs was synthesized before an access without a setup phase got its second wait state, and every unit but ovf_dd_engine, ovf_mf, ovf_peak and ovf_cluster without the port drive and load | `make synth SYNTH_HIERARCHICAL=0 TOP=<unit> FILELIST=<its file list>` |
+| whole-chip timing at 1,667 ps, chip size | no negative slack | met with the hierarchy kept, +113.38 ps with 996,692 cells and 3,835 macros, worst path from the level FIFO's prefetch count through the issue stage's pop decision into the FIFO's entry count. Missed flat by 207.27 ps (TNS -175,292.81 ps, 982,580 cells), for information (known issue 18) | `make synth`, `make synth SYNTH_HIERARCHICAL=0` (flat) |
 | layout | every unit routed, no DRC, slew or capacitance violation, no negative slack at WC and BC | 21 of 23 units and modules clean, 20 of them on the present RTL and ovf_mf_snr on the RTL before its amplitude output. ovf_state_mem and ovf_mf_ram route with no DRC, slew or capacitance violation and meet setup, but miss BC hold by 6.4 ps and 33.8 ps (table below, known issue 19) | `make pnr-<unit>` |
 | power at WC, activity of test_pulses_full_rate from 0 to 2,700.5 us | reported | 174.674 mW for the 13 units at the test size on older RTL (ovf_peak from its layout and the others from netlists before placement), and about 764 mW estimated at the chip size (known issues 18 and 22) | `make power` |
 | gate-level test from X | control outputs known after reset, one top-level test on the netlist | passed on the test-size netlist of the present RTL (1,031,175 cells with 272 macros). Every control output is known from the first cycle of reset in Icarus, and the whole test runs in Verilator on the same netlist (250,177 ns simulated in 1,934 s) with 336 warm trial blocks, the trigger, the record and 11 counters equal to the model (known issue 23) | `make gls`, `make gls-sim GLS_ARGS=--verilator` |
-| macro memory at the chip size | reported | 278.4 Mbit in 3,809 fakeram macros, of which 3,321 fakeram7_2048x39 | `make synth` |
+| macro memory at the chip size | reported | 279.3 Mbit (279,293,440 bits) in 3,835 fakeram macros | `make synth` |
 
-The layouts are summarized below (`make pnr-<unit>`, slack in ps at 1,667 ps). The present SDC drives every input but the clock from a BUFx2_ASAP7_75t_R and loads every output with 4 fF. Cells, area, run times and memory are given in the implementation document (section Layout).
+Every layout below but those of ovf_state_mem, ovf_mf_ram and ovf_mf_snr was made before the present hold repair settings of ovf_state_mem and ovf_mf_ram (`syn/config.mk`, `syn/repair_buffers.tcl`) and before the present sign-off checks of `scripts/check_pnr.py`, and none of them has been laid out again since. Those repair settings leave the flow of every other unit as it was. The layouts are summarized below (`make pnr-<unit>`, slack in ps at 1,667 ps). The present SDC drives every input but the clock from a BUFx2_ASAP7_75t_R and loads every output with 4 fF. Cells, area, run times and memory are given in the implementation document (section Layout).
 
 | Unit | Size | WC setup / hold | BC setup / hold | State |
 |---|---|---|---|---|
@@ -181,7 +185,7 @@ Each line gives an issue and its reason. The top-level scenarios that miss a det
 15. When a beam or resolution is enabled again in the middle of an x2 to x16 sample, the first job's samples differ from the model, because the RTL's accumulators are clock gated and the model's are not. That job is blanked, so no output changes, and the scenario that tests the wake is aligned to x16 boundaries.
 16. The normalizer holds the ingest's output briefly at an epoch change, so a source running ahead of the ingest's pace at a commit can count a few cycles in CNT_STALL although the job queue is not full.
 17. The top level simulates at 19,400 cycles per CPU second in a plain build of older RTL (known issue 18), short of the 50,000 aim, and `make test` builds with coverage, which is 3% to 35% slower and needs about 2.8 times the memory per build.
-18. Older RTL in this README means RTL from before the idle close, the LAG-0 hold, the own run ends of ridge rule 2 and both delay reaches of the link test (LC-8 and LC-10). The flat whole-chip synthesis was run only on older RTL and misses by 197.58 ps inside ovf_ingest's time accumulator, because ABC maps the flat top as one network and recovers area on paths that OpenSTA then times later than ABC estimated. The run with the hierarchy kept, which is the sign-off figure before layout, meets on the present RTL.
+18. Older RTL in this README means RTL from before the idle close, the LAG-0 hold, the own run ends of ridge rule 2 and both delay reaches of the link test (LC-8 and LC-10). The flat whole-chip synthesis (`make synth SYNTH_HIERARCHICAL=0`) misses by 207.27 ps (TNS -175,292.81 ps) on the present RTL, on a path of 30 cells from the level FIFO's bank read index into the address of one of its fakeram7_256x32 macros. That path lies inside ovf_dd_engine, whose own flat synthesis meets with 118 ps. The flat figure is given for information, because the sign-off figure before layout is that of `make synth`, which keeps the hierarchy and meets on the present RTL, and the block is laid out unit by unit.
 19. `make pnr` does not pass. ovf_state_mem and ovf_mf_ram route with no DRC, slew or capacitance violation and meet setup at both corners, but miss hold at BC, each after a second run at a port latency taken from its measured tree. ovf_state_mem misses by 6.4 ps (TNS -18.0 ps) at 13 write-data pins of its macros, paths inside the unit that hold repair left at least 20 ps above zero after global routing and that detailed routing brings below zero. Every port path of it meets at 265 ps, while at 600 ps and 450 ps its outputs missed by 44.1 and 39.0 ps. ovf_mf_ram misses by 33.8 ps (TNS -6,409 ps) on 334 outputs at 340 ps, because hold repair buffers them against an estimate that puts its flops about 100 ps later than the routed tree (implementation document, section Constraints). A run at 240 ps, which lies inside the routed spans, stopped in clock tree synthesis at the hold-buffer limit for the same reason. A larger hold margin, as on ovf_dd_plan, has not been run on either unit. ovf_mf_snr is clean on the RTL before its amplitude output. On the present RTL it reached global routing, and its detailed router was stopped so that ovf_cluster's, which took 22.7 GB, could finish, so it has not been routed from the present RTL. Every other unit and module is clean at WC and BC with the present SDC, among them ovf_rfi at its port latency of 300 ps with a BC hold slack of 0.01 ps on the output rfi_valid.
 20. The port timing of a unit stands for a neighbour whose tree has the unit's port latency, and no unit has been taken through the whole chip's clock tree. ovf_cluster's layout keeps the default 60 ps while its per-slot gated tree reaches its sinks 235 to 528 ps from the clock port (7,030 hold buffers after clock tree synthesis), and ovf_peak keeps 60 ps with a tree of 105 to 236 ps. ovf_state_mem uses 265 ps, between its routed flop trees (294 to 350 ps at WC, 164 to 212 ps at BC). ovf_mf_ram uses 340 ps, between its flop trees as estimated after clock tree synthesis (383 to 439 ps and 248 to 292 ps) and above its routed ones (268 to 299 ps and 152 to 172 ps), so its outputs miss hold (known issue 19). ovf_dd_plan and ovf_mf_tables, whose present trees reach their flops 248 to 316 ps and 150 to 359 ps from the port (WC), use 240 ps, and ovf_rfi uses 300 ps.
 21. The state memory is laid out at two beams, two lanes, four banks and write buffers of four entries. `make formal` proves it at those lanes and that depth with two rows per bank, because the bank proof cannot look into the fakeram7_2048x39 macros of the layout's depth, and `make test` runs the layout size in the flop mapping of the RAM wrapper.
