@@ -39,6 +39,8 @@ RUN_CYCLES = {
     "test_wide_pulses_x1_to_x8": 4_780_000,
     "test_bright_wide_pulses": 1_480_000,
     "test_bright_wide_pulses_x1_to_x8": 3_560_000,
+    "test_wide_pulse_dm_bright": 1_710_000,
+    "test_wide_pulse_dm_middle": 1_710_000,
 }
 
 
@@ -470,6 +472,12 @@ def path_pulse_data(plan, shapes, n_rounds, seed, res=0):
     return np.clip(np.floor(WIDE_MEAN + WIDE_SIGMA * values + 0.5), 0, 255).astype(np.int64)
 
 
+def wide_config(plan):
+    """x1 alone with THRESH.CAND 6.0, THRESH.TRIG 10.0 and NORM_CTRL and CLUSTER_CTRL at reset."""
+    return config_for(plan, resolutions=0x1, cand=WIDE_CAND, trig=WIDE_TRIG,
+                      norm_ctrl=R["RST_NORM_CTRL"], cluster_ctrl=R["RST_CLUSTER_CTRL"])
+
+
 def bright_wide_pulses():
     plan = compile_plan()
     shapes = [(beam, trial, WIDE_FIRST_END + WIDE_SPACING * beam, WIDE_WIDTH, sigma)
@@ -477,9 +485,7 @@ def bright_wide_pulses():
     data = path_pulse_data(plan, shapes, WIDE_ROUNDS, WIDE_SEED)
     pulses = [Pulse(beam, float(plan.trial_delay[trial]), float(WIDE_WIDTH), end + 1.0, 0.0)
               for beam, trial, end, _, _ in shapes]
-    config = config_for(plan, resolutions=0x1, cand=WIDE_CAND, trig=WIDE_TRIG,
-                        norm_ctrl=R["RST_NORM_CTRL"], cluster_ctrl=R["RST_CLUSTER_CTRL"])
-    steps = [recipes.Commit(config), recipes.Send()]
+    steps = [recipes.Commit(wide_config(plan)), recipes.Send()]
     return recipes.Recipe(WIDE_SEED, plan, data, pulses, recipes.FULL_SCALE, 0x1, steps,
                           period=LIGHT_ROUND_CYCLES)
 
@@ -628,6 +634,12 @@ def path_recipe(seed, plan, shapes, n_rounds, config, steps, period):
                           period=period)
 
 
+def drawn_shape(rng, beam, end, sigmas):
+    """A 32-sample pulse at a trial drawn from BRIGHT_TRIALS, its height drawn from sigmas."""
+    trial = int(rng.integers(BRIGHT_TRIALS[0], BRIGHT_TRIALS[1] + 1))
+    return (beam, trial, end, WIDE_WIDTH, float(rng.uniform(*sigmas)))
+
+
 def bright_wide_sets():
     plan = compile_plan()
     rng = np.random.default_rng(BRIGHT_SEED)
@@ -635,13 +647,9 @@ def bright_wide_sets():
     for index in range(BRIGHT_SETS * N_BEAM):
         end = WIDE_FIRST_END + (index // N_BEAM) * BRIGHT_SET_ROUNDS \
             + (index % N_BEAM) * WIDE_SPACING
-        trial = int(rng.integers(BRIGHT_TRIALS[0], BRIGHT_TRIALS[1] + 1))
-        shapes.append((index % N_BEAM, trial, end, WIDE_WIDTH,
-                       float(rng.uniform(*BRIGHT_SIGMAS))))
-    config = config_for(plan, resolutions=0x1, cand=WIDE_CAND, trig=WIDE_TRIG,
-                        norm_ctrl=R["RST_NORM_CTRL"], cluster_ctrl=R["RST_CLUSTER_CTRL"])
-    return path_recipe(BRIGHT_SEED, plan, shapes, shapes[-1][2] + BRIGHT_TAIL, config,
-                       [recipes.Send()], LIGHT_ROUND_CYCLES)
+        shapes.append(drawn_shape(rng, index % N_BEAM, end, BRIGHT_SIGMAS))
+    return path_recipe(BRIGHT_SEED, plan, shapes, shapes[-1][2] + BRIGHT_TAIL,
+                       wide_config(plan), [recipes.Send()], LIGHT_ROUND_CYCLES)
 
 
 # The same kind of pulses with x1 to x8 searched at full rate, once the x4 streams are
@@ -717,6 +725,43 @@ async def run_bright_wide(dut, testcase):
 
 
 # ============================================================================
+# DM of wide pulses over the upper trials
+# ============================================================================
+# One set of test_bright_wide_pulses at full rate, ending where the pulses of
+# test_wide_pulse_position end, with heights in one of two bands. The bright band
+# gives a reported S/N of about 59 to 73 and the middle band about 32 to 43, around
+# AMP_GATE. The bright seed holds a pulse whose ridge keeps its amplitude within 0.6%
+# over three rounds, and the middle seed one whose point at the pulse's end lies just
+# below AMP_GATE while a point four rounds earlier lies just above it.
+DM_BRIGHT_SEED = 61
+DM_MIDDLE_SEED = 56
+DM_MIDDLE_SIGMAS = (0.95, 1.15)
+DM_WATCH = 16                   # rounds of the trial window at the first pulse's end
+
+
+def wide_dm_pulses(seed, sigmas):
+    plan = compile_plan()
+    rng = np.random.default_rng(seed)
+    shapes = [drawn_shape(rng, beam, WIDE_FIRST_END + WIDE_SPACING * beam, sigmas)
+              for beam in range(N_BEAM)]
+    steps = [recipes.Watch(WIDE_FIRST_END - DM_WATCH // 2, DM_WATCH), recipes.Send()]
+    return path_recipe(seed, plan, shapes, WIDE_ROUNDS, wide_config(plan), steps,
+                       ROUND_CYCLES)
+
+
+@cocotb.test(**watchdog("test_wide_pulse_dm_bright"))
+async def test_wide_pulse_dm_bright(dut):
+    """Bright 32-sample pulses at trials 96 to 127, each within one trial and one sample."""
+    await run_bright_wide(dut, "test_wide_pulse_dm_bright")
+
+
+@cocotb.test(**watchdog("test_wide_pulse_dm_middle"))
+async def test_wide_pulse_dm_middle(dut):
+    """The same pulses at about 1 sigma a sample, around AMP_GATE."""
+    await run_bright_wide(dut, "test_wide_pulse_dm_middle")
+
+
+# ============================================================================
 # Judging of the pulse scenarios
 # ============================================================================
 # model_scenarios.py runs the same recipes through the model alone and judges them with
@@ -746,6 +791,12 @@ PULSE_RULES = {
                                          "position"),
     "test_bright_wide_pulses_x1_to_x8": PulseRule(bright_wide_mixed, X4_HALF, RESET_TRIG,
                                                   "position"),
+    "test_wide_pulse_dm_bright": PulseRule(partial(wide_dm_pulses, DM_BRIGHT_SEED,
+                                                   BRIGHT_SIGMAS),
+                                           WIDE_WINDOW, q88(WIDE_TRIG), "one record per event"),
+    "test_wide_pulse_dm_middle": PulseRule(partial(wide_dm_pulses, DM_MIDDLE_SEED,
+                                                   DM_MIDDLE_SIGMAS),
+                                           WIDE_WINDOW, q88(WIDE_TRIG), "one record per event"),
 }
 
 
@@ -754,7 +805,8 @@ PULSE_RULES = {
 # ============================================================================
 SCENARIOS = ["test_ring_read_after_write", "test_one_record_per_pulse",
              "test_wide_pulse_position", "test_wide_pulses_x4", "test_wide_pulses_x1_to_x8",
-             "test_bright_wide_pulses", "test_bright_wide_pulses_x1_to_x8"]
+             "test_bright_wide_pulses", "test_bright_wide_pulses_x1_to_x8",
+             "test_wide_pulse_dm_bright", "test_wide_pulse_dm_middle"]
 
 # Scenarios that fail on the current design, each listed in the README's known issues
 KNOWN_FAILING = {
@@ -774,6 +826,12 @@ KNOWN_FAILING = {
                                "spectra, because the hold counts from the peak",
     "test_bright_wide_pulses_x1_to_x8": "4,638 crossings of THRESH.TRIG triggered later than 64 "
                                         "spectra, because the hold counts from the peak",
+    "test_wide_pulse_dm_bright": "the pulse at trial 119 reported at trial 116, 2 samples "
+                                 "early, and 7,130 crossings of THRESH.TRIG triggered later "
+                                 "than 64 spectra",
+    "test_wide_pulse_dm_middle": "the pulses at trials 107 and 119 reported at trials 102 and "
+                                 "117, 4 and 2 samples early, and 2,710 crossings of "
+                                 "THRESH.TRIG triggered later than 64 spectra",
 }
 
 # Targets that a scenario's mark may excuse, each for a known issue of the README:
@@ -785,6 +843,10 @@ KNOWN_FAILING = {
 #                               invariant            the hold counted from the peak
 #   test_bright_wide_pulses,    invariant            the hold counted from the peak
 #   test_bright_wide_pulses_x1_to_x8
+#   test_wide_pulse_dm_bright,  accuracy             a wide pulse's estimate taken from single
+#   test_wide_pulse_dm_middle                        points of a ridge flat within noise, and
+#                                                    below AMP_GATE from their S/N
+#                               invariant            the hold counted from the peak
 # The comparisons with the model and one record per event are never listed, so no mark
 # excuses them.
 KNOWN_MISSES = {
@@ -794,6 +856,8 @@ KNOWN_MISSES = {
     "test_wide_pulses_x1_to_x8": {"accuracy", "invariant"},
     "test_bright_wide_pulses": {"invariant"},
     "test_bright_wide_pulses_x1_to_x8": {"invariant"},
+    "test_wide_pulse_dm_bright": {"accuracy", "invariant"},
+    "test_wide_pulse_dm_middle": {"accuracy", "invariant"},
 }
 NEVER_EXCUSED = {"model", "one record per event"}
 assert not any(NEVER_EXCUSED & targets for targets in KNOWN_MISSES.values())
