@@ -97,6 +97,9 @@ test_bright_wide_pulses            three sets of one bright 32-sample pulse per 
                                    from 96 to 127
 test_bright_wide_pulses_x1_to_x8   one bright 32-sample pulse per beam with x1 to x8 at full rate,      1,467   523 s
                                    two of them at trials 89 and 90
+test_wide_pulse_dm_bright          one bright 32-sample pulse per beam at a trial drawn from 96 to      660     190 s
+                                   127, at full rate
+test_wide_pulse_dm_middle          the same pulses at about 1 sigma a sample                            660     190 s
 test_sim_speed                     idle, then full rate with monitors idle and on                       120     126 s
 test_sensitivity_grid              38 pulses over DM, width and phase at x1 to x8, narrow first (long)  2,989   1,605 s
 test_sensitivity_grid_shuffled     the same pulses in a shuffled order (long)                           3,112   1,259 s
@@ -254,7 +257,7 @@ All six scenarios pass on the present RTL, in 126 s for the six from ``python3 -
 Rules at the ports
 ------------------
 
-``test_top_rules.py`` checks rules of the specification and the requirements at the ports in seven scenarios. A scenario first compares every job with the model and stops on a difference. Everything else is judged at the end of the run as named targets, each logged with the pulses or crossings that miss it, so that a failing run shows every target it missed. The targets are listed below.
+``test_top_rules.py`` checks rules of the specification and the requirements at the ports in nine scenarios. A scenario first compares every job with the model and stops on a difference. Everything else is judged at the end of the run as named targets, each logged with the pulses or crossings that miss it, so that a failing run shows every target it missed. The targets are listed below.
 
 =====================  =====================================================================================
 Target                 Met when
@@ -285,6 +288,12 @@ test_wide_pulses_x4               accuracy, invariant            the leading edg
 test_wide_pulses_x1_to_x8         accuracy, invariant            as for test_wide_pulses_x4
 test_bright_wide_pulses           invariant                      the hold counted from the peak (R-5)
 test_bright_wide_pulses_x1_to_x8  invariant                      the hold counted from the peak (R-5)
+test_wide_pulse_dm_bright         accuracy, invariant            the estimate of a wide pulse taken from single
+                                                                 points of a ridge flat within noise, the point
+                                                                 at the pulse's end ranked by S/N below
+                                                                 AMP_GATE (AR-2), and the hold counted from the
+                                                                 peak (R-5)
+test_wide_pulse_dm_middle         accuracy, invariant            as for test_wide_pulse_dm_bright
 ================================  =============================  ==============================================
 
 ``test_ring_read_after_write`` checks that a ring read sees every ring write of earlier operations of its beam and step (interface specification, sections Dedispersion and Concurrent requests). The plan of largest delay 31 runs at x1 in three stretches of 150 rounds, each started by a plan swap. Each plan is the compiler's plan with four ADDs of one level (1, 2 or 4) rewritten, so that their delayed operand reads with LAG 0 the ring that an earlier ADD of the same level writes in the same step, 12, 4, 2 and 1 entries before them. No other field changes, so the plan keeps every rule of the plan format and writes no word twice in a step. The model runs such a plan entry by entry, exactly as the plan format defines it. The trial bus is compared with the model for 30 rounds of each stretch once its streams are warm, and CNT_PLAN_ERR must stay at zero. THRESH.CAND is 3.0, so that many points and records carry the rewritten trials. The log gives, for every rewritten ADD, the trials that depend on it and how many of them differ from the model.
@@ -297,7 +306,9 @@ test_bright_wide_pulses_x1_to_x8  invariant                      the hold counte
 
 ``test_bright_wide_pulses`` and ``test_bright_wide_pulses_x1_to_x8`` check the position of bright wide pulses over a range of trials (requirements, arrival time to one sample and DM to one trial). Their input is that of ``test_wide_pulse_position``, noise of mean 100 and sigma 10 with pulses of 32 samples laid on the path delays of x1 trials of the full-range plan, and NORM_CTRL and MF_CTRL keep 0x608 and 0x100408. The height of each pulse is drawn from 2.0 to 2.4 sigma per sample. ``test_bright_wide_pulses`` runs x1 alone at 1,200 cycles a round with THRESH.CAND 6.0, THRESH.TRIG 10.0 and CLUSTER_CTRL at its reset value. It sends three sets of four pulses from seed 47, one per beam in each set, at trials drawn from 96 to 127. The pulses of a set end 40 rounds apart, the first set from round 380, and the sets start 240 rounds apart, so that a beam's cluster has closed before its next pulse reaches the band. ``test_bright_wide_pulses_x1_to_x8`` runs x1 to x8 (RES_EN 0xF) at full rate with THRESH and CLUSTER_CTRL at their reset values. Beams 0 and 1 carry pulses at trials 89 and 90, whose delays lie between x4 trials 22 and 23, and beams 2 and 3 pulses at trials drawn from 64 to 127 with seed 54. The first pulse ends at round 846, so that its whole sweep comes after the x4 streams are live at round 708, and the others follow 40 rounds apart. The x8 streams go live only at round 1,416, after the pulses, so every pulse is found at x4 or finer. The x4 trials of larger delay still reach a pulse of delay D up to 508 - D rounds after its end, and their points keep its cluster open, so the input runs on until that round of every pulse has passed and its cluster has closed. This scenario also compares the trial bus with the model for 16 rounds around the first pulse's end. Both scenarios compare every counter with the model at the end, and their own rule (position) is that of ``test_wide_pulse_position``, with the records at or above THRESH.TRIG within 100 rounds (x1) and 300 rounds (x1 to x8) of the pulse's last round. An event at x4 must lie within one x4 trial of D/4 and within 4 rounds of the last round of the x4 sample that holds the pulse's end.
 
-The table below gives the results on the present RTL. The wall times of the first three rows come from ``python3 -m pytest dv/tests/top/test_top_rules.py`` with ``OVF_TOP_JOBS=2`` on a build without coverage, at a machine load of about 7, those of the wide x4 scenarios from runs of every short top-level scenario with ``OVF_TOP_JOBS=4`` on a shared machine, and those of the bright wide-pulse scenarios from a run of the two with ``OVF_TOP_JOBS=2`` on a shared machine. Targets that are not named were met.
+``test_wide_pulse_dm_bright`` and ``test_wide_pulse_dm_middle`` check the DM and time of 32-sample pulses over the upper trials (requirements, arrival time to one sample and DM to one trial). Each sends one set of the input of ``test_bright_wide_pulses`` at full rate, x1 alone with THRESH.CAND 6.0, THRESH.TRIG 10.0, NORM_CTRL 0x608, MF_CTRL 0x100408 and CLUSTER_CTRL at its reset value. Beam b carries one pulse at a trial drawn from 96 to 127 ending at round 380 + 40b, and the noise runs to round 659. The heights are drawn from 2.0 to 2.4 sigma per sample with seed 61 and from 0.95 to 1.15 sigma with seed 56, which on the model give a reported S/N of about 59 to 73 and 32 to 43. Over seeds 1 to 64 the model reports 11 of 256 bright and 18 of 256 middle pulses more than one trial off, and the two seeds were chosen among those that show the fault. Both scenarios compare the trial bus with the model for 16 rounds around the first pulse's end and every counter at the end. Their own rule (one record per event) takes the triggers and the records at or above THRESH.TRIG of the pulse's beam within 100 rounds of its last round and requires exactly one of each.
+
+The table below gives the results on the present RTL. The wall times of the first three rows come from ``python3 -m pytest dv/tests/top/test_top_rules.py`` with ``OVF_TOP_JOBS=2`` on a build without coverage, at a machine load of about 7, those of the wide x4 scenarios from runs of every short top-level scenario with ``OVF_TOP_JOBS=4`` on a shared machine, those of the bright wide-pulse scenarios from a run of the two with ``OVF_TOP_JOBS=2`` on a shared machine, and those of the two DM scenarios from a run of each alone on a shared machine. Targets that are not named were met.
 
 ================================  ======  =========  ==========  ==========================================================
 Test                              Rounds  Cycles     Wall time   Result
@@ -366,6 +377,34 @@ test_bright_wide_pulses_x1_to_x8  1,467   3,548,940  523 s       expected failur
                                                                  of THRESH.TRIG, all equal to the model, get their
                                                                  trigger later than 64 spectra, up to 99.3 (R-5).
                                                                  CNT_STALL 0
+test_wide_pulse_dm_bright         660     1,701,717  190 s       expected failure, accuracy and invariant missed. Every
+                                                                 pulse gives exactly one trigger and one record at x1, with
+                                                                 S/N 62.9 to 72.4, and jobs, triggers, records, counters
+                                                                 and 64 warm trial blocks equal the model's. The pulse at
+                                                                 trial 119 ending at round 460 is reported at trial 116 and
+                                                                 round 458, because its point (116, 458), amplitude 227,930
+                                                                 and run 114 to 119, is 0.3% and 0.6% above the points
+                                                                 (118, 459) and (120, 460). The pulses at trials 109, 107
+                                                                 and 118 are reported at trials 109, 106 and 118. The three
+                                                                 in place have their trigger within 20.3 spectra. 7,130 of
+                                                                 21,509 crossings of THRESH.TRIG, all equal to the model,
+                                                                 get their trigger later than 64 spectra, up to 113.9
+                                                                 (R-5). CNT_STALL 0
+test_wide_pulse_dm_middle         660     1,701,717  190 s       expected failure, accuracy and invariant missed. Every
+                                                                 pulse gives exactly one trigger and one record at x1, with
+                                                                 S/N 32.5 to 38.5, and jobs, triggers, records, counters
+                                                                 and 64 warm trial blocks equal the model's. The pulse at
+                                                                 trial 107 ending at round 380 is reported at trial 102 and
+                                                                 round 376, because the point at its end, (107, 380) with
+                                                                 amplitude 102,799, has S/N 31.94 and ranks by S/N behind
+                                                                 the peak (103, 376) of S/N 32.52 and amplitude 97,473
+                                                                 (AR-2). The pulse at trial 119 ending at round 420 is
+                                                                 reported at trial 117 and round 418, because its point
+                                                                 (116, 418) is 0.2% above (120, 421) in amplitude. The
+                                                                 pulses at trials 115 and 119 are in place, with their
+                                                                 triggers within 20.8 spectra. 2,710 of 14,194 crossings of
+                                                                 THRESH.TRIG, all equal to the model, get their trigger
+                                                                 later than 64 spectra, up to 97.3 (R-5). CNT_STALL 0
 ================================  ======  =========  ==========  ==========================================================
 
 Simulation speed
@@ -540,6 +579,9 @@ and with x1 to x8                                                               
 bright wide pulses at trials 96 to 127 (x1) and 64 to      test_top_rules.py test_bright_wide_pulses and         expected failure
 127 (x1 to x8) within one trial and one sample, one        test_bright_wide_pulses_x1_to_x8                      (invariant)
 trigger and one record
+32-sample pulses at trials 96 to 127 above and around      test_top_rules.py test_wide_pulse_dm_bright and       expected failure
+AMP_GATE within one trial and one sample, one trigger      test_wide_pulse_dm_middle                             (accuracy,
+and one record                                                                                                   invariant)
 =========================================================  ====================================================  ==================
 
 Design review items

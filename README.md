@@ -117,11 +117,11 @@ Every figure below names the make target or test that measured it, and the targe
 | spectra dropped, four beams at full rate, random AW, W and B backpressure | none | none (input stall, late, bad-packet and gap counters zero) | test_top.test_pulses_full_rate |
 | host ring under random AW, W and B stalls with software service over APB | every record once in ring order, ring full honoured, at most four outstanding | met, seeds 1 and 2 in `make test`, seeds 3 to 6 in `make test-long` | test_top_host.test_host_ring_stress |
 | trigger after the spectrum that completes the pulse at its widest box | within 64 spectra | every matching trigger within the bound, at most 48.4 spectra in test_input_stops_after_pulse, whose last rounds are idle closes, 23.8 in the other short scenarios and 20.9 in both grids. Pulses without a matching trigger are listed in known issues 1, 3, 4 and 5 | every top-level scenario with pulses and `make test-long` |
-| trigger after every S/N at or above THRESH.TRIG at the matched filter (third invariant) | within 64 spectra of the crossing's round | missed in test_wide_pulse_position, test_bright_wide_pulses and test_bright_wide_pulses_x1_to_x8 (known issue 7), in test_wide_pulses_x4 and test_wide_pulses_x1_to_x8 (known issue 9) and in both grids (known issue 2). No breach in any other short scenario, the false-alarm run or host-ring seeds 3 to 6, the largest 48.3 spectra in test_repeat_pulse and 41.7 in the false-alarm run, both on older RTL (known issue 18) | every top-level scenario but test_sim_speed |
+| trigger after every S/N at or above THRESH.TRIG at the matched filter (third invariant) | within 64 spectra of the crossing's round | missed in test_wide_pulse_position, test_bright_wide_pulses and test_bright_wide_pulses_x1_to_x8 (known issue 7), in test_wide_pulse_dm_bright and test_wide_pulse_dm_middle (known issue 36), in test_wide_pulses_x4 and test_wide_pulses_x1_to_x8 (known issue 9) and in both grids (known issue 2). No breach in any other short scenario, the false-alarm run or host-ring seeds 3 to 6, the largest 48.3 spectra in test_repeat_pulse and 41.7 in the false-alarm run, both on older RTL (known issue 18) | every top-level scenario but test_sim_speed |
 | sensitivity, 38 pulses over DM, width and phase | mean at least 0.90 of the float64 optimum, none below 0.75 | mean 0.920 and lowest 0.777 narrow first, and mean 0.914 and lowest 0.792 shuffled | test_top_detect.test_sensitivity_grid and test_sensitivity_grid_shuffled (`make test-long`) |
 | ratio to the exact-template matched filter | information | mean 0.881 narrow first, 0.872 shuffled | test_top_detect.test_sensitivity_grid |
 | false events on pure noise | within a factor of two of about 100 expected | 130 against 100 at a threshold of 3.689 (27, 35 and 68 against 19, 29 and 52 by DM range), and all 162 triggers within 20.3 spectra of their cluster's peak | test_top_detect.test_false_alarm_rate (`make test-long`) |
-| DM within one trial and time within one sample at the reported resolution | every pulse | missed by 2 of 16 pulses in test_pulses_full_rate, 1 of 8 in test_decimation_boundary, 2 of 8 in test_repeat_pulse, 7 of 23 in test_one_record_per_pulse, 8 of 8 in test_wide_pulses_x4, 6 of 6 in test_wide_pulses_x1_to_x8 and 2 and 3 of 38 in the two grids (known issues 1, 3 to 6 and 9). Met by all 20 bright 32-sample pulses of test_wide_pulse_position, test_bright_wide_pulses and test_bright_wide_pulses_x1_to_x8, and in every other scenario with pulses | every top-level scenario with pulses |
+| DM within one trial and time within one sample at the reported resolution | every pulse | missed by 2 of 16 pulses in test_pulses_full_rate, 1 of 8 in test_decimation_boundary, 2 of 8 in test_repeat_pulse, 7 of 23 in test_one_record_per_pulse, 8 of 8 in test_wide_pulses_x4, 6 of 6 in test_wide_pulses_x1_to_x8, 1 of 4 in test_wide_pulse_dm_bright, 2 of 4 in test_wide_pulse_dm_middle and 2 and 3 of 38 in the two grids (known issues 1, 3 to 6, 9 and 36). Met by all 20 bright 32-sample pulses of test_wide_pulse_position, test_bright_wide_pulses and test_bright_wide_pulses_x1_to_x8, and in every other scenario with pulses | every top-level scenario with pulses |
 | trials equal to the model | every warm trial | equal in every scenario run | test_engine and the top-level observation point `eng_tr_*` |
 | plan path-delay error, largest and mean | information | 0.99 and 0.28 samples at the test size, 1.49 and 0.35 at the chip size | dv/model/tests/test_plan.py |
 | engine load of the compiled plan | within a round | 26,046 of 36,621 cycles (71%) at the chip size, 1,757 of 2,289 (77%) at the test size | plan compiler |
@@ -203,3 +203,4 @@ Each line gives an issue and its reason. The top-level scenarios that miss a det
 33. The idle close counts owed closes in 9 bits. If closes stayed owed through several idle stretches with the output held throughout, the count could pass IDLE_FILL_MAX, which ovf_ingest_chk asserts against rather than saturating, because saturating would drop closes.
 34. The engine tells rings apart by their base, so its hold of a LAG-0 read relies on the rings of a stream not overlapping, which the plan format states and the plan compiler ensures.
 35. Bright wide pulses at high DM are reported well below the float64 optimum. On the model, which the RTL equals, the four 32-sample pulses of test_wide_pulse_position (2.1 to 2.3 sigma a channel-sample on trials 105 to 123, optimum 77 to 87) reach 0.77 to 0.82 of it, and such pulses on trials 96 to 127 reach as little as 0.73. The normalizer, still at its warm-up shift of 8 some 400 spectra after the blank, takes the pulse into each channel's mean and variance and passes about 84% of its amplitude. The negative wing that zero-DM subtraction leaves on the pulse's own trial ahead of the pulse enters the matched filter's mean and variance, because those steps are not crossings. With both steps exact, the chain reaches 0.97. test_wide_pulse_position does not judge sensitivity, and the sensitivity grid (S/N 20 and 40) is not measurably affected.
+36. In test_wide_pulse_dm_bright and test_wide_pulse_dm_middle (strict expected failures for accuracy and the third invariant), every 32-sample pulse at trials 96 to 127 gives one trigger and one record, but 1 of 4 bright pulses (S/N 62.9 to 72.4) and 2 of 4 middle pulses (S/N 32.5 to 38.5) are reported 2 to 5 trials off and 2 to 4 samples early. The estimate of such a pulse is a single point of a ridge whose amplitude stays within 0.6% over several rounds, so noise picks a point before the pulse's end, and below AMP_GATE the point at the pulse's end ranks by S/N, so an earlier point whose S/N lies just above the gate takes the estimate (AR-2). The specification, the reference model and the RTL of the estimate must change together to mend it, and ovf_cluster must then be laid out again. Their crossings of THRESH.TRIG miss the third invariant as in known issue 7 (R-5).
