@@ -180,12 +180,15 @@ PNR_PARAMS_ovf_mf          := N_BEAM 2 N_CHAN 32 N_DM 32 STREAM_WORDS 512
 # modules of their own hierarchy, each alone from the unit's file list,
 # layout parameters, configuration and SDC. Each module is laid out once,
 # whatever its number of instances. The logic of the unit's own top module
-# around them is not laid out.
+# around them is laid out as one more block, <unit>_glue (syn/config.mk).
 PNR_SPLIT_UNITS := ovf_dd_engine ovf_mf
 
 SUB_BLOCKS_ovf_dd_engine := ovf_dd_jobbuf ovf_dd_plan ovf_dd_seq ovf_dd_issue ovf_dd_lane \
-                            ovf_dd_bank_fifo ovf_dd_trial_out
-SUB_BLOCKS_ovf_mf        := ovf_mf_ram ovf_mf_tables ovf_mf_box ovf_mf_stats ovf_mf_snr
+                            ovf_dd_bank_fifo ovf_dd_trial_out ovf_dd_engine_glue
+SUB_BLOCKS_ovf_mf        := ovf_mf_ram ovf_mf_tables ovf_mf_box ovf_mf_stats ovf_mf_snr ovf_mf_glue
+
+# Modules cut out of each unit's glue block
+$(foreach unit,$(PNR_SPLIT_UNITS),$(eval export OVF_GLUE_CUT_$(unit) := $(filter-out %_glue,$(SUB_BLOCKS_$(unit)))))
 
 define SUB_BLOCK
 UNIT_LIST_$(1)  := $$(UNIT_LIST_$(2))

@@ -202,6 +202,47 @@ export PRE_CTS_TCL          = $(OVF_ROOT)/syn/pre_cts.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(OVF_ROOT)/syn/repair_buffers.tcl
 
 # ============================================================================
+# Glue blocks of split units
+# ============================================================================
+# The logic of a split unit's own top module is laid out as <unit>_glue. The
+# unit is synthesized in the flow variant blackbox with the modules of
+# OVF_GLUE_CUT_<unit>, which the Makefile exports, as black boxes.
+# scripts/cut_glue.py then removes their instances and gives every net
+# between them and the kept logic a port, so that those paths are timed with
+# the port delays of the SDC, as the modules' own ports are. The netlist of
+# the variant does not depend on the parameter set, so make pnr clears the
+# block's whole flow folder when the set changes.
+OVF_GLUE_BLOCKS = ovf_dd_engine_glue ovf_mf_glue
+
+ifneq ($(filter $(OVF_TOP),$(OVF_GLUE_BLOCKS)),)
+OVF_GLUE_UNIT    := $(patsubst %_glue,%,$(OVF_TOP))
+OVF_GLUE_CUT     := $(OVF_GLUE_CUT_$(OVF_GLUE_UNIT))
+OVF_GLUE_DIR     := $(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)/blackbox
+OVF_GLUE_SOURCE  := $(OVF_GLUE_DIR)/1_2_yosys.v
+OVF_GLUE_NETLIST := $(OVF_GLUE_DIR)/$(OVF_TOP).v
+
+ifeq ($(strip $(OVF_GLUE_CUT)),)
+$(error $(OVF_TOP): OVF_GLUE_CUT_$(OVF_GLUE_UNIT) is empty, run it from the project Makefile)
+endif
+
+ifeq ($(FLOW_VARIANT),blackbox)
+export DESIGN_NAME         = $(OVF_GLUE_UNIT)
+export SYNTH_BLACKBOXES    = $(OVF_GLUE_CUT)
+else
+export SYNTH_NETLIST_FILES = $(OVF_GLUE_NETLIST)
+export CACHED_REPORTS      = $(OVF_GLUE_DIR)/synth_stat.txt $(OVF_GLUE_DIR)/cut_glue.rpt
+
+$(OVF_GLUE_SOURCE): $(VERILOG_FILES) $(OVF_ROOT)/$(OVF_FILELIST)
+	$(UNSET_AND_MAKE) FLOW_VARIANT=blackbox $@
+
+$(OVF_GLUE_NETLIST): $(OVF_GLUE_SOURCE) $(OVF_ROOT)/scripts/cut_glue.py
+	$(PYTHON_EXE) $(OVF_ROOT)/scripts/cut_glue.py --unit $(OVF_GLUE_UNIT) --block $(OVF_TOP) \
+	  --cut "$(OVF_GLUE_CUT)" --source $< --output $@ --report $(OVF_GLUE_DIR)/cut_glue.rpt \
+	  --stat $(OVF_GLUE_DIR)/synth_stat.txt
+endif
+endif
+
+# ============================================================================
 # Sign-off report
 # ============================================================================
 # make pnr reads per-corner slack, routing and port clocks from this report.
