@@ -248,29 +248,31 @@ PNR_CORES_ovf_mf_stats     := 1
 # thread (section Router memory). ovf_rfi is taken from its 16.3 GB on four
 # threads, because its last run routed on three. ovf_cluster needs more than
 # a 24 GiB machine less the reserve, so it runs alone.
-PNR_MEMORY_ovf_trigger      := 1.5
-PNR_MEMORY_ovf_regs         := 4.0
-PNR_MEMORY_ovf_norm_requant := 6.0
-PNR_MEMORY_ovf_norm_stats   := 10.0
-PNR_MEMORY_ovf_peak         := 6.5
-PNR_MEMORY_ovf_dma          := 4.0
-PNR_MEMORY_ovf_ingest       := 12.5
-PNR_MEMORY_ovf_decimator    := 8.5
-PNR_MEMORY_ovf_state_mem    := 9.0
-PNR_MEMORY_ovf_rfi          := 18.0
-PNR_MEMORY_ovf_cluster      := 25.0
-PNR_MEMORY_ovf_dd_seq       := 2.5
-PNR_MEMORY_ovf_dd_lane      := 2.0
-PNR_MEMORY_ovf_dd_jobbuf    := 5.0
-PNR_MEMORY_ovf_dd_plan      := 5.0
-PNR_MEMORY_ovf_dd_trial_out := 7.5
-PNR_MEMORY_ovf_dd_bank_fifo := 6.5
-PNR_MEMORY_ovf_dd_issue     := 8.5
-PNR_MEMORY_ovf_mf_stats     := 5.5
-PNR_MEMORY_ovf_mf_box       := 2.0
-PNR_MEMORY_ovf_mf_snr       := 9.5
-PNR_MEMORY_ovf_mf_ram       := 12.5
-PNR_MEMORY_ovf_mf_tables    := 13.0
+PNR_MEMORY_ovf_trigger        := 1.5
+PNR_MEMORY_ovf_regs           := 4.0
+PNR_MEMORY_ovf_norm_requant   := 6.0
+PNR_MEMORY_ovf_norm_stats     := 10.0
+PNR_MEMORY_ovf_peak           := 6.5
+PNR_MEMORY_ovf_dma            := 4.0
+PNR_MEMORY_ovf_ingest         := 12.5
+PNR_MEMORY_ovf_decimator      := 8.5
+PNR_MEMORY_ovf_state_mem      := 9.0
+PNR_MEMORY_ovf_rfi            := 18.0
+PNR_MEMORY_ovf_cluster        := 25.0
+PNR_MEMORY_ovf_dd_seq         := 2.5
+PNR_MEMORY_ovf_dd_lane        := 2.0
+PNR_MEMORY_ovf_dd_jobbuf      := 5.0
+PNR_MEMORY_ovf_dd_plan        := 5.0
+PNR_MEMORY_ovf_dd_trial_out   := 7.5
+PNR_MEMORY_ovf_dd_bank_fifo   := 6.5
+PNR_MEMORY_ovf_dd_issue       := 8.5
+PNR_MEMORY_ovf_mf_stats       := 5.5
+PNR_MEMORY_ovf_mf_box         := 2.0
+PNR_MEMORY_ovf_mf_snr         := 9.5
+PNR_MEMORY_ovf_mf_ram         := 12.5
+PNR_MEMORY_ovf_mf_tables      := 13.0
+PNR_MEMORY_ovf_dd_engine_glue := 5.5
+PNR_MEMORY_ovf_mf_glue        := 7.0
 
 # Budgets of make pnr. An empty PNR_MEMORY gives the machine's memory less
 # 1.5 GB. PNR_ARGS goes to scripts/run_pnr.py (--dry-run prints the start

@@ -19,7 +19,8 @@ def flow_inputs(filelist):
     sources, includes = [], []
     expand(filelist, sources, includes)
     files = [REPO / "syn" / "config.mk", REPO / "syn" / "constraint.sdc",
-             *sorted((REPO / "syn").glob("*.tcl")), REPO / "scripts" / "pnr_report.tcl", *sources]
+             *sorted((REPO / "syn").glob("*.tcl")), REPO / "scripts" / "pnr_report.tcl",
+             REPO / "scripts" / "cut_glue.py", *sources]
     for directory in includes:
         if not directory.is_dir():
             raise SystemExit(f"pnr_stamp.py: include directory {directory} not found")
