@@ -151,9 +151,15 @@ synth: check-filelist
 # make pnr lays out each unit as a design of its own at the test size or at
 # its PNR_PARAMS_* size, because the whole block is past the flow's practical
 # size. PNR_UNITS picks the units, and UNIT_LIST_* gives each one its file list.
-PNR_UNITS ?= ovf_regs ovf_trigger ovf_peak ovf_ingest ovf_dma \
-             ovf_decimator ovf_norm_requant ovf_norm_stats ovf_rfi \
-             ovf_mf ovf_cluster ovf_state_mem ovf_dd_engine
+# The logic of ovf_top around the units (the reset synchronizer and the round
+# time queue) is laid out as ovf_top_glue, ovf_top with its units cut out
+# (syn/config.mk).
+TOP_UNITS  := ovf_regs ovf_trigger ovf_peak ovf_ingest ovf_dma \
+              ovf_decimator ovf_norm_requant ovf_norm_stats ovf_rfi \
+              ovf_mf ovf_cluster ovf_state_mem ovf_dd_engine
+PNR_UNITS ?= $(TOP_UNITS) ovf_top_glue
+
+UNIT_LIST_ovf_top_glue     := rtl/ovf_top.f
 
 UNIT_LIST_ovf_regs         := rtl/regs/regs.f
 UNIT_LIST_ovf_ingest       := rtl/ingest/ingest.f
@@ -195,8 +201,9 @@ SUB_BLOCKS_ovf_dd_engine := ovf_dd_jobbuf ovf_dd_plan ovf_dd_seq ovf_dd_issue ov
                             ovf_dd_bank_fifo ovf_dd_trial_out ovf_dd_engine_glue
 SUB_BLOCKS_ovf_mf        := ovf_mf_ram ovf_mf_tables ovf_mf_box ovf_mf_stats ovf_mf_snr ovf_mf_glue
 
-# Modules cut out of each unit's glue block
+# Modules cut out of each glue block
 $(foreach unit,$(PNR_SPLIT_UNITS),$(eval export OVF_GLUE_CUT_$(unit) := $(filter-out %_glue,$(SUB_BLOCKS_$(unit)))))
+export OVF_GLUE_CUT_ovf_top := $(TOP_UNITS)
 
 define SUB_BLOCK
 UNIT_LIST_$(1)  := $$(UNIT_LIST_$(2))
@@ -241,6 +248,7 @@ PNR_CORES_ovf_dd_trial_out := 1
 PNR_CORES_ovf_mf_ram       := 2
 PNR_CORES_ovf_mf_tables    := 1
 PNR_CORES_ovf_mf_stats     := 1
+PNR_CORES_ovf_top_glue     := 2
 
 # Memory of each layout in GB, the peak of its last run (implementation
 # document, section Layout) plus about 10%, rounded up to 0.5 GB. A module
@@ -273,6 +281,7 @@ PNR_MEMORY_ovf_mf_ram         := 12.5
 PNR_MEMORY_ovf_mf_tables      := 13.0
 PNR_MEMORY_ovf_dd_engine_glue := 5.5
 PNR_MEMORY_ovf_mf_glue        := 7.0
+PNR_MEMORY_ovf_top_glue       := 9.5
 
 # Budgets of make pnr. An empty PNR_MEMORY gives the machine's memory less
 # 1.5 GB. PNR_ARGS goes to scripts/run_pnr.py (--dry-run prints the start

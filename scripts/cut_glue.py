@@ -265,10 +265,15 @@ def main():
 
     if after[1] != kept[1] or kept[1] != before[1]:
         raise CutError(f"flops went from {before[1]} to {after[1]}")
+    # A tie cell that fed cut pins alone drives nothing after the cut and is
+    # removed, and nothing else may go.
     buffers = after[2][buffer[0]] - kept[2][buffer[0]]
+    ties = sum(count for kind, count in kept[2].items() if kind.startswith("TIE")) \
+        - sum(count for kind, count in after[2].items() if kind.startswith("TIE"))
     shared = [bit for port in inputs.values() for bit in port["bits"] if bit in netlist.port_bits]
-    if after[0] != kept[0] + buffers or buffers != len(shared):
-        raise CutError(f"cells went from {kept[0]} to {after[0]} with {buffers} buffers added")
+    if after[0] != kept[0] + buffers - ties or buffers != len(shared):
+        raise CutError(f"cells went from {kept[0]} to {after[0]} with {buffers} buffers added "
+                       f"and {ties} tie cells removed")
     write_report(args.report, args, netlist, kinds, inputs, outputs, before, after)
     print(Path(args.report).read_text(), end="")
 

@@ -73,8 +73,8 @@ export HOLD_SLACK_MARGIN    = 20
 # 9.4 GB. Units whose small memories and FIFOs are flop arrays with read
 # muxes (ovf_ingest, and ovf_norm_stats with 2,669 such flops) therefore get
 # a larger core, a lower placement density and one free site on each side of
-# every cell.
-OVF_FLOP_MEMORY_UNITS = ovf_ingest ovf_norm_stats
+# every cell. ovf_top_glue holds the round time queue as 4,096 such flops.
+OVF_FLOP_MEMORY_UNITS = ovf_ingest ovf_norm_stats ovf_top_glue
 
 ifneq ($(filter $(OVF_TOP),$(OVF_FLOP_MEMORY_UNITS)),)
 export CORE_UTILIZATION                   = 30
@@ -204,15 +204,16 @@ export PRE_GLOBAL_ROUTE_TCL = $(OVF_ROOT)/syn/repair_buffers.tcl
 # ============================================================================
 # Glue blocks of split units
 # ============================================================================
-# The logic of a split unit's own top module is laid out as <unit>_glue. The
-# unit is synthesized in the flow variant blackbox with the modules of
-# OVF_GLUE_CUT_<unit>, which the Makefile exports, as black boxes.
+# The logic of a split unit's own top module, and that of ovf_top around its
+# units, is laid out as <unit>_glue. The unit is synthesized in the flow
+# variant blackbox with the modules of OVF_GLUE_CUT_<unit>, which the
+# Makefile exports, as black boxes.
 # scripts/cut_glue.py then removes their instances and gives every net
 # between them and the kept logic a port, so that those paths are timed with
 # the port delays of the SDC, as the modules' own ports are. The netlist of
 # the variant does not depend on the parameter set, so make pnr clears the
 # block's whole flow folder when the set changes.
-OVF_GLUE_BLOCKS = ovf_dd_engine_glue ovf_mf_glue
+OVF_GLUE_BLOCKS = ovf_dd_engine_glue ovf_mf_glue ovf_top_glue
 
 ifneq ($(filter $(OVF_TOP),$(OVF_GLUE_BLOCKS)),)
 OVF_GLUE_UNIT    := $(patsubst %_glue,%,$(OVF_TOP))
