@@ -4,7 +4,7 @@ Ovalle-FRB implementation
 
 .. sectnum::
 
-The block is laid out unit by unit with the stock OpenROAD flow on ASAP7, because the whole block is past the flow's practical size. Every unit is run from the same configuration (``syn/config.mk``) and the same SDC (``syn/constraint.sdc``) with its own file list. The chip size is synthesized and timed with ``make synth``, but not laid out.
+The block is laid out unit by unit with the stock OpenROAD flow on ASAP7, because the whole block is past the flow's practical size, and the logic of ovf_top around its units is laid out as a block of its own (section Sub-blocks). Every unit is run from the same configuration (``syn/config.mk``) and the same SDC (``syn/constraint.sdc``) with its own file list. The chip size is synthesized and timed with ``make synth``, but not laid out.
 
 Layout sizes
 ============
@@ -290,7 +290,7 @@ ovf_mf_tables     port latency 240 ps. 21.8 min in all, detailed routing 16.0 mi
                   380 ps the same layout missed hold at BC by 41.4 ps on its outputs
 ================  ==============================================================================================
 
-Each module of a split unit is timed against the SDC's port delays, so the paths between modules inside a unit are not timed at layout, and the glue of the split units' own top modules stays outside layout.
+Each module of a split unit, and each glue block, is timed against the SDC's port delays, so the paths between modules inside a unit, and between units, are not timed at layout.
 
 Router memory
 =============
@@ -354,11 +354,16 @@ ovf_mf         ovf_mf_ram                         1          16,621  24      2
                ovf_mf_box                         1          2,325   0       2
                ovf_mf_stats                       1          13,696  0       1
                ovf_mf_snr                         1          26,269  0       2
+               ovf_mf_glue                        1          15,639  0       2
+ovf_dd_engine  ovf_dd_engine_glue                 1          11,311  0       2
+ovf_top        ovf_top_glue (test size)           1          22,593  0       2
 =============  =================================  =========  ======  ======  =======
 
 ovf_mf_tables is laid out at N_DM = 512 (``PNR_PARAMS_ovf_mf_tables``) and its row is of that size. Its seed and factor tables hold 32 and 16 bits by N_DM words, so at the unit's N_DM = 32 they fall under the wrapper's 4,096-bit limit and are built as flop arrays, and the module has 70,304 cells. N_DM = 512 is the smallest size at which every table is a macro (fakeram7_256x32, as at the chip size).
 
-Every module's ports are timed with the port delays of the SDC, as a unit's are. The logic of the unit's own top module between these modules (its job and row FIFOs and glue registers) is not laid out.
+Every module's ports are timed with the port delays of the SDC, as a unit's are.
+
+The logic of each split unit's own top module (its job and row FIFOs, clock gates and glue registers) is laid out as a block of its own, ovf_dd_engine_glue and ovf_mf_glue, at the unit's layout parameters. The logic of ovf_top around its units (the reset synchronizer and the round time queue, which holds 4,096 bits in flops) is laid out in the same way as ovf_top_glue at the test size, with the floorplan settings of the units whose memories are flop arrays (section Flow settings). The flow synthesizes the unit in a separate variant with the cut modules as black boxes (``OVF_GLUE_CUT_<unit>``), and ``scripts/cut_glue.py`` removes their instances. Every net between a removed instance and the kept logic becomes a port of the block, so those paths are timed with the port delays of the SDC, as the modules' own ports are. Nets that join only unit ports and removed instances, constant pins and unconnected pins get no port. A module output that drove a unit output directly gets an input port and one buffer to that output (127 bits of ovf_dd_engine and 304 of ovf_top). A clock from a kept clock gate into a removed module would get no port, because the module's layout builds its clock tree from its own clk port, but every removed module is clocked from clk. The script stops on a net with two drivers, an unknown cell or a change in the flop count, and each glue block keeps every flop of its top module (2,042, 3,758 and 4,119). The glue blocks are listed in the table above with their cells after the cut (``make pnr-synth-<block>``). ``make pnr`` lays them out with the modules, and ``make pnr-sub-<unit>`` with the modules of their unit.
 
 ovf_rfi and ovf_cluster are laid out whole, because a split along their hierarchy would leave much of their logic outside layout. The table below compares the synthesis of each unit with those of the modules it could be split into, at the unit's layout parameters, on older RTL (ovf_rfi before its RAM stages, ovf_cluster before its view copies and link reach). For ovf_rfi these modules are ovf_rfi_sk and ovf_rfi_spec, which sit in ovf_rfi_front, and for ovf_cluster the two instances of ovf_cluster_slots, ovf_cluster_order, ovf_cluster_merge and ovf_cluster_emit. The scan pick in ovf_cluster (an ovf_oldest) holds no flop and is counted with the top module.
 
