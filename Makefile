@@ -350,7 +350,7 @@ pnr-synth-%:
 # POWER_PNR_HOME, because the flow's work folders are moved to POWER_HOME.
 POWER_HOME     = $(CURDIR)/$(BUILD)/power
 POWER_CYCLES  ?= 1620000
-POWER_UNITS   ?= $(PNR_UNITS)
+POWER_UNITS   ?= $(TOP_UNITS)
 POWER_PNR_HOME ?= $(PNR_HOME)
 
 # A module laid out alone reads the instances of it inside its unit, given
