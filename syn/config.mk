@@ -181,6 +181,14 @@ ifeq ($(OVF_TOP),ovf_mf_ram)
 export OVF_OUTPUT_HOLD_UNCERTAINTY = 90
 endif
 
+# With that repair the routed ovf_mf_ram had one pin at 320.7 ps of slew
+# against the library's 320 ps, at the end of a long net from an input buffer
+# that the estimate after global routing put below the limit. Its design
+# repair therefore aims 20% below the slew limit.
+ifeq ($(OVF_TOP),ovf_mf_ram)
+export SLEW_MARGIN = 20
+endif
+
 # Laid out alone, ovf_dd_issue holds a combinational path from lf_total to
 # lf_pop that is charged with both port delays, which leaves 617 ps for its
 # logic. With RVT cells only, the port buffers left it 31 ps short after clock
