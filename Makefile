@@ -8,7 +8,7 @@ PYTHON       ?= python3
 TOP          ?= ovf_top
 FILELIST     ?= rtl/ovf_top.f
 BUILD        := build
-FLOW_HOME    ?= /opt/orfs/flow
+FLOW_HOME    ?=
 PYTEST_ARGS  ?=
 
 CHIP_PARAMS  := N_BEAM=4 N_CHAN=1024 N_DM=1024 STREAM_WORDS=331776
@@ -18,7 +18,7 @@ export TMPDIR := /tmp
 
 ORFS = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk OVF_TOP=$(TOP) OVF_FILELIST=$(FILELIST)
 
-.PHONY: all lint test test-long elab coverage formal synth pnr power gls mutants clean check-filelist
+.PHONY: all lint test test-long elab coverage formal synth pnr pnr-order power gls mutants clean check-filelist
 
 all: lint test elab
 
@@ -274,7 +274,7 @@ PNR_MEMORY_ovf_dd_plan        := 5.0
 PNR_MEMORY_ovf_dd_trial_out   := 7.5
 PNR_MEMORY_ovf_dd_bank_fifo   := 6.5
 PNR_MEMORY_ovf_dd_issue       := 8.5
-PNR_MEMORY_ovf_mf_stats       := 5.5
+PNR_MEMORY_ovf_mf_stats       := 5.0
 PNR_MEMORY_ovf_mf_box         := 2.0
 PNR_MEMORY_ovf_mf_snr         := 9.5
 PNR_MEMORY_ovf_mf_ram         := 12.5
@@ -298,21 +298,32 @@ UNIT_FLOW = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk OVF_TO
             OVF_FILELIST=$(UNIT_LIST_$*) OVF_SIZE=test OVF_PARAMS="$(PNR_PARAMS_$*)" \
             WORK_HOME=$(PNR_HOME) $(if $(PNR_CORES_$*),NUM_CORES=$(PNR_CORES_$*))
 
-PNR_FRESH = $(PYTHON) scripts/pnr_stamp.py $(PNR_HOME) $* $(UNIT_LIST_$*) "$(PNR_PARAMS_$*)"
+# A block's stamp covers its parameters and, for a glue block, the modules cut
+# out of it.
+PNR_STAMP = $(PNR_HOME) $(1) $(UNIT_LIST_$(1)) \
+            "$(PNR_PARAMS_$(1)) $(OVF_GLUE_CUT_$(patsubst %_glue,%,$(filter %_glue,$(1))))"
+PNR_FRESH = $(PYTHON) scripts/pnr_stamp.py $(call PNR_STAMP,$*)
 
 # Every block is laid out even after one fails, so that one run shows them
 # all. A block whose flow stopped keeps older reports, so it is failed by
-# name. Bad arguments (exit 2) and an interrupt stop make pnr before the
-# summary.
+# name, and a block whose stamp does not match its present inputs is failed
+# whatever its reports say. Bad arguments (exit 2), a dry run (exit 3) and an
+# interrupt stop make pnr before the summary.
+PNR_RUN = $(PYTHON) scripts/run_pnr.py $(if $(PNR_MEMORY),--memory $(PNR_MEMORY)) \
+          --threads $(PNR_THREADS) --log-dir $(PNR_LOG_HOME)
+
 pnr:
 	@status=0; \
-	$(PYTHON) scripts/run_pnr.py $(if $(PNR_MEMORY),--memory $(PNR_MEMORY)) --threads $(PNR_THREADS) \
-	  --log-dir $(PNR_LOG_HOME) $(PNR_ARGS) $(PNR_JOBS) || status=$$?; \
-	if [ $$status -eq 2 ] || [ $$status -gt 128 ]; then exit $$status; fi; \
-	if [ -n "$(filter --dry-run,$(PNR_ARGS))" ]; then echo "pnr: dry run, nothing laid out"; exit 0; fi; \
+	$(PNR_RUN) $(PNR_ARGS) $(PNR_JOBS) || status=$$?; \
+	if [ $$status -ne 0 ] && [ $$status -ne 1 ]; then echo "pnr: stopped, nothing signed off"; exit $$status; fi; \
+	$(foreach block,$(PNR_BLOCKS),$(PYTHON) scripts/pnr_stamp.py --check $(call PNR_STAMP,$(block)) || status=1;) \
 	$(PYTHON) scripts/check_pnr.py --summary $(PNR_HOME) $(PNR_BLOCKS) || status=1; \
 	if [ $$status -ne 0 ]; then echo "pnr: FAIL (logs in $(PNR_LOG_HOME))"; exit 1; fi; \
 	echo "pnr: passed ($(PNR_BLOCKS))"
+
+# Start order of make pnr, laying out nothing
+pnr-order:
+	@$(PNR_RUN) --dry-run $(PNR_JOBS) || [ $$? -eq 3 ]
 
 # Modules of one split unit
 pnr-sub-%:
@@ -329,7 +340,7 @@ pnr-%:
 	@test -d $(FLOW_HOME) || { echo "error: FLOW_HOME $(FLOW_HOME) not found"; exit 1; }
 	@test -n "$(UNIT_LIST_$*)" || { echo "error: no file list for unit $*"; exit 1; }
 	@$(PNR_FRESH)
-	rm -f $(PNR_HOME)/reports/asap7/$*_test/base/6_ovf_*.rpt
+	rm -f $(PNR_HOME)/reports/asap7/$*_test/base/6_ovf_*.rpt $(PNR_HOME)/logs/asap7/$*_test/base/6_report.log
 	$(UNIT_FLOW) finish
 	$(PYTHON) scripts/check_pnr.py $(PNR_HOME) $*
 

@@ -16,6 +16,7 @@ DEFAULT_COMMAND = "make pnr-{block} PNR_CORES_{block}={threads}"
 MEMORY_RESERVE = 1.5
 POLL_SECONDS = 0.2
 STOP_SECONDS = 30
+DRY_RUN = 3                     # exit status: nothing was laid out
 
 
 class Block:
@@ -85,7 +86,7 @@ def machine_memory():
 
 
 def parse(argv):
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0], allow_abbrev=False)
     parser.add_argument("--memory", metavar="GB",
                         help=f"memory budget (default: MemTotal less {MEMORY_RESERVE} GB)")
     parser.add_argument("--threads", metavar="N", help="thread budget (default: nproc)")
@@ -249,7 +250,7 @@ def main(argv):
     order = start_order(args.blocks, args.memory, args.threads)
     if args.dry_run:
         show_order(order, args)
-        return 0
+        return DRY_RUN
 
     args.log_dir = Path(args.log_dir)
     try:
@@ -260,8 +261,8 @@ def main(argv):
 
     say(f"run_pnr: {plural(len(order), 'block')}, memory budget {args.memory:.1f} GB, "
         f"{plural(args.threads, 'thread')}, logs in {args.log_dir}")
-    signal.signal(signal.SIGINT, on_signal)
-    signal.signal(signal.SIGTERM, on_signal)
+    for stop_on in (signal.SIGINT, signal.SIGTERM, signal.SIGHUP):
+        signal.signal(stop_on, on_signal)
     run(order, args)
     if stop_signal:
         name = signal.Signals(stop_signal).name
