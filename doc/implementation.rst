@@ -52,9 +52,9 @@ The driving cell and the load are set in the SDC, because the flow adds them onl
 
 The ports of a unit face flops of a neighbouring unit, and those flops sit behind a clock tree like this unit's own. The port delays are therefore given against a virtual clock ``clk_io`` of the same period, whose source latency stands for that tree. Source latency is used because network latency on a virtual clock is dropped once the flow propagates the clocks after clock tree synthesis. The trees of the units reach their flops between about 40 and 130 ps at the slow corner, and 60 ps lies between the fast-corner and slow-corner insertion delay of a small unit. ``OVF_IO_LATENCY`` moves the value for a unit whose tree differs much from it.
 
-ovf_state_mem uses 265 ps. Clock tree synthesis balances its flops against the clock pins of its macro row, and its routed two-beam tree reaches the flops 294 to 350 ps from the port at the slow corner and 164 to 212 ps at the fast corner, so 265 ps lies between the two spans. At 600 ps, which was chosen on a layout of four beams and 16 macros whose tree reached its sinks 668 to 847 ps (slow) and 462 to 614 ps (fast), and at 450 ps, hold repair chained buffers on the outputs (nine on ``sm_rd_data[18]`` at 450 ps), and the routed outputs missed hold at the fast corner by 44.1 and 39.0 ps. At 265 ps every port path meets at both corners (README, known issues). Inside the unit, the write-data pins of its macros need a larger hold margin than the default (section Flow settings).
+ovf_state_mem uses 265 ps. Clock tree synthesis balances its flops against the clock pins of its macro row, and its routed two-beam tree reaches the flops 294 to 350 ps from the port at the slow corner and 164 to 212 ps at the fast corner, so 265 ps lies between the two spans. At 600 ps, which was chosen on a layout of four beams and 16 macros whose tree reached its sinks 668 to 847 ps (slow) and 462 to 614 ps (fast), and at 450 ps, hold repair chained buffers on the outputs (nine on ``sm_rd_data[18]`` at 450 ps), and the routed outputs missed hold at the fast corner by 44.1 and 39.0 ps. At 265 ps every port path meets at both corners (README, section Known issues). Inside the unit, the write-data pins of its macros need a larger hold margin than the default (section Flow settings).
 
-ovf_mf_ram uses 340 ps (``OVF_GATED_MACRO_UNITS`` in the configuration). Its macros are clocked through the macro clock gates, and with the gates resized to ICGx4 clock tree synthesis no longer delays its flop tree to the gated branches. Hold repair after clock tree synthesis works from placement parasitics, and these put the flops of this unit about 100 ps later than the routed tree does, mostly in the first buffer of the register tree (118.8 ps at the fast corner after clock tree synthesis, 46.5 ps routed). The table below gives the clock arrival at its flops at both stages. At 240 ps, which lies between the routed spans, the estimate left 2,370 endpoints short of hold, the inputs by up to 88 ps at the slow corner, and hold repair stopped the flow at its buffer limit after 3,972 buffers. At 340 ps, between the estimated spans, hold repair with the default margin of 20 ps met every endpoint before routing. The outputs then lost up to 54 ps from that estimate to the routed layout and missed hold at the fast corner by up to 33.8 ps (README, known issues), while the other endpoints kept their margin.
+ovf_mf_ram uses 340 ps (``OVF_GATED_MACRO_UNITS`` in the configuration). Its macros are clocked through the macro clock gates, and with the gates resized to ICGx4 clock tree synthesis no longer delays its flop tree to the gated branches. Hold repair after clock tree synthesis works from placement parasitics, and these put the flops of this unit about 100 ps later than the routed tree does, mostly in the first buffer of the register tree (118.8 ps at the fast corner after clock tree synthesis, 46.5 ps routed). The table below gives the clock arrival at its flops at both stages. At 240 ps, which lies between the routed spans, the estimate left 2,370 endpoints short of hold, the inputs by up to 88 ps at the slow corner, and hold repair stopped the flow at its buffer limit after 3,972 buffers. At 340 ps, between the estimated spans, hold repair with the default margin of 20 ps met every endpoint before routing. The outputs then lost up to 54 ps from that estimate to the routed layout and missed hold at the fast corner by up to 33.8 ps (README, section Known issues), while the other endpoints kept their margin.
 
 Hold repair on ovf_mf_ram therefore sees a hold uncertainty of 90 ps from ``clk`` to ``clk_io``, that is on the unit's outputs, in place of the SDC's 10 ps (``OVF_OUTPUT_HOLD_UNCERTAINTY``). Every endpoint keeps the margin of 20 ps, and the unit has the full buffer allowance (section Flow settings). ``syn/repair_buffers.tcl`` sets the uncertainty just before each hold repair and restores the SDC's value as soon as the repair returns, so the SDC that the flow writes and that sign-off reads is the constraint file's. A margin of 90 ps on every endpoint instead left 6,320 endpoints under it after clock tree synthesis when its buffers reached the full allowance.
 
@@ -71,7 +71,7 @@ ovf_dd_plan and ovf_mf_tables use 240 ps. With their macro clock gates resized t
 
 Three timing exceptions are stated, each with its reason in the SDC:
 
-- ``rst_n`` of ``ovf_top`` is a false path, because it only reaches the reset synchronizer. A unit laid out alone gets ``rst_n`` from that synchronizer's last flop, so there it keeps its port delays, and recovery and removal are timed.
+- ``rst_n`` of ``ovf_top`` is a false path, because it only reaches the reset synchronizer. A unit laid out alone gets ``rst_n`` from that synchronizer's last flop, so there it keeps its port delays, and recovery and removal are timed. ovf_top_glue, which holds the synchronizer, keeps the port delays on ``rst_n`` as well, so its layout also times recovery and removal at the synchronizer's first stage, which is stricter than the chip needs.
 - ``test_en`` is held at 0 by case analysis, because it forces the clock gates open only while the scan clock is slow. The block is therefore timed in functional mode, and the gates' SE pins are constants rather than unconstrained endpoints.
 - Before placement, resets are not buffered, so ``make synth`` times data pins only.
 
@@ -163,7 +163,7 @@ ovf_mf picks its best width on the ten numerator-by-factor products and multipli
 Whole chip
 ----------
 
-The whole chip is synthesized at the chip size with the hierarchy kept (``make synth``), which is the block's sign-off figure before layout, and timed at the slow corner on data pins. The flat run (``make synth SYNTH_HIERARCHICAL=0``) misses timing and is given for information (README, known issue 18). The table below gives both runs on the present RTL.
+The whole chip is synthesized at the chip size with the hierarchy kept (``make synth``) and timed at the slow corner on data pins. The hierarchy is kept because the block is built and laid out unit by unit, and its units keep their boundaries in the chip. The flat run (``make synth SYNTH_HIERARCHICAL=0``) misses timing and is given for information (README, section Known issues). The table below gives both runs on the present RTL.
 
 ========================  ===================================  ===================================
 Figure                    ``make synth``                       ``make synth SYNTH_HIERARCHICAL=0``
@@ -183,6 +183,8 @@ run time                  1 h 36 min on a shared machine,      55 min from a cle
 ========================  ===================================  ===================================
 
 The worst path with the hierarchy kept runs from the level FIFO's prefetch count (``avail``) through the issue stage's pop decision into the FIFO's entry count (``total``). The level FIFO keeps its prefetch count in a register of its own, equal to the difference of its prefetch pointers, because the issue stage's pop decision reads the count and writes the pointers in the same cycle, and a count formed from the pointers put the pointer subtraction into that loop.
+
+The flat run's worst path lies inside the level FIFO of ovf_dd_engine. The same RTL meets timing in the engine's own flat synthesis (118 ps of slack) and in the chip with the hierarchy kept, so the miss comes from mapping the whole chip as one netlist, where the path takes 30 cells. Why the flat mapping builds this path with that depth has not been established.
 
 The flat run's worst path runs from the level FIFO's bank read index (``bf_rd_idx``) into the address pins of bank 7's fakeram7_256x32 macro. It lies inside ovf_dd_engine, whose own flat synthesis meets with 118 ps (section Unit synthesis).
 

@@ -99,7 +99,7 @@ test_bright_wide_pulses_x1_to_x8   one bright 32-sample pulse per beam with x1 t
                                    two of them at trials 89 and 90
 test_wide_pulse_dm_bright          one bright 32-sample pulse per beam at a trial drawn from 96 to      660     190 s
                                    127, at full rate
-test_wide_pulse_dm_middle          the same pulses at about 1 sigma a sample                            660     190 s
+test_wide_pulse_dm_middle          such pulses at about 1 sigma a sample, from another seed             660     190 s
 test_sim_speed                     idle, then full rate with monitors idle and on                       120     126 s
 test_sensitivity_grid              38 pulses over DM, width and phase at x1 to x8, narrow first (long)  2,989   1,605 s
 test_sensitivity_grid_shuffled     the same pulses in a shuffled order (long)                           3,112   1,259 s
@@ -306,7 +306,7 @@ test_wide_pulse_dm_middle         accuracy, invariant            as for test_wid
 
 ``test_bright_wide_pulses`` and ``test_bright_wide_pulses_x1_to_x8`` check the position of bright wide pulses over a range of trials (requirements, arrival time to one sample and DM to one trial). Their input is that of ``test_wide_pulse_position``, noise of mean 100 and sigma 10 with pulses of 32 samples laid on the path delays of x1 trials of the full-range plan, and NORM_CTRL and MF_CTRL keep 0x608 and 0x100408. The height of each pulse is drawn from 2.0 to 2.4 sigma per sample. ``test_bright_wide_pulses`` runs x1 alone at 1,200 cycles a round with THRESH.CAND 6.0, THRESH.TRIG 10.0 and CLUSTER_CTRL at its reset value. It sends three sets of four pulses from seed 47, one per beam in each set, at trials drawn from 96 to 127. The pulses of a set end 40 rounds apart, the first set from round 380, and the sets start 240 rounds apart, so that a beam's cluster has closed before its next pulse reaches the band. ``test_bright_wide_pulses_x1_to_x8`` runs x1 to x8 (RES_EN 0xF) at full rate with THRESH and CLUSTER_CTRL at their reset values. Beams 0 and 1 carry pulses at trials 89 and 90, whose delays lie between x4 trials 22 and 23, and beams 2 and 3 pulses at trials drawn from 64 to 127 with seed 54. The first pulse ends at round 846, so that its whole sweep comes after the x4 streams are live at round 708, and the others follow 40 rounds apart. The x8 streams go live only at round 1,416, after the pulses, so every pulse is found at x4 or finer. The x4 trials of larger delay still reach a pulse of delay D up to 508 - D rounds after its end, and their points keep its cluster open, so the input runs on until that round of every pulse has passed and its cluster has closed. This scenario also compares the trial bus with the model for 16 rounds around the first pulse's end. Both scenarios compare every counter with the model at the end, and their own rule (position) is that of ``test_wide_pulse_position``, with the records at or above THRESH.TRIG within 100 rounds (x1) and 300 rounds (x1 to x8) of the pulse's last round. An event at x4 must lie within one x4 trial of D/4 and within 4 rounds of the last round of the x4 sample that holds the pulse's end.
 
-``test_wide_pulse_dm_bright`` and ``test_wide_pulse_dm_middle`` check the DM and time of 32-sample pulses over the upper trials (requirements, arrival time to one sample and DM to one trial). Each sends one set of the input of ``test_bright_wide_pulses`` at full rate, x1 alone with THRESH.CAND 6.0, THRESH.TRIG 10.0, NORM_CTRL 0x608, MF_CTRL 0x100408 and CLUSTER_CTRL at its reset value. Beam b carries one pulse at a trial drawn from 96 to 127 ending at round 380 + 40b, and the noise runs to round 659. The heights are drawn from 2.0 to 2.4 sigma per sample with seed 61 and from 0.95 to 1.15 sigma with seed 56, which on the model give a reported S/N of about 59 to 73 and 32 to 43. Over seeds 1 to 64 the model reports 11 of 256 bright and 18 of 256 middle pulses more than one trial off, and the two seeds were chosen among those that show the fault. Both scenarios compare the trial bus with the model for 16 rounds around the first pulse's end and every counter at the end. Their own rule (one record per event) takes the triggers and the records at or above THRESH.TRIG of the pulse's beam within 100 rounds of its last round and requires exactly one of each.
+``test_wide_pulse_dm_bright`` and ``test_wide_pulse_dm_middle`` check the DM and time of 32-sample pulses over the upper trials (requirements, arrival time to one sample and DM to one trial). Each sends one set of pulses built as in ``test_bright_wide_pulses`` at full rate, x1 alone with THRESH.CAND 6.0, THRESH.TRIG 10.0, NORM_CTRL 0x608, MF_CTRL 0x100408 and CLUSTER_CTRL at its reset value. Beam b carries one pulse at a trial drawn from 96 to 127 ending at round 380 + 40b, and the noise runs to round 659. The heights are drawn from 2.0 to 2.4 sigma per sample with seed 61 and from 0.95 to 1.15 sigma with seed 56, which on the model give a reported S/N of about 59 to 73 and 32 to 43. Over seeds 1 to 64 the model reports 11 of 256 bright and 18 of 256 middle pulses more than one trial off, and the two seeds were chosen among those that show the fault. Both scenarios compare the trial bus with the model for 16 rounds around the first pulse's end and every counter at the end. Their own rule (one record per event) takes the triggers and the records at or above THRESH.TRIG of the pulse's beam within 100 rounds of its last round and requires exactly one of each.
 
 The table below gives the results on the present RTL. The wall times of the first three rows come from ``python3 -m pytest dv/tests/top/test_top_rules.py`` with ``OVF_TOP_JOBS=2`` on a build without coverage, at a machine load of about 7, those of the wide x4 scenarios from runs of every short top-level scenario with ``OVF_TOP_JOBS=4`` on a shared machine, those of the bright wide-pulse scenarios from a run of the two with ``OVF_TOP_JOBS=2`` on a shared machine, and those of the two DM scenarios from a run of each alone on a shared machine. Targets that are not named were met.
 
@@ -670,7 +670,7 @@ only matched filter    1.005        0.758        0.891        0.885  0.69
 
 With every stage exact the chain reaches the optimum, which checks the substitutes. The narrow pulses lose nothing that the table resolves. The wide pulses at low DM lose to three roundings: the Q7.4 zero-DM mean, the 4-bit requantizer and the decimator's requantizer each cost 17 to 21% of the wide boundary pulses' S/N in an otherwise exact chain, the normalizer 8% and the path delays nothing. Zero-DM subtraction cancels most of the Gaussian noise of a wide box at low DM but none of these roundings, so they make up most of that box's noise. For the width-96 pulse at x4, trial 13 and width 24 the rounding variance is 2.2 times the Gaussian residual. Making one stage of the block exact therefore gains little while the other roundings remain.
 
-True matched-filter statistics lower the ratios (mean 0.785 against 0.836). SEED and FACTOR leave out the decimator's rounding, so the block underestimates the noise of low-DM boxes at x2 and coarser and reports their S/N high, by 6% on average over the thirteen pulses and by 14% for the wide boundary pulses (README, known issues).
+True matched-filter statistics lower the ratios (mean 0.785 against 0.836). SEED and FACTOR leave out the decimator's rounding, so the block underestimates the noise of low-DM boxes at x2 and coarser and reports their S/N high, by 6% on average over the thirteen pulses and by 14% for the wide boundary pulses (README, section Known issues).
 
 A gain of 2.0 instead of 1.5 lowers the rounding noise against the signal. In the same chain it raises the mean over the thirteen pulses from 0.836 to 0.875 and the lowest from 0.55 to 0.67, and from 0.771 to 0.825 with true box spreads, with the narrow pulses unchanged. It is not deployed, because on the RTL and the model it moves the reported DM of two width-12 pulses at x1 in ``test_beam_sleep_and_wake`` by two trials, and it lets the leading edge of the width-48 pulse in ``test_decimation_boundary`` trigger 22 rounds before the pulse ends. Raising NORM_CTRL.SHIFT from 8 to 12 changes no boundary pulse's S/N by more than 0.3 in the model, because a pulse 420 to 570 spectra after the blank still meets the normalizer's warm-up shift of 8 or 9.
 

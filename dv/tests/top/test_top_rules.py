@@ -727,8 +727,8 @@ async def run_bright_wide(dut, testcase):
 # ============================================================================
 # DM of wide pulses over the upper trials
 # ============================================================================
-# One set of test_bright_wide_pulses at full rate, ending where the pulses of
-# test_wide_pulse_position end, with heights in one of two bands. The bright band
+# One set of pulses built as in test_bright_wide_pulses, at full rate, ending where the
+# pulses of test_wide_pulse_position end, with heights in one of two bands. The bright band
 # gives a reported S/N of about 59 to 73 and the middle band about 32 to 43, around
 # AMP_GATE. The bright seed holds a pulse whose ridge keeps its amplitude within 0.6%
 # over three rounds, and the middle seed one whose point at the pulse's end lies just
@@ -757,7 +757,7 @@ async def test_wide_pulse_dm_bright(dut):
 
 @cocotb.test(**watchdog("test_wide_pulse_dm_middle"))
 async def test_wide_pulse_dm_middle(dut):
-    """The same pulses at about 1 sigma a sample, around AMP_GATE."""
+    """Such pulses at about 1 sigma a sample, around AMP_GATE, from another seed."""
     await run_bright_wide(dut, "test_wide_pulse_dm_middle")
 
 

@@ -40,7 +40,7 @@ Ovalle-FRB is a four-beam real-time fast-radio-burst search engine for the digit
 
 All sizes are top-level parameters fixed for the chip (N_CHAN = 1,024, N_DM = 1,024, STREAM_WORDS = 331,776). Every simulation and formal proof runs the same RTL at the test size (N_CHAN = 64, N_DM = 128, STREAM_WORDS = 6,144). `make synth` synthesizes the chip size.
 
-`make pnr` lays the block out unit by unit from one configuration and one SDC, because the whole block is past the flow's practical size. Units under 40,000 cells are laid out at the test size, and the larger units at reduced sizes (`PNR_PARAMS_<unit>` in the Makefile), each of which keeps every pipeline stage and every kind of memory. The reasons for each size are given in the implementation document (section Layout sizes).
+`make pnr` lays the block out unit by unit from one configuration and one SDC, because the whole block is past the flow's practical size. Units under 40,000 cells are laid out at the test size, and the larger units at reduced sizes (`PNR_PARAMS_<unit>` in the Makefile), each of which keeps every pipeline stage and every kind of memory. ovf_rfi keeps the test size, because its smaller sets save under a tenth of its cells. The reasons for each size are given in the implementation document (section Layout sizes).
 
 ovf_dd_engine and ovf_mf exceed the machine's memory at every size that the RTL accepts, so each module of their hierarchy is laid out alone at the unit's layout size (`SUB_BLOCKS_<unit>`), and the logic of each unit's own top module is laid out as one more block (ovf_dd_engine_glue and ovf_mf_glue), the unit's netlist with those modules cut out and their nets made ports. The logic of ovf_top around its units (reset synchronizer and round time queue) is laid out the same way as ovf_top_glue at the test size.
 
